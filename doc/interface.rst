@@ -1,0 +1,1235 @@
+.. =============================================================================
+.. interface.rst: Belfort-ATW interface specification
+.. =============================================================================
+
+=====================================
+Belfort-ATW Interface Specification
+=====================================
+
+1. Function
+===========
+
+Belfort-ATW is a late-stage reprojection engine for two eyes. It reads one
+rendered eye buffer per eye from memory through a 512-bit AXI4 read port,
+warps it to the newest head pose with per-channel lens distortion and
+chromatic-aberration correction, and sends two video streams in display order
+on AXI4-Stream. Software programs it through APB4 and submits eye buffers and
+timestamped poses into queues. The display controller supplies vsync and
+line-start pulses.
+
+Each frame is cut into slices. At a programmed point before each slice the
+engine latches the newest pose that has become due and forms one 3x3
+homography per eye. Every output pixel is mapped through the distortion mesh
+and the homography to one source coordinate per color channel, sampled with a
+bilinear filter and rounded to 10 bits per channel.
+
+This document gives everything that is visible at the ports and registers, and
+every arithmetic step, so that a reference model can match the output bit for
+bit.
+
+2. Parameters
+=============
+
+The top level, ``bat_top``, has the parameters below. Every listed value
+builds, passes lint and runs the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Values
+     - Meaning
+   * - PIX_PER_CLK
+     - 2
+     - 1, 2, 4
+     - Pixels per video beat
+   * - MAX_WIDTH
+     - 2880
+     - 1280, 2880, 4096
+     - Largest active width in pixels
+   * - OUTSTANDING
+     - 512
+     - 64, 256, 512
+     - AXI reads in flight
+   * - CACHE_LINES
+     - 4096
+     - 256, 512, 1024, 4096
+     - Cache lines (texel tiles) per eye
+   * - REQ_DEPTH
+     - 1024
+     - 256 to 2048
+     - Request-queue entries per eye
+
+The active height is at most 4,096 lines in every build.
+
+3. Ports
+========
+
+All ports are synchronous to ``clk``. The table below lists them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - Engine clock, 450 MHz in the reference flow
+   * - rst_n
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - apb_psel, apb_penable, apb_pwrite
+     - in
+     - 1
+     - APB4 control
+   * - apb_paddr
+     - in
+     - 12
+     - Byte address, bits 1:0 ignored
+   * - apb_pwdata
+     - in
+     - 32
+     - Write data
+   * - apb_pstrb
+     - in
+     - 4
+     - Byte strobes
+   * - apb_pprot
+     - in
+     - 3
+     - Ignored
+   * - apb_prdata
+     - out
+     - 32
+     - Read data
+   * - apb_pready
+     - out
+     - 1
+     - Wait state when low
+   * - apb_pslverr
+     - out
+     - 1
+     - Error response
+   * - axi_arvalid, axi_arready
+     - out, in
+     - 1
+     - Read address handshake
+   * - axi_arid
+     - out
+     - 8
+     - Read ID
+   * - axi_araddr
+     - out
+     - 40
+     - Byte address, 64-byte aligned
+   * - axi_arlen
+     - out
+     - 8
+     - Beats minus one
+   * - axi_arsize, axi_arburst
+     - out
+     - 3, 2
+     - Always 6 (64 bytes) and INCR
+   * - axi_arcache, axi_arprot, axi_arlock, axi_arqos
+     - out
+     - 4, 3, 1, 4
+     - Always 0011, 000, 0 and 0000
+   * - axi_rvalid, axi_rready
+     - in, out
+     - 1
+     - Read data handshake
+   * - axi_rid
+     - in
+     - 8
+     - Read ID
+   * - axi_rdata
+     - in
+     - 512
+     - Read data
+   * - axi_rresp
+     - in
+     - 2
+     - OKAY, EXOKAY, SLVERR or DECERR
+   * - axi_rlast
+     - in
+     - 1
+     - Last beat of a burst
+   * - vid0_tdata, vid1_tdata
+     - out
+     - 30 x PIX_PER_CLK
+     - Pixels of the left (0) and right (1) eye
+   * - vid0_tvalid, vid1_tvalid
+     - out
+     - 1
+     - Beat valid
+   * - vid0_tready, vid1_tready
+     - in
+     - 1
+     - Display ready
+   * - vid0_tuser, vid1_tuser
+     - out
+     - 1
+     - Start of frame, on the first beat of the first active line
+   * - vid0_tlast, vid1_tlast
+     - out
+     - 1
+     - End of line, on the last beat of every line
+   * - disp_vsync
+     - in
+     - 1
+     - One-cycle pulse at the start of each frame
+   * - disp_line_start
+     - in
+     - 1
+     - One-cycle pulse at the start of each line
+   * - irq
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set
+
+4. Clock and Reset
+==================
+
+The engine has one clock and one reset domain. ``rst_n`` asserts
+asynchronously and is released through a three-stage synchronizer, so the
+engine leaves reset on the third rising edge of ``clk`` after ``rst_n`` rises.
+A reset clears every register, queue, counter, cache line and band buffer. The
+memory system must be reset together with the engine, as AXI requires.
+
+No port accepts a transfer while the logic behind it is in reset. Until the
+synchronized reset is released ``axi_arvalid``, ``axi_rready``,
+``vid0_tvalid``, ``vid1_tvalid`` and ``irq`` are low, and ``apb_pready`` is
+low. An APB access that starts while the synchronized reset is still asserted,
+including one in the first cycle after ``rst_n`` rises, is held with wait
+states and completes normally once the reset is released. Pulses on
+``disp_vsync`` and ``disp_line_start`` during reset are ignored.
+
+After reset the cache state is cleared before the first lookup is accepted.
+The time base starts at zero in the first cycle after the synchronized reset
+is released.
+
+5. Register Map
+===============
+
+5.1 Access Rules
+----------------
+
+Registers are 32 bits wide at word-aligned byte addresses. An APB transfer
+completes without wait states once the engine is out of reset. Byte strobes
+apply to read-write registers. A write to a command register acts whatever its
+strobes. A read of a write-only register returns zero. Writes to read-only
+registers are ignored without error. An access to an address that is not
+listed completes with ``apb_pslverr`` high, and a read of it returns zero.
+
+Read-write registers marked F are frame-shadowed: the value in effect is
+copied from the register at each frame start. Registers marked S are
+slice-shadowed: the value in effect is copied at each slice latch. Registers
+marked M take effect at the frame start after a mesh swap request. The other
+read-write registers act at once.
+
+All reset values are zero except ID.
+
+5.2 Global Registers
+--------------------
+
+The global registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits and meaning
+   * - 0x000
+     - ID
+     - RO
+     - 0x4254_0100
+   * - 0x004
+     - CTRL
+     - RW F
+     - [0] ENABLE
+   * - 0x008
+     - STATUS
+     - RO
+     - [0] ACTIVE (enable in effect), [1] BUFFER_VALID (a buffer is in use),
+       [4:2] pending submissions, [11:8] pose queue entries, [15:12] retired
+       IDs waiting, [16] mesh swap pending eye 0, [17] eye 1, [18] mesh valid
+       eye 0, [19] eye 1
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - Event bits of section 5.6
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - One enable per IRQ_STATUS bit
+   * - 0x014
+     - TIME_LO
+     - RO
+     - Time base bits 31:0; a read captures bits 63:32 for TIME_HI
+   * - 0x018
+     - TIME_HI
+     - RO
+     - Time base bits 63:32 as captured by the last TIME_LO read
+   * - 0x01C
+     - COUNTER_CLEAR
+     - WO
+     - Writing bit 0 as 1 clears every counter of section 5.7
+   * - 0x020
+     - ACTIVE_WIDTH
+     - RW F
+     - [12:0] pixels, a multiple of 16, at most MAX_WIDTH
+   * - 0x024
+     - ACTIVE_HEIGHT
+     - RW F
+     - [12:0] lines, a multiple of 4, at most 4,096
+   * - 0x028
+     - FIRST_ACTIVE
+     - RW F
+     - [15:0] line number of the first active line, counted from the vsync
+       line as 0
+   * - 0x02C
+     - FRAME_LEAD
+     - RW F
+     - [31:0] least cycles from vsync to the first active line start
+   * - 0x030
+     - SLICE_LINES
+     - RW F
+     - [7:0] lines per slice, a multiple of 4 from 8 to 128
+   * - 0x034
+     - LATCH_LEAD
+     - RW F
+     - [31:0] cycles from a slice latch to the predicted start of the slice's
+       first line, slices 1 and later
+   * - 0x038
+     - LATCH_LEAD0
+     - RW F
+     - [31:0] the same for slice 0
+   * - 0x03C
+     - LINE_PERIOD
+     - RO
+     - [31:0] cycles between the two most recent line-start pulses
+   * - 0x040
+     - PLANE_NX
+     - RW S
+     - Focal-plane normal x, Q2.30
+   * - 0x044
+     - PLANE_NY
+     - RW S
+     - Focal-plane normal y, Q2.30
+   * - 0x048
+     - PLANE_NZ
+     - RW S
+     - Focal-plane normal z, Q2.30
+   * - 0x04C
+     - PLANE_INV_DIST
+     - RW S
+     - Inverse focal-plane distance, Q8.24 per metre
+
+Values outside the stated ranges give undefined output but never hang the
+engine or corrupt the framing.
+
+5.3 Pose Queue
+--------------
+
+A pose is staged in the registers below and pushed by a write to POSE_PUSH.
+The queue holds eight entries in push order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits and meaning
+   * - 0x060
+     - POSE_QW
+     - RW
+     - Quaternion w, Q2.30
+   * - 0x064
+     - POSE_QX
+     - RW
+     - Quaternion x, Q2.30
+   * - 0x068
+     - POSE_QY
+     - RW
+     - Quaternion y, Q2.30
+   * - 0x06C
+     - POSE_QZ
+     - RW
+     - Quaternion z, Q2.30
+   * - 0x070
+     - POSE_TX
+     - RW
+     - Head position x, Q8.24 metres
+   * - 0x074
+     - POSE_TY
+     - RW
+     - Head position y, Q8.24 metres
+   * - 0x078
+     - POSE_TZ
+     - RW
+     - Head position z, Q8.24 metres
+   * - 0x07C
+     - POSE_TIME_LO
+     - RW
+     - Timestamp bits 31:0 in time-base cycles
+   * - 0x080
+     - POSE_TIME_HI
+     - RW
+     - Timestamp bits 63:32
+   * - 0x084
+     - POSE_PUSH
+     - WO
+     - Any write pushes the staged pose
+
+A push to a full queue drops the oldest entry and counts it in POSE_DROPS.
+Section 8.4 gives the selection at a latch and the order of a push and a latch
+in the same cycle.
+
+5.4 Submission Queue
+--------------------
+
+A submission describes the eye buffers of one rendered frame. It is staged in
+the registers below and pushed by a write to SUB_SUBMIT. The queue holds four
+pending entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits and meaning
+   * - 0x0A0
+     - SUB_ID
+     - RW
+     - [15:0] software's identifier
+   * - 0x0A4
+     - SUB_FORMAT
+     - RW
+     - [1:0] 0 RGBA8 UNORM, 1 RGBA8 sRGB, 2 RGB10A2, 3 RGBA16F
+   * - 0x0A8
+     - SUB_WIDTH
+     - RW
+     - [15:0] buffer width in texels, 1 to 8,191
+   * - 0x0AC
+     - SUB_HEIGHT
+     - RW
+     - [15:0] buffer height in texels, 1 to 8,191
+   * - 0x0B0
+     - SUB_PITCH
+     - RW
+     - [23:0] bytes from one tile row to the next
+   * - 0x0B4
+     - SUB_BASE0_LO
+     - RW
+     - Left-eye buffer address bits 31:0
+   * - 0x0B8
+     - SUB_BASE0_HI
+     - RW
+     - [7:0] address bits 39:32
+   * - 0x0BC
+     - SUB_BASE1_LO
+     - RW
+     - Right-eye buffer address bits 31:0
+   * - 0x0C0
+     - SUB_BASE1_HI
+     - RW
+     - [7:0] address bits 39:32
+   * - 0x0C4 to 0x0DC
+     - SUB_QW, SUB_QX, SUB_QY, SUB_QZ, SUB_TX, SUB_TY, SUB_TZ
+     - RW
+     - Render pose, in the pose formats of section 5.3
+   * - 0x0E0
+     - SUB_SUBMIT
+     - WO
+     - Any write pushes the staged submission
+   * - 0x0E4
+     - RETIRE_ID
+     - RO
+     - [31] valid, [15:0] oldest retired ID; a read with valid set pops it
+   * - 0x0E8
+     - CURRENT_ID
+     - RO
+     - [31] valid, [15:0] ID of the buffer in use
+
+Both base addresses must be 64-byte aligned and the pitch a multiple of 64
+bytes, or 128 bytes for RGBA16F. A SUB_SUBMIT write that breaks this rule
+completes with ``apb_pslverr`` high and leaves the queue unchanged.
+
+A submission is retired when the engine will not read it again, and its ID is
+then pushed into an eight-entry retire FIFO read through RETIRE_ID. This
+happens in three cases:
+
+* A submit to a full queue drops the oldest pending entry, counted in
+  SUB_DROPS.
+* At a frame start that takes a new buffer, every pending entry older than the
+  one taken is discarded, oldest first.
+* At a frame start that takes a new buffer, the buffer in use until then is
+  retired after the discarded entries.
+
+Each retirement sets IRQ_STATUS bit SUB_RETIRE. When the retire FIFO is full a
+further ID is lost and counted in RETIRE_LOST.
+
+5.5 Per-Eye Registers
+---------------------
+
+Each eye has the registers below at base 0x100 (eye 0) and 0x180 (eye 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits and meaning
+   * - +0x00
+     - SRC_FX
+     - RW S
+     - Source focal length x in texels, Q16.16
+   * - +0x04
+     - SRC_FY
+     - RW S
+     - Source focal length y in texels, Q16.16
+   * - +0x08
+     - SRC_CX
+     - RW S
+     - Source principal point x in texels, Q16.16
+   * - +0x0C
+     - SRC_CY
+     - RW S
+     - Source principal point y in texels, Q16.16
+   * - +0x10, +0x14, +0x18
+     - EYE_OFS_X, Y, Z
+     - RW S
+     - Eye position in the head frame, Q8.24 metres
+   * - +0x1C to +0x3C
+     - KMESH_00 to KMESH_22
+     - RW S
+     - Mesh-to-tangent matrix, row-major (00, 01, 02, 10, ... 22); columns
+       0 and 1 have an LSB of 2^-40, column 2 is Q4.28
+   * - +0x40
+     - MESH_BASE_LO
+     - RW M
+     - Mesh address bits 31:0, 64-byte aligned
+   * - +0x44
+     - MESH_BASE_HI
+     - RW M
+     - [7:0] mesh address bits 39:32
+   * - +0x48
+     - MESH_STRIDE
+     - RW M
+     - [23:0] bytes from one mesh row to the next, a multiple of 64
+   * - +0x4C
+     - MESH_CELL
+     - RW M
+     - [1:0] cell size 0: 16, 1: 32, 2: 64 pixels (3 acts as 2)
+   * - +0x50
+     - MESH_SWAP
+     - WO
+     - Writing bit 0 as 1 requests a mesh swap at the next frame start
+   * - +0x54
+     - BORDER_COLOR
+     - RW F
+     - [29:20] red, [19:10] green, [9:0] blue
+   * - +0x58
+     - FADE_GAIN
+     - RW F
+     - [19:0] edge-fade gain, 0 disables the fade
+
+5.6 Interrupts
+--------------
+
+IRQ_STATUS has one bit per event in the table below. A bit is set when its
+event occurs and cleared by writing 1 to it. When an event occurs in the same
+cycle as a write of 1 to its bit, the bit stays set. ``irq`` is high while
+any bit of IRQ_STATUS and IRQ_ENABLE are both set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - UNDERFLOW0
+     - Left-eye line sent black because its band was not ready
+   * - 1
+     - UNDERFLOW1
+     - Right-eye line sent black
+   * - 2
+     - FILL_ERROR
+     - Texel fill completed with SLVERR or DECERR
+   * - 3
+     - MESH_ERROR
+     - Mesh beat completed with SLVERR or DECERR
+   * - 4
+     - TIMING_ERROR
+     - Short frame lead, line start during a line, or early vsync
+   * - 5
+     - SUB_DROP
+     - Submission dropped from a full queue
+   * - 6
+     - POSE_DROP
+     - Pose dropped from a full queue
+   * - 7
+     - STALE_LATCH
+     - No pose was due at a slice latch
+   * - 8
+     - FRAME_START
+     - A frame started
+   * - 9
+     - BAND_ABANDON
+     - A band was abandoned
+   * - 10
+     - SUB_RETIRE
+     - A submission ID entered the retire FIFO
+
+5.7 Counters
+------------
+
+Counters are 32 bits, read-only, saturate at their maximum, and are cleared
+by reset and by COUNTER_CLEAR. Byte counts are 64 bits as a LO and HI pair,
+read LO first. The global counters are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x200
+     - FRAMES
+     - Frame starts
+   * - 0x204
+     - POSE_DROPS
+     - Poses dropped from a full queue
+   * - 0x208
+     - SUB_DROPS
+     - Submissions dropped from a full queue
+   * - 0x20C
+     - STALE_LATCHES
+     - Latches at which no pose was due
+   * - 0x210
+     - TIMING_ERRORS
+     - Timing errors of section 10
+   * - 0x214
+     - FRAME_RESTARTS
+     - Early vsyncs
+   * - 0x218
+     - LATCH_LAST
+     - Cycles from the latest completed slice latch to its first pixel
+   * - 0x21C
+     - LATCH_MAX
+     - Largest LATCH_LAST value since clear
+   * - 0x220, 0x224
+     - MESH_BYTES_LO, HI
+     - Mesh bytes read in the last complete frame, both eyes
+   * - 0x228, 0x22C
+     - FIRST_ERR_ADDR_LO, HI
+     - Address of the first failing texel fill since clear; HI [31] valid,
+       [7:0] address bits 39:32
+   * - 0x230
+     - MESH_ERRORS
+     - Mesh beats with an error response
+   * - 0x234
+     - LATCHES
+     - Slice latches
+   * - 0x238
+     - RETIRE_LOST
+     - Retired IDs lost to a full retire FIFO
+
+Each eye has the counters below at base 0x300 (eye 0) and 0x340 (eye 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - +0x00
+     - UNDERFLOW_LINES
+     - Lines sent black while a buffer was in use
+   * - +0x04
+     - ABANDONED_BANDS
+     - Bands abandoned (two per abandonment)
+   * - +0x08
+     - STEP_STALLS
+     - Pixel pairs split into two requests
+   * - +0x0C
+     - TAG_STALLS
+     - Cycles the tag unit held back a ready pixel pair
+   * - +0x10
+     - WALK_IDLE
+     - Cycles the walker had a free band buffer but no pair to send
+   * - +0x14, +0x18
+     - FRAME_BYTES_LO, HI
+     - Texel bytes read for this eye in the last complete frame
+   * - +0x1C
+     - FILL_ERRORS
+     - Texel fills completed with an error
+   * - +0x20
+     - LINES_SENT
+     - Active lines sent, black or not
+
+A frame is complete at the next frame start, when FRAME_BYTES and MESH_BYTES
+take the count of the frame just ended. Bytes are counted per accepted read
+beat, 64 bytes each.
+
+6. Memory Formats
+=================
+
+6.1 Eye Buffers
+---------------
+
+An eye buffer is stored in tiles of 4x4 texels. The tile at tile column tx
+and tile row ty starts at byte address base + ty x pitch + tx x B, where B is
+64 bytes for the 32-bit formats and 128 bytes for RGBA16F. Inside a tile the
+texel at (x mod 4, y mod 4) starts at byte ((y mod 4) x 4 + (x mod 4)) x P,
+where P is 4 or 8 bytes per texel. An RGBA16F tile is one two-beat burst whose
+first beat holds texel rows 0 and 1. Memory is little-endian.
+
+The texel formats and their conversion to 16-bit linear components are given
+below. Alpha is read and ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Layout of one texel
+     - Conversion of component v
+   * - RGBA8 UNORM
+     - byte 0 red, 1 green, 2 blue, 3 alpha
+     - v x 257
+   * - RGBA8 sRGB
+     - as RGBA8 UNORM
+     - SRGB[v] of section 9.13
+   * - RGB10A2
+     - 32-bit word, [9:0] red, [19:10] green, [29:20] blue, [31:30] alpha
+     - v x 64 + (v >> 4)
+   * - RGBA16F
+     - half floats, bytes 0 and 1 red, 2 and 3 green, 4 and 5 blue
+     - section 9.13
+
+6.2 Distortion Mesh
+-------------------
+
+Each eye's mesh is a grid of vertices spaced by the cell size C (16, 32 or 64
+pixels). Vertex (c, r) lies on output pixel (c x C, r x C). A mesh for an
+active area of W by H pixels has ceil(W/C) + 1 columns and ceil(H/C) + 1
+rows. Row r starts at MESH_BASE + r x MESH_STRIDE, and vertex c of the row
+occupies 16 bytes at offset 16 x c. The vertex record is given below. Each
+direction component is a signed 16-bit mesh unit that KMESH maps to the eye's
+tangent space.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0, 1
+     - Red direction x
+   * - 2, 3
+     - Red direction y
+   * - 4, 5
+     - Green direction x
+   * - 6, 7
+     - Green direction y
+   * - 8, 9
+     - Blue direction x
+   * - 10, 11
+     - Blue direction y
+   * - 12 to 15
+     - Ignored
+
+The engine reads each mesh row once per frame, after that frame's start, in
+bursts of at most 16 beats that never cross a 4 KB boundary. A beat that
+returns an error response makes its four vertices invalid for that frame.
+
+7. Video Output
+===============
+
+Each beat carries PIX_PER_CLK pixels. Pixel p of the beat is
+``tdata[30p+29:30p]`` and lies left of pixel p+1. A pixel holds red in bits
+29:20, green in 19:10 and blue in 9:0. Every line carries exactly
+ACTIVE_WIDTH / PIX_PER_CLK beats, with ``tlast`` on the last beat. ``tuser``
+is set on the first beat of the first active line of each frame and on no
+other beat. ``tdata``, ``tuser`` and ``tlast`` hold while ``tvalid`` is high
+and ``tready`` is low, and ``tvalid`` does not fall before the beat is taken.
+
+Active line a of a frame is sent after the line-start pulse of display line
+FIRST_ACTIVE + a, counting the vsync line as 0. The first beat is offered in
+the cycle after the pulse at the earliest. Both streams send the same lines
+and are independent in their handshakes.
+
+While the engine is disabled the streams send nothing. While it is enabled
+without a buffer in use every active line is sent black with full framing.
+
+8. Frame, Slice and Band Timing
+===============================
+
+8.1 Display Timing
+------------------
+
+A ``disp_vsync`` pulse starts a frame and is treated as the line-start pulse
+of display line 0, whether or not ``disp_line_start`` is high in the same
+cycle. Each further ``disp_line_start`` pulse starts the next display line.
+LINE_PERIOD is measured between consecutive line starts of any kind.
+
+8.2 Frame Start
+---------------
+
+A frame starts at every vsync. In that cycle the engine does the following,
+in order:
+
+1. Copies the frame-shadowed registers (F).
+2. If submissions are pending, takes the newest as the buffer in use, retires
+   the older pending entries and the previous buffer in use (section 5.4), and
+   clears every cache line of both eyes. Otherwise it keeps the buffer in use.
+3. For each eye with a mesh swap pending, copies the mesh registers (M) and
+   marks the mesh valid. A swap requested in the frame-start cycle applies at
+   the next frame start.
+4. Counts the frame in FRAMES, sets FRAME_START, and snapshots the byte
+   counters.
+5. Checks the display timing: if the first active line starts less than
+   FRAME_LEAD cycles after the vsync, a timing error is counted when that line
+   starts.
+
+While the enable in effect is clear, or an eye has no valid mesh, the engine
+fetches nothing and the eye's lines follow section 7. Band rendering of a frame
+starts after its frame start, and the mesh rows of a frame are fetched only
+after its frame start.
+
+8.3 Slices and Latch Points
+---------------------------
+
+The active lines are cut into slices of SLICE_LINES lines (S), so slice k
+holds active lines k x S to min((k+1) x S, ACTIVE_HEIGHT) - 1. The line
+period P used for a frame is the LINE_PERIOD value at its frame start. The
+latch of slice k fires in the cycle
+
+  t_vsync + max(1, (FIRST_ACTIVE + k x S) x P - L_k)
+
+where t_vsync is the cycle of the frame's vsync, and L_0 is LATCH_LEAD0 and
+L_k for k > 0 is LATCH_LEAD. Latches fire in slice order. A latch that falls
+due while the homography of the previous latch is still being computed fires
+when that computation ends. A latch that has not fired by the start of the
+slice's first line still fires, late, and is counted normally.
+
+8.4 Pose Selection
+------------------
+
+At a latch at time base value T the engine selects, among the pose-queue
+entries, the most recently pushed one whose timestamp is at most T. The
+selected entry and every entry pushed before it leave the queue, and the
+selected pose becomes the latched pose. When no entry qualifies the previous
+latched pose is kept, and the latch counts in STALE_LATCHES and sets
+STALE_LATCH. After reset the latched pose is the identity (qw = 2^30, every
+other field zero). The latch also copies the slice-shadowed registers (S) and
+counts in LATCHES.
+
+A pose pushed in the cycle of a latch is not seen by that latch. When the
+queue is full in that cycle, the latch removes its entries first and the push
+uses the space freed. A pose is dropped only if the queue is still full after
+the latch.
+
+LATCH_LAST is the number of cycles from a slice's latch to the cycle in which
+the first beat of the slice's first line is taken on the left-eye stream.
+
+8.5 Bands and Underflow
+-----------------------
+
+Each eye renders its frame in bands of four active lines, numbered from 0 at
+the top. Two band buffers per eye hold rendered bands. Band b of a frame is
+rendered after its frame start, into buffer b mod 2, and only when that buffer
+has been freed. A buffer is freed when the last line of its band has been sent
+or when its band is abandoned. The bands of a slice are rendered only after
+that slice's latch.
+
+When active line a starts and band a >> 2 is complete, the line is sent from
+the band buffer. When the band is not complete, the line is sent black, is
+counted in UNDERFLOW_LINES and sets UNDERFLOW0 or UNDERFLOW1. A band that
+completes later serves its remaining lines normally.
+
+When the last line of band b starts and band b is still incomplete, bands b
+and b+1 are abandoned: the remaining lines of both are sent black and counted
+as underflows, both buffers are freed at once, the rendering restarts at band
+b+2, and ABANDONED_BANDS counts two.
+
+8.6 Line Start During a Line
+----------------------------
+
+When a line-start pulse arrives while the previous line is still being sent,
+that line is finished first, a timing error is counted, and the new line is
+sent right after it. At most one such pending line start is kept; a further
+pulse before the pending line starts is counted as a timing error and
+ignored for sending.
+
+8.7 Early Vsync
+---------------
+
+A vsync that arrives before the last active line of the current frame has
+started is an early vsync. The line being sent is finished, the rendering of
+the old frame stops and its queued work drains without output, both band
+buffers are freed, band numbering restarts at 0, FRAME_RESTARTS and a timing
+error are counted, and the new frame starts as in section 8.2. A vsync that
+arrives later than usual needs no action, because the previous frame has then
+sent all its lines.
+
+9. Arithmetic
+=============
+
+9.1 Notation
+------------
+
+All values are two's-complement integers, and every product and sum is exact
+before the rounding step that is named. The following operations are used:
+
+* rs(x, s) = floor((x + 2^(s-1)) / 2^s) for s > 0, rounding half up.
+* fl(x, s) = floor(x / 2^s), an arithmetic shift right.
+* sat(x, n) clamps x to [-2^(n-1), 2^(n-1) - 1].
+* Q m.n is a signed value of m + n bits with n fraction bits.
+
+9.2 Relative Rotation
+---------------------
+
+Let r = (rw, rx, ry, rz) be the render pose quaternion of the buffer in use
+and d = (dw, dx, dy, dz) the latched pose quaternion, all Q2.30. The relative
+rotation q = conj(r) x d is
+
+.. code-block:: none
+
+   qw = sat(rs(rw*dw + rx*dx + ry*dy + rz*dz, 30), 32)
+   qx = sat(rs(rw*dx - rx*dw - ry*dz + rz*dy, 30), 32)
+   qy = sat(rs(rw*dy + rx*dz - ry*dw - rz*dx, 30), 32)
+   qz = sat(rs(rw*dz - rx*dy + ry*dx - rz*dw, 30), 32)
+
+9.3 Rotation Matrices
+---------------------
+
+A quaternion (w, x, y, z) in Q2.30 gives the matrix A below, Q2.30, with
+p_ab = a*b exact and ONE = 2^60.
+
+.. code-block:: none
+
+   A00 = sat(rs(ONE - 2*(p_yy + p_zz), 30), 32)
+   A01 = sat(rs(2*(p_xy - p_wz), 30), 32)
+   A02 = sat(rs(2*(p_xz + p_wy), 30), 32)
+   A10 = sat(rs(2*(p_xy + p_wz), 30), 32)
+   A11 = sat(rs(ONE - 2*(p_xx + p_zz), 30), 32)
+   A12 = sat(rs(2*(p_yz - p_wx), 30), 32)
+   A20 = sat(rs(2*(p_xz - p_wy), 30), 32)
+   A21 = sat(rs(2*(p_yz + p_wx), 30), 32)
+   A22 = sat(rs(ONE - 2*(p_xx + p_yy), 30), 32)
+
+R is this matrix for the relative rotation q, and Rr is this matrix for the
+render rotation r.
+
+9.4 Translation
+---------------
+
+Let pr and pd be the render and latched head positions, Q8.24, and e the
+eye's EYE_OFS vector. The translation t is the render eye centre minus the
+display eye centre, in the render eye frame:
+
+.. code-block:: none
+
+   dp_i = sat(pr_i - pd_i, 32)
+   u_i  = sat(rs(Rr0i*dp_0 + Rr1i*dp_1 + Rr2i*dp_2, 30), 32)
+   re_i = sat(rs(Ri0*e_0 + Ri1*e_1 + Ri2*e_2, 30), 32)
+   t_i  = sat(u_i + e_i - re_i, 32)
+
+All of u, re and t are Q8.24. Note that u uses the transpose of Rr.
+
+9.5 Plane Term and Homography
+-----------------------------
+
+With n the PLANE_N vector (Q2.30) and g the PLANE_INV_DIST value (Q8.24), and
+K the eye's KMESH matrix:
+
+.. code-block:: none
+
+   m_j  = sat(rs(n_j * g, 30), 32)                          Q8.24
+   M_ij = sat(R_ij - rs(t_i * m_j, 18), 32)                 Q2.30
+   N_ij = sat(rs(M_i0*K_0j + M_i1*K_1j + M_i2*K_2j, 30), 32)
+   H_0j = sat(rs(fx*N_0j + cx*N_2j, 28), 32)
+   H_1j = sat(rs(fy*N_1j + cy*N_2j, 28), 32)
+   H_2j = N_2j
+
+for i, j in 0..2, where fx, fy, cx and cy are SRC_FX, SRC_FY, SRC_CX and
+SRC_CY. Column j of N keeps the LSB of column j of K. In H, entries H_00,
+H_01, H_10 and H_11 have an LSB of 2^-28 texel per mesh unit, H_02 and H_12
+are Q16.16 texels, H_20 and H_21 have an LSB of 2^-40, and H_22 is Q4.28. The
+matrix is M = R - t m^T, so H = K_src (R - t n^T / d) K_mesh^-1 with the
+focal plane at distance d along n.
+
+9.6 Corner Directions
+---------------------
+
+The block corners of a band lie at output pixels (16 i, 4 b) and (16 i, 4 b +
+4) for i = 0 to ACTIVE_WIDTH / 16. For a corner at (x, y), cell size C = 2^k
+and one direction component of one channel, with v(c, r) that component of
+vertex (c, r):
+
+.. code-block:: none
+
+   cx = x >> k      fx = x & (C-1)
+   cy = y >> k      fy = y & (C-1)
+   S  = v(cx,cy)*(C-fx)*(C-fy) + v(cx+1,cy)*fx*(C-fy)
+      + v(cx,cy+1)*(C-fx)*fy   + v(cx+1,cy+1)*fx*fy
+   D  = rs(S, 2k - 4)
+
+D is a signed 20-bit value with 4 fraction bits. A vertex whose weight is
+zero is not read, and its validity does not matter. The corner direction is
+valid for a channel when every vertex with a nonzero weight is valid.
+
+9.7 Corner Projection
+---------------------
+
+For a corner channel with direction (Dx, Dy):
+
+.. code-block:: none
+
+   X = H00*Dx + H01*Dy + H02 * 2^16       LSB 2^-32 texel
+   Y = H10*Dx + H11*Dy + H12 * 2^16       LSB 2^-32 texel
+   W = H20*Dx + H21*Dy + H22 * 2^16       LSB 2^-44
+
+The corner is valid when its direction is valid and 2^40 < W < 2^48, that
+is, when w lies between 1/16 and 16. An invalid corner has u = v = 0. For a
+valid corner let b be the index of the most significant one of W and s = 47 -
+b, so that s is 0 to 7. Then
+
+.. code-block:: none
+
+   Wn = W << s                      in [2^47, 2^48)
+   Wm = Wn >> 24                    24 bits, in [2^23, 2^24)
+   y2 = RECIP(Wm)                   section 9.8
+   Xr = sat(rs(X, 16), 32)
+   Yr = sat(rs(Y, 16), 32)
+   u  = sat(rs(Xr * y2, 37 - s), 28)
+   v  = sat(rs(Yr * y2, 37 - s), 28)
+
+u and v are the corner's source coordinates, Q16.12 texels.
+
+9.8 Reciprocal
+--------------
+
+RECIP takes Wm, 24 bits in [2^23, 2^24), and returns about 2^53 / Wm:
+
+.. code-block:: none
+
+   idx = (Wm >> 15) & 255
+   y0  = SEED[idx]                              16 bits
+   e1  = (2^40 - Wm*y0) >> 20
+   y1  = (y0 * e1) >> 11
+   e2  = (2^48 - Wm*y1) >> 18
+   y2  = (y1 * e2) >> 23
+
+SEED[i] = floor((2^26 + 513 + 2i) / (1026 + 4i)) for i = 0 to 255, which is
+2^25 / (513 + 2i) rounded half up. Every shift is a floor, and every
+difference is positive.
+
+9.9 Pixel Coordinates
+---------------------
+
+Block i of band b covers pixels 16 i to 16 i + 15 of lines 4 b to 4 b + 3.
+With the corner coordinates c00 = (16 i, 4 b), c10 = (16 i + 16, 4 b), c01 =
+(16 i, 4 b + 4) and c11 = (16 i + 16, 4 b + 4), pixel (16 i + a, 4 b + j)
+has, per channel and per coordinate,
+
+.. code-block:: none
+
+   P = (16-a)*(4-j)*c00 + a*(4-j)*c10 + (16-a)*j*c01 + a*j*c11
+   coordinate = rs(P, 10)
+
+The result is a signed 24-bit Q16.8 texel coordinate. A pixel channel is
+invalid when any of its four corners is invalid for that channel. An integer
+coordinate value names the centre of a texel.
+
+9.10 Edge Fade
+--------------
+
+With buffer width Wb and height Hb in texels, FADE_GAIN G and pixel channel
+coordinates (u, v) in Q16.8:
+
+.. code-block:: none
+
+   dist = min(u, v, (Wb-1)*256 - u, (Hb-1)*256 - v)
+   fade = 256                                  when G = 0
+   fade = min(256, max(0, fl(dist * G, 16)))   otherwise
+
+A gain of 2^16 / F fades over F texels from the buffer edge.
+
+9.11 Footprint
+--------------
+
+For a pixel channel with coordinates (u, v), x0 = fl(u, 8), fx = u & 255,
+y0 = fl(v, 8) and fy = v & 255. The footprint is the four texels below with
+their weights.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Texel
+     - Weight
+   * - (x0, y0)
+     - (256 - fx) (256 - fy)
+   * - (x0 + 1, y0)
+     - fx (256 - fy)
+   * - (x0, y0 + 1)
+     - (256 - fx) fy
+   * - (x0 + 1, y0 + 1)
+     - fx fy
+
+A texel is outside when x < 0, x >= Wb, y < 0 or y >= Hb. A texel is read
+from memory only when its weight is nonzero, it is inside, and the pixel
+channel is valid. An outside texel takes the border color. A texel with zero
+weight contributes nothing.
+
+A pixel pair is split into two requests, one per pixel, when in any valid
+channel the texels with nonzero weight of both pixels together span more
+than 4 texels in x or in y. Each split counts once in STEP_STALLS. A split
+pair gives the same pixels as an unsplit one.
+
+9.12 Filter and Output
+----------------------
+
+Per pixel channel, with the 16-bit linear texels t00, t10, t01 and t11 of the
+footprint and the border color component in 16 bits, bc = (c << 6) + (c >> 4)
+for the 10-bit BORDER_COLOR field c:
+
+.. code-block:: none
+
+   top = t00*(256-fx) + t10*fx
+   bot = t01*(256-fx) + t11*fx
+   f   = rs(top*(256-fy) + bot*fy, 16)
+   g   = rs(f * fade, 8)                     valid channel
+   g   = bc                                  invalid channel
+   o   = min(1023, (g + 32) >> 6)
+
+o is the 10-bit output component.
+
+9.13 Texel Conversion
+---------------------
+
+SRGB[v] = round(65535 x L(v / 255)) for v = 0 to 255, where L(c) = c / 12.92
+for c <= 0.04045 and ((c + 0.055) / 1.055)^2.4 otherwise, computed in double
+precision and rounded half up.
+
+An RGBA16F component with sign s, exponent e and mantissa m converts as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - s = 1
+     - 0
+   * - e = 31, m = 0
+     - 65535
+   * - e = 31, m != 0
+     - 0
+   * - e = 0
+     - rs(m, 8)
+   * - 1 <= e <= 8
+     - rs(1024 + m, 9 - e)
+   * - 9 <= e <= 30
+     - min(65535, (1024 + m) << (e - 9))
+
+10. Memory Port
+===============
+
+The engine issues two kinds of reads: texel tiles (one beat, or two beats for
+RGBA16F, at the tile address of section 6.1) and mesh rows (section 6.2).
+ARSIZE is always 64 bytes and ARBURST is INCR. No burst crosses a 4 KB
+boundary. At most OUTSTANDING reads are in flight, and ARID is the tracker
+entry number modulo 256, so with OUTSTANDING of 512 two reads can share an ID
+and their data returns in issue order, as AXI requires. ``axi_rready`` is
+high whenever the engine is out of reset. Data of different IDs may
+interleave beat by beat.
+
+Mesh reads take priority over texel reads, and the two eyes alternate among
+texel reads. The order of reads is otherwise free. A tile is read again only
+after it has left the cache, so the texel bytes of a frame are at least 64
+bytes (128 for RGBA16F) times the unique tiles the frame touches.
+
+A texel read with SLVERR or DECERR on any beat fills the whole cache line
+with the eye's border color, counts in FILL_ERRORS, sets FILL_ERROR and
+records FIRST_ERR_ADDR if none is recorded. Requests already waiting for that
+line read the border color, and no later lookup hits it, so the tile is read
+again when it is next needed. A mesh beat with an error response makes its
+vertices invalid, counts in MESH_ERRORS and sets MESH_ERROR.
+
+11. Errors and Mode Changes
+===========================
+
+The response to each error and mode change is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Observable result
+   * - Texel fill error on any beat
+     - Line filled with border color, FILL_ERRORS, FIRST_ERR_ADDR, FILL_ERROR
+   * - Mesh fetch error
+     - Vertices invalid for the frame, affected pixels border color,
+       MESH_ERRORS, MESH_ERROR
+   * - Band not complete at a line start
+     - Black line with full framing, UNDERFLOW_LINES, UNDERFLOW bit
+   * - Band still incomplete at its last line
+     - Bands b and b+1 abandoned, ABANDONED_BANDS += 2, BAND_ABANDON
+   * - No pose due at a latch
+     - Previous pose kept, STALE_LATCHES, STALE_LATCH
+   * - Pose pushed to a full queue
+     - Oldest entry dropped, POSE_DROPS, POSE_DROP
+   * - Submission to a full queue
+     - Oldest pending entry dropped and retired, SUB_DROPS, SUB_DROP
+   * - Misaligned submission
+     - PSLVERR, queue unchanged
+   * - No buffer submitted yet
+     - Black lines with full framing while enabled
+   * - Enable or disable
+     - At the next frame start; streams idle while disabled
+   * - Mesh swap requested mid-frame
+     - New mesh at the next frame start
+   * - Register write mid-slice
+     - Slice-shadowed values apply at the next latch
+   * - First active line less than FRAME_LEAD after vsync
+     - TIMING_ERRORS, TIMING_ERROR; top lines may underflow
+   * - Line start while a line is still sent
+     - Line finished first, TIMING_ERRORS, TIMING_ERROR
+   * - Early vsync
+     - Line finished, frame restarted, FRAME_RESTARTS, TIMING_ERRORS
+   * - Unmapped APB address
+     - PSLVERR, reads return zero
+
+12. Ordering
+============
+
+Where requests meet on one register or resource the outcome is fixed as
+follows:
+
+* A status event and a W1C write of its bit in the same cycle leave the bit
+  set.
+* A counter event and a COUNTER_CLEAR write in the same cycle leave the
+  counter at zero.
+* A pose push and a latch in the same cycle: the latch acts first (section
+  8.4).
+* A submission and a frame start in the same cycle: the frame start acts
+  first, so the new submission stays pending for the next frame start.
+* A mesh swap request in the frame-start cycle applies at the next frame
+  start.
+* Two reads with the same ARID return in issue order. Reads of different IDs
+  return in any order.
+* The order in which the tag unit issues misses is free. The texel data
+  filtered for a pixel is always the data of the tile at that pixel's
+  coordinates in the buffer in use for that frame.
