@@ -191,3 +191,22 @@ The band store holds two bands of four lines by MAX_WIDTH pixels in one
 owns the buffer, so a write of an abandoned band cannot land in the band that
 reuses its buffer. The abandoned band's queued requests still pass the tag
 unit and filter and return their references, but their writes are dropped.
+
+6. Cache Sizing
+===============
+
+A 4-line band at scale 1.2 covers 4.8 source rows, and its bilinear footprint
+touches about 2.2 tile rows. The tile row shared with the next band is reused
+only if it stays cached across the whole width. At 2,880 pixels and up to 15
+degrees that row is 860 to 1,300 lines, plus 300 to 400 lines in flight or
+referenced. Chromatic aberration widens the shared region: with a vertical
+spread of s texels between the red and blue footprints it grows to about
+864 (2 + s/2) lines.
+
+CACHE_LINES therefore defaults to 8,192 lines per eye, which holds the shared
+rows for a vertical spread of about 12 texels at 2,880 pixels. A 4,096-line
+cache holds them only up to a spread of about 2 texels, and a lens with a
+spread of 8 texels would read the shared rows twice, about 1.5 times the
+unique lines and above the port's peak in the top bands at 15 degrees of
+pitch. The smaller caches of the parameter sweep are built and tested, and
+their overfetch is reported rather than held to the target.

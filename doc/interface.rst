@@ -53,8 +53,8 @@ builds, passes lint and runs the top-level tests.
      - 64, 256, 512
      - AXI reads in flight
    * - CACHE_LINES
-     - 4096
-     - 256, 512, 1024, 4096
+     - 8192
+     - 256, 512, 1024, 4096, 8192
      - Cache lines (texel tiles) per eye
    * - REQ_DEPTH
      - 1024
