@@ -90,7 +90,7 @@ All ports are synchronous to ``clk``. The table below lists them.
    * - apb_paddr
      - in
      - 12
-     - Byte address, bits 1:0 ignored
+     - Byte address, word-aligned
    * - apb_pwdata
      - in
      - 32
@@ -220,11 +220,13 @@ is released.
 ----------------
 
 Registers are 32 bits wide at word-aligned byte addresses. An APB transfer
-completes without wait states once the engine is out of reset. Byte strobes
+completes without wait states once the engine is out of reset, except for one
+wait state in the first cycle after the reset is released. PPROT is ignored. Byte strobes
 apply to read-write registers. A write to a command register acts whatever its
 strobes. A read of a write-only register returns zero. Writes to read-only
 registers are ignored without error. An access to an address that is not
-listed completes with ``apb_pslverr`` high, and a read of it returns zero.
+listed or not word-aligned completes with ``apb_pslverr`` high, and a read
+of it returns zero.
 
 Read-write registers marked F are frame-shadowed: the value in effect is
 copied from the register at each frame start. Registers marked S are
@@ -475,7 +477,9 @@ happens in three cases:
 * At a frame start that takes a new buffer, the buffer in use until then is
   retired after the discarded entries.
 
-Each retirement sets IRQ_STATUS bit SUB_RETIRE. When the retire FIFO is full a
+Each retirement sets IRQ_STATUS bit SUB_RETIRE. A RETIRE_ID read that pops
+an entry frees its place before retirements of the same cycle are added.
+RETIRE_ID and CURRENT_ID read an ID of zero when not valid. When the retire FIFO is full a
 further ID is lost and counted in RETIRE_LOST.
 
 5.5 Per-Eye Registers
@@ -596,7 +600,8 @@ any bit of IRQ_STATUS and IRQ_ENABLE are both set.
 ------------
 
 Counters are 32 bits, read-only, saturate at their maximum, and are cleared
-by reset and by COUNTER_CLEAR. Byte counts are 64 bits as a LO and HI pair,
+by reset and by COUNTER_CLEAR, which also clears LATCH_LAST, LATCH_MAX and
+FIRST_ERR_ADDR. Byte counts are 64 bits as a LO and HI pair,
 read LO first. The global counters are listed below.
 
 .. list-table::
@@ -619,7 +624,8 @@ read LO first. The global counters are listed below.
      - Latches at which no pose was due
    * - 0x210
      - TIMING_ERRORS
-     - Timing errors of section 10
+     - Timing errors of sections 8.2, 8.6 and 8.7; events of one cycle count
+       once
    * - 0x214
      - FRAME_RESTARTS
      - Early vsyncs
@@ -681,7 +687,9 @@ Each eye has the counters below at base 0x300 (eye 0) and 0x340 (eye 1).
 
 A frame is complete at the next frame start, when FRAME_BYTES and MESH_BYTES
 take the count of the frame just ended. Bytes are counted per accepted read
-beat, 64 bytes each.
+beat, 64 bytes each, and a beat in the frame-start cycle counts toward the new
+frame. The HI half of a byte counter reads the snapshot directly, with no
+capture on the LO read, and the snapshot changes only at a frame start.
 
 6. Memory Formats
 =================
@@ -781,13 +789,17 @@ without a buffer in use every active line is sent black with full framing.
 A ``disp_vsync`` pulse starts a frame and is treated as the line-start pulse
 of display line 0, whether or not ``disp_line_start`` is high in the same
 cycle. Each further ``disp_line_start`` pulse starts the next display line.
-LINE_PERIOD is measured between consecutive line starts of any kind.
+LINE_PERIOD is measured between consecutive line starts of any kind and is
+updated two cycles after the pulse. The engine sees a line start three cycles
+after its pulse at the port, and the first beat of a line is offered no
+earlier than that.
 
 8.2 Frame Start
 ---------------
 
-A frame starts at every vsync. In that cycle the engine does the following,
-in order:
+A frame starts at every vsync. The frame start is registered, so it acts in
+the cycle after ``disp_vsync`` is high at the port. In that cycle the engine
+does the following, in order:
 
 1. Copies the frame-shadowed registers (F).
 2. If submissions are pending, takes the newest as the buffer in use, retires
@@ -802,8 +814,11 @@ in order:
    FRAME_LEAD cycles after the vsync, a timing error is counted when that line
    starts.
 
-While the enable in effect is clear, or an eye has no valid mesh, the engine
-fetches nothing and the eye's lines follow section 7. Band rendering of a frame
+While the enable in effect is clear the engine fetches nothing, fires no
+latch and sends nothing. An eye that is enabled without a buffer in use or
+without a valid mesh renders nothing and sends every active line black with
+full framing, and these lines do not count as underflows. FRAMES counts every
+vsync after reset, whether or not the engine is enabled. Band rendering of a frame
 starts after its frame start, and the mesh rows of a frame are fetched only
 after its frame start.
 
@@ -815,10 +830,20 @@ holds active lines k x S to min((k+1) x S, ACTIVE_HEIGHT) - 1. The line
 period P used for a frame is the LINE_PERIOD value at its frame start. The
 latch of slice k fires in the cycle
 
-  t_vsync + max(1, (FIRST_ACTIVE + k x S) x P - L_k)
+  t_vsync + max(9, (FIRST_ACTIVE + k x S) x P - L_k)
 
-where t_vsync is the cycle of the frame's vsync, and L_0 is LATCH_LEAD0 and
-L_k for k > 0 is LATCH_LEAD. Latches fire in slice order. A latch that falls
+where t_vsync is the cycle in which ``disp_vsync`` is high at the port, L_0
+is LATCH_LEAD0 and L_k for k > 0 is LATCH_LEAD, and P is the LINE_PERIOD
+value held at the frame start, which excludes the vsync's own line start. The
+minimum of 9 cycles covers the frame-start copy and the latch arithmetic. Latches fire in slice order, and only while the enable in effect is set.
+At the first frame after reset LINE_PERIOD is still zero, so slice 0 latches
+at t_vsync + 9 and the later slices follow as soon as the homography is free.
+A latch fires at the earliest one cycle after the previous homography ends.
+The homography starts one cycle after the latch, so it reads the new pose and
+slice configuration. At most four latches wait for their first pixel at a
+time for the LATCH_LAST measurement, a further latch is not measured, and a
+latch that fires after its slice's first beat has been taken is not
+measured. A latch that falls
 due while the homography of the previous latch is still being computed fires
 when that computation ends. A latch that has not fired by the start of the
 slice's first line still fires, late, and is counted normally.
@@ -1093,9 +1118,10 @@ from memory only when its weight is nonzero, it is inside, and the pixel
 channel is valid. An outside texel takes the border color. A texel with zero
 weight contributes nothing.
 
-A pixel pair is split into two requests, one per pixel, when in any valid
-channel the texels with nonzero weight of both pixels together span more
-than 4 texels in x or in y. Each split counts once in STEP_STALLS. A split
+A pixel pair is pixels 2m and 2m + 1 of one line, for every PIX_PER_CLK. A
+pair is split into two requests, one per pixel, when in any valid channel
+the texels with nonzero weight of both pixels together, inside or outside the
+buffer, span more than 4 texels in x or in y. Each split counts once in STEP_STALLS. A split
 pair gives the same pixels as an unsplit one.
 
 9.12 Filter and Output
@@ -1158,8 +1184,9 @@ interleave beat by beat.
 
 Mesh reads take priority over texel reads, and the two eyes alternate among
 texel reads. The order of reads is otherwise free. A tile is read again only
-after it has left the cache, so the texel bytes of a frame are at least 64
-bytes (128 for RGBA16F) times the unique tiles the frame touches.
+after it has left the cache. In a frame that starts with a cleared cache the
+texel bytes are therefore at least 64 bytes (128 for RGBA16F) times the
+unique tiles the frame touches.
 
 A texel read with SLVERR or DECERR on any beat fills the whole cache line
 with the eye's border color, counts in FILL_ERRORS, sets FILL_ERROR and

@@ -1,0 +1,93 @@
+# =============================================================================
+# Makefile: lint, test, elaboration, models, mutants and synthesis
+# =============================================================================
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+NPROC          := $(shell nproc)
+VERILATOR      ?= verilator
+VERILATOR_JOBS ?= 2
+TEST_JOBS      ?= $(shell echo $$(( $(NPROC) > 2 ? $(NPROC) / 2 : 1 )))
+TESTS          ?=
+
+WAIVERS := rtl/bat_lint_waivers.vlt
+
+# =============================================================================
+# Common Verilator flags
+# =============================================================================
+VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert \
+                   --x-assign unique --x-initial unique \
+                   -CFLAGS -O2 --prefix Vtb -o Vtb $(WAIVERS)
+
+.PHONY: all lint test elab model mutants synth synth-unit pnr clean FORCE
+
+all: lint test elab
+
+# =============================================================================
+# Static checks
+# =============================================================================
+lint:
+	scripts/lint.sh
+
+elab:
+	scripts/elab.sh
+
+# =============================================================================
+# Simulation
+# =============================================================================
+# A test binary is rebuilt on every call, Verilator skips unchanged sources.
+build/%/Vtb: FORCE
+	@testf=""; \
+	for candidate in dv/unit/$*/test.f dv/top/$*/test.f; do \
+	  if [ -f "$$candidate" ]; then testf=$$candidate; break; fi; \
+	done; \
+	if [ -z "$$testf" ]; then echo "no test.f for test $*" >&2; exit 1; fi; \
+	mkdir -p build/$*; \
+	$(VERILATOR) $(VERILATOR_FLAGS) -Mdir build/$* -f $$testf > build/$*/build.log 2>&1 \
+	  || { tail -n 40 build/$*/build.log >&2; echo "build of $* failed" >&2; exit 1; }
+
+test:
+	python3 scripts/run_tests.py --jobs $(TEST_JOBS) $(if $(TESTS),--runs "$(TESTS)")
+
+# =============================================================================
+# Protocol models, outside CI
+# =============================================================================
+model:
+	scripts/model.sh
+
+# =============================================================================
+# Mutation runs
+# =============================================================================
+MUTANT_TABLE ?= doc/mutants.rst
+
+mutants:
+	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
+	  --jobs $(TEST_JOBS)
+
+# =============================================================================
+# Synthesis and layout, outside CI
+# =============================================================================
+FLOW_HOME ?= /opt/orfs/flow
+PNR_WORK  ?= /tmp/bat_pnr
+UNIT      ?= bat_filter
+ORFS      = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
+            BAT_ROOT=$(CURDIR) BAT_DESIGN=$(2) NUM_CORES=$(NPROC) WORK_HOME=$(PNR_WORK)/$(1)
+
+synth:
+	mkdir -p $(PNR_WORK)/bat_top
+	$(call ORFS,bat_top,bat_top) synth
+
+synth-unit:
+	mkdir -p $(PNR_WORK)/$(UNIT)
+	$(call ORFS,$(UNIT),$(UNIT)) BAT_REDUCED=1 synth
+
+pnr:
+	mkdir -p $(PNR_WORK)/$(UNIT)
+	$(call ORFS,$(UNIT),$(UNIT)) BAT_REDUCED=1
+
+clean:
+	rm -rf build
+
+FORCE:

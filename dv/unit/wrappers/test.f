@@ -1,0 +1,5 @@
+-f rtl/bat_common.f
+dv/checkers/bat_fifo_chk.sv
+dv/unit/wrappers/bat_wrappers_tb.sv
+--top-module bat_wrappers_tb
+dv/unit/wrappers/bat_wrappers_tb.cpp

@@ -1,0 +1,50 @@
+# =============================================================================
+# config.mk: OpenROAD flow settings for ASAP7
+# =============================================================================
+# Set by the project Makefile: BAT_ROOT (repository), BAT_DESIGN (top module),
+# BAT_REDUCED (1 for a unit at reduced size) and BAT_PARAMS (name value pairs).
+
+BAT_ROOT   ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BAT_DESIGN ?= bat_top
+BAT_PARAMS ?=
+
+export PLATFORM          = asap7
+export DESIGN_NAME       = $(BAT_DESIGN)
+export DESIGN_NICKNAME   = $(BAT_DESIGN)
+
+# =============================================================================
+# Sources
+# =============================================================================
+BAT_COMMON_FILES := $(shell grep -v '^[[:space:]]*$$' $(BAT_ROOT)/rtl/bat_common.f)
+BAT_UNIT_FILES   := $(shell grep -v -e '^[[:space:]]*-' -e '^[[:space:]]*$$' $(BAT_ROOT)/rtl/bat_top.f)
+
+export VERILOG_FILES      = $(addprefix $(BAT_ROOT)/,$(BAT_COMMON_FILES) $(BAT_UNIT_FILES))
+export SDC_FILE           = $(BAT_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export VERILOG_TOP_PARAMS = $(BAT_PARAMS)
+
+# =============================================================================
+# Corners and libraries
+# =============================================================================
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# An empty adder map keeps the generic adder mapping of the frontend
+export ADDER_MAP_FILE :=
+
+# =============================================================================
+# Macros
+# =============================================================================
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
