@@ -1,0 +1,10 @@
+-f rtl/bat_common.f
+rtl/bat_pose_queue.sv
+rtl/bat_sub_queue.sv
+rtl/bat_counters.sv
+rtl/bat_regs.sv
+dv/checkers/bat_regs_chk.sv
+dv/unit/regs/bat_regs_tb.sv
+--top-module bat_regs_tb
+-CFLAGS -I../../sw
+dv/unit/regs/bat_regs_tb.cpp

@@ -1,0 +1,7 @@
+-f rtl/bat_common.f
+rtl/bat_seq.sv
+dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_seq_chk.sv
+dv/unit/seq/bat_seq_tb.sv
+--top-module bat_seq_tb
+dv/unit/seq/bat_seq_tb.cpp
