@@ -1,0 +1,161 @@
+// =============================================================================
+// bat_hom_chk.sv: homography sequencing and buffer rule checks
+// =============================================================================
+
+module bat_hom_chk
+  import bat_pkg::*;
+  import bat_hom_seq_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  seq_homography_start,
+    input logic                                  seq_homography_frame_start,
+    input logic                                  homography_seq_busy,
+    input logic      [NUM_EYES-1:0][SLICE_W-1:0] walk_homography_slice,
+    input logic      [NUM_EYES-1:0]              walk_homography_slice_valid,
+    input bat_hbuf_t [NUM_EYES-1:0][        1:0] homography_hbuf,
+    input logic                                  start_take,
+    input hom_step_t                             step_s1,
+    input logic                                  write_enable,
+    input hom_reg_e                              write_dest,
+    input logic      [NUM_EYES-1:0]              store_pending_q
+);
+
+  localparam int RUN_CYCLES = NUM_STEPS + STEP_LATENCY;
+
+  // ===========================================================================
+  // Sequencer handshake
+  // ===========================================================================
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_homography_start |-> !homography_seq_busy);
+
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |=> homography_seq_busy);
+
+  a_frame_start_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_homography_frame_start && !seq_homography_start |=> !homography_seq_busy);
+
+  // ===========================================================================
+  // Buffers
+  // ===========================================================================
+  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_eye
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+      a_frame_start_invalidates :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        seq_homography_frame_start |=> !homography_hbuf[eye][buffer].valid);
+
+      a_buffer_parity :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        homography_hbuf[eye][buffer].valid
+        |-> homography_hbuf[eye][buffer].slice[0] == 1'(buffer));
+
+      a_no_rewrite_in_use :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        homography_hbuf[eye][buffer].valid && $past(
+          homography_hbuf[eye][buffer].valid
+      ) && $changed(
+          homography_hbuf[eye][buffer]
+      ) |-> !$past(
+          walk_homography_slice_valid[eye]
+                   && walk_homography_slice[eye] == homography_hbuf[eye][buffer].slice
+      ));
+
+      a_valid_only_by_store :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          homography_hbuf[eye][buffer]
+      ) && homography_hbuf[eye][buffer].valid |-> $past(
+          homography_seq_busy && store_pending_q[eye]
+      ));
+    end
+  end
+
+  // ===========================================================================
+  // Busy time
+  // ===========================================================================
+  // Past the fixed run length, busy lasts only while a walker holds a store
+  logic [15:0] busy_cycles_q;
+  logic [NUM_EYES-1:0] store_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_cycles_q <= '0;
+    end else if (!homography_seq_busy || start_take) begin
+      busy_cycles_q <= '0;
+    end else if (busy_cycles_q != '1) begin
+      busy_cycles_q <= busy_cycles_q + 1'b1;
+    end
+  end
+
+  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_blocked
+    logic [1:0] buffer_valid;
+    logic [1:0][SLICE_W-1:0] buffer_slice;
+
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+      assign buffer_valid[buffer] = homography_hbuf[eye][buffer].valid;
+      assign buffer_slice[buffer] = homography_hbuf[eye][buffer].slice;
+    end
+
+    assign store_blocked[eye] = store_pending_q[eye] && walk_homography_slice_valid[eye]
+                                && (buffer_valid[0] || buffer_valid[1])
+                                && ((buffer_valid[0] && walk_homography_slice[eye] == buffer_slice[0])
+                                    || (buffer_valid[1] && walk_homography_slice[eye] == buffer_slice[1]));
+  end
+
+  a_busy_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    homography_seq_busy && busy_cycles_q > 16'(RUN_CYCLES + 1) |-> store_blocked != '0
+    || $past(
+      store_blocked != '0
+  ));
+
+  // ===========================================================================
+  // Sequence hazards
+  // ===========================================================================
+  // Every register a step reads was written earlier in the same run
+  logic [NUM_REGS-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (start_take || seq_homography_frame_start) begin
+      written_q <= '0;
+    end else if (write_enable) begin
+      written_q[write_dest] <= 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < HOM_LANES; lane++) begin : g_lane
+    a_read_after_write_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      step_s1.write && step_s1.lane[lane].enable && SRC_A_REG[LANE_A_SRC[lane][step_s1.lane[lane].src_a]] >= 0
+      |-> written_q[SRC_A_REG[LANE_A_SRC[lane][step_s1.lane[lane].src_a]]]);
+
+    a_read_after_write_b :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      step_s1.write && step_s1.lane[lane].enable && SRC_B_REG[LANE_B_SRC[lane][step_s1.lane[lane].src_b]] >= 0
+      |-> written_q[SRC_B_REG[LANE_B_SRC[lane][step_s1.lane[lane].src_b]]]);
+  end
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_enable && !start_take |-> !written_q[write_dest]);
+
+endmodule
+
+bind bat_homography bat_hom_chk u_bat_hom_chk (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .seq_homography_start       (seq_homography_start),
+    .seq_homography_frame_start (seq_homography_frame_start),
+    .homography_seq_busy        (homography_seq_busy),
+    .walk_homography_slice      (walk_homography_slice),
+    .walk_homography_slice_valid(walk_homography_slice_valid),
+    .homography_hbuf            (homography_hbuf),
+    .start_take                 (start_take),
+    .step_s1                    (step_s1),
+    .write_enable               (write_enable),
+    .write_dest                 (write_dest),
+    .store_pending_q            (store_pending_q)
+);

@@ -1,0 +1,537 @@
+// =============================================================================
+// bat_homography_tb.cpp: homography unit test against the model
+// =============================================================================
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb.h"
+#include "Vtb___024root.h"
+#include "bat_hom_regs.h"
+#include "bat_hom_stimulus.h"
+#include "bat_model.h"
+#include "verilated.h"
+
+namespace {
+
+// =============================================================================
+// Port layout
+// =============================================================================
+constexpr int kNumEyes = 2;
+constexpr int kHbufW = 299;
+constexpr int kHbufValid = 298;
+constexpr int kHbufSlice = 288;
+constexpr int kPoseQw = 192;  // qw, qx, qy, qz, tx, ty, tz from the top down
+constexpr int kPlaneNormal = 1056;
+constexpr int kPlaneInvDist = 1024;
+constexpr int kEyeGeomW = 512;
+constexpr int kGeomFx = 480;
+constexpr int kGeomFy = 448;
+constexpr int kGeomCx = 416;
+constexpr int kGeomCy = 384;
+constexpr int kGeomOffset = 288;
+constexpr int kGeomKmesh = 0;
+constexpr int kSliceW = 10;
+constexpr uint64_t kComputeLimit = 200;  // cycles from start to store without a walker hold
+constexpr uint64_t kWatchdogCycles = 1000000;
+
+// =============================================================================
+// Run state
+// =============================================================================
+std::unique_ptr<VerilatedContext> context;
+std::unique_ptr<Vtb> top;
+uint64_t cycle = 0;
+int errors = 0;
+
+void fail(const std::string& what) {
+  ++errors;
+  if (errors <= 20) {
+    std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
+  }
+}
+
+struct Inputs {
+  bat_pose_t render;
+  bat_pose_t latched;
+  bat_eye_geom_t geom[kNumEyes];
+};
+
+struct Buffer {
+  bool valid = false;
+  uint32_t slice = 0;
+  int32_t h[9] = {};
+};
+
+struct Stats {
+  uint64_t computations = 0;
+  uint64_t saturated_values = 0;
+  uint64_t held_by_walker = 0;
+  uint64_t aborted = 0;
+  uint64_t resets = 0;
+  uint64_t longest = 0;
+  uint64_t registers_checked = 0;
+};
+
+// =============================================================================
+// Test bench
+// =============================================================================
+struct Bench {
+  stim::Random random;
+  Buffer expected[kNumEyes][2];
+  Stats stats;
+  uint32_t walk_slice[kNumEyes] = {0, 0};
+  bool walk_valid[kNumEyes] = {false, false};
+  bat_homography_trace_t trace[kNumEyes];
+
+  explicit Bench(uint64_t seed) : random(seed) {}
+
+  static void put_pose(VlWide<7>& port, const bat_pose_t& pose) {
+    for (int index = 0; index < 4; ++index) {
+      stim::put_bits(port, kPoseQw - 32 * index, 32, static_cast<uint32_t>(pose.q[index]));
+    }
+    for (int index = 0; index < 3; ++index) {
+      stim::put_bits(port, kPoseQw - 32 * (4 + index), 32, static_cast<uint32_t>(pose.t[index]));
+    }
+  }
+
+  void drive_inputs(const Inputs& inputs) {
+    put_pose(top->regs_homography_render_pose, inputs.render);
+    put_pose(top->regs_homography_latched_pose, inputs.latched);
+    auto& cfg = top->regs_homography_slice_cfg;
+    for (int index = 0; index < 3; ++index) {
+      stim::put_bits(cfg, kPlaneNormal + 32 * index, 32,
+                     static_cast<uint32_t>(inputs.geom[0].plane_n[index]));
+    }
+    stim::put_bits(cfg, kPlaneInvDist, 32, static_cast<uint32_t>(inputs.geom[0].plane_inv_dist));
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      const bat_eye_geom_t& geom = inputs.geom[eye];
+      int base = eye * kEyeGeomW;
+      stim::put_bits(cfg, base + kGeomFx, 32, static_cast<uint32_t>(geom.src_fx));
+      stim::put_bits(cfg, base + kGeomFy, 32, static_cast<uint32_t>(geom.src_fy));
+      stim::put_bits(cfg, base + kGeomCx, 32, static_cast<uint32_t>(geom.src_cx));
+      stim::put_bits(cfg, base + kGeomCy, 32, static_cast<uint32_t>(geom.src_cy));
+      for (int index = 0; index < 3; ++index) {
+        stim::put_bits(cfg, base + kGeomOffset + 32 * index, 32,
+                       static_cast<uint32_t>(geom.eye_ofs[index]));
+      }
+      for (int index = 0; index < 9; ++index) {
+        stim::put_bits(cfg, base + kGeomKmesh + 32 * index, 32,
+                       static_cast<uint32_t>(geom.kmesh[index]));
+      }
+    }
+  }
+
+  template <std::size_t N>
+  void scramble(VlWide<N>& port) {
+    for (std::size_t index = 0; index < N; ++index) {
+      port[index] = static_cast<uint32_t>(random.engine());
+    }
+  }
+
+  // Register values outside the reading window are scrambled
+  void drive_noise() {
+    scramble(top->regs_homography_render_pose);
+    scramble(top->regs_homography_latched_pose);
+    scramble(top->regs_homography_slice_cfg);
+  }
+
+  void drive_walkers() {
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      stim::put_bits(top->walk_homography_slice, eye * kSliceW, kSliceW, walk_slice[eye]);
+      stim::put_bits(top->walk_homography_slice_valid, eye, 1, walk_valid[eye] ? 1 : 0);
+    }
+  }
+
+  void tick() {
+    drive_walkers();
+    top->eval();
+    top->clk = 1;
+    top->eval();
+    ++cycle;
+    top->clk = 0;
+    top->seq_homography_start = 0;
+    top->seq_homography_frame_start = 0;
+    top->eval();
+    if (cycle > kWatchdogCycles) {
+      std::printf("ERROR cycle %llu: cycle watchdog expired\nFAIL homography watchdog\n",
+                  static_cast<unsigned long long>(cycle));
+      std::exit(1);
+    }
+  }
+
+  void check_buffers(const char* where) {
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      for (int buffer = 0; buffer < 2; ++buffer) {
+        int base = (eye * 2 + buffer) * kHbufW;
+        const Buffer& want = expected[eye][buffer];
+        bool valid = stim::get_bits(top->homography_hbuf, base + kHbufValid, 1) != 0;
+        std::string tag = std::string(where) + " eye " + std::to_string(eye) + " buffer " +
+                          std::to_string(buffer);
+        if (valid != want.valid) {
+          fail(tag + " valid " + std::to_string(valid) + " expected " + std::to_string(want.valid));
+          continue;
+        }
+        if (!valid) continue;
+        uint32_t slice = static_cast<uint32_t>(stim::get_bits(top->homography_hbuf, base + kHbufSlice, kSliceW));
+        if (slice != want.slice) {
+          fail(tag + " slice " + std::to_string(slice) + " expected " + std::to_string(want.slice));
+        }
+        for (int index = 0; index < 9; ++index) {
+          int32_t value = static_cast<int32_t>(stim::get_bits(top->homography_hbuf, base + 32 * index, 32));
+          if (value != want.h[index]) {
+            char text[160];
+            std::snprintf(text, sizeof text, "%s H[%d] %d expected %d", tag.c_str(), index, value,
+                          want.h[index]);
+            fail(text);
+          }
+        }
+      }
+    }
+  }
+
+  void expect(const Inputs& inputs, uint32_t slice, Buffer result[kNumEyes]) {
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      bat_homography(&inputs.render, &inputs.latched, &inputs.geom[eye], result[eye].h,
+                     &trace[eye]);
+      result[eye].valid = true;
+      result[eye].slice = slice;
+      const bat_homography_trace_t& steps = trace[eye];
+      const int32_t* groups[] = {steps.q_rel, steps.r_rel, steps.dp, steps.u, steps.re,
+                                 steps.t, steps.m, steps.mmat, steps.nmat, steps.h};
+      const int sizes[] = {4, 9, 3, 3, 3, 3, 3, 9, 9, 9};
+      for (int group = 0; group < 10; ++group) {
+        for (int index = 0; index < sizes[group]; ++index) {
+          int32_t value = groups[group][index];
+          if (value == INT32_MAX || value == INT32_MIN) ++stats.saturated_values;
+        }
+      }
+    }
+  }
+
+  // Every intermediate value of the sequence against the model's trace
+  void check_registers() {
+    const auto& reg = top->rootp->bat_homography__DOT__reg_q;
+    for (int index = 0; index < kHomNumRegs; ++index) {
+      std::string name = kHomRegNames[index];
+      int eye = 0;
+      if (name.size() > 3 && name[0] == 'E' && name[2] == '_') {
+        eye = name[1] - '0';
+        name = name.substr(3);
+      }
+      const bat_homography_trace_t& steps = trace[eye];
+      size_t split = name.find_first_of("0123456789");
+      std::string group = name.substr(0, split);
+      int item = std::stoi(name.substr(split));
+      int32_t want = 0;
+      if (group == "DP") {
+        want = steps.dp[item];
+      } else if (group == "Q") {
+        want = steps.q_rel[item];
+      } else if (group == "RR") {
+        want = steps.r_render[item];
+      } else if (group == "R") {
+        want = steps.r_rel[item];
+      } else if (group == "U") {
+        want = steps.u[item];
+      } else if (group == "MV") {
+        want = steps.m[item];
+      } else if (group == "RE") {
+        want = steps.re[item];
+      } else if (group == "T") {
+        want = steps.t[item];
+      } else if (group == "M") {
+        want = steps.mmat[item];
+      } else if (group == "N") {
+        want = steps.nmat[item];
+      } else if (group == "H") {
+        want = steps.h[item];
+      } else {
+        fail("register " + std::string(kHomRegNames[index]) + " has no model value");
+        continue;
+      }
+      int32_t got = static_cast<int32_t>(reg[index]);
+      ++stats.registers_checked;
+      if (got != want) {
+        char text[160];
+        std::snprintf(text, sizeof text, "register %s %d expected %d", kHomRegNames[index], got,
+                      want);
+        fail(text);
+      }
+    }
+  }
+
+  // Start with the register levels following one cycle later, as the
+  // register bank updates them in the cycle after the latch.
+  void start(const Inputs& inputs, uint32_t slice) {
+    if (top->homography_seq_busy) fail("start while busy");
+    top->seq_homography_start = 1;
+    stim::put_bits(top->seq_homography_slice, 0, kSliceW, slice);
+    drive_noise();
+    tick();
+    drive_inputs(inputs);
+  }
+
+  // Runs one slice and checks its buffers; hold_eye keeps that eye's walker
+  // on the slice of the target buffer for hold cycles.
+  void compute(const Inputs& inputs, uint32_t slice, int hold_eye = -1, int hold = 0) {
+    Buffer result[kNumEyes];
+    expect(inputs, slice, result);
+    int target = static_cast<int>(slice & 1);
+    if (hold_eye >= 0 && !expected[hold_eye][target].valid) hold_eye = -1;
+    if (hold_eye >= 0) {
+      walk_valid[hold_eye] = true;
+      walk_slice[hold_eye] = expected[hold_eye][target].slice;
+    }
+    uint64_t started = cycle;
+    start(inputs, slice);
+    bool stored[kNumEyes] = {false, false};
+    while (top->homography_seq_busy) {
+      if (hold_eye >= 0 && cycle - started >= kComputeLimit + static_cast<uint64_t>(hold)) {
+        walk_slice[hold_eye] = (walk_slice[hold_eye] + 1) & 1023;
+      }
+      tick();
+      for (int eye = 0; eye < kNumEyes; ++eye) {
+        int base = (eye * 2 + target) * kHbufW;
+        bool valid = stim::get_bits(top->homography_hbuf, base + kHbufValid, 1) != 0;
+        uint32_t got = static_cast<uint32_t>(stim::get_bits(top->homography_hbuf, base + kHbufSlice, kSliceW));
+        if (!stored[eye] && valid && got == slice &&
+            !(expected[eye][target].valid && expected[eye][target].slice == slice)) {
+          stored[eye] = true;
+          if (eye != hold_eye && cycle - started > kComputeLimit) {
+            fail("eye " + std::to_string(eye) + " store delayed by the other eye's walker");
+          }
+          if (eye == hold_eye && cycle - started < kComputeLimit + static_cast<uint64_t>(hold)) {
+            fail("buffer rewritten while its walker used it");
+          }
+        }
+      }
+      if (cycle - started > 100000) {
+        fail("busy never fell");
+        break;
+      }
+    }
+    uint64_t took = cycle - started;
+    if (took > stats.longest && hold_eye < 0) stats.longest = took;
+    if (hold_eye < 0 && took > kComputeLimit) {
+      fail("computation took " + std::to_string(took) + " cycles");
+    }
+    if (hold_eye >= 0) {
+      ++stats.held_by_walker;
+      walk_valid[hold_eye] = false;
+    }
+    for (int eye = 0; eye < kNumEyes; ++eye) expected[eye][target] = result[eye];
+    ++stats.computations;
+    check_registers();
+    drive_noise();
+    check_buffers("after store");
+  }
+
+  void frame_start() {
+    top->seq_homography_frame_start = 1;
+    tick();
+    for (auto& eye : expected) {
+      for (auto& buffer : eye) buffer.valid = false;
+    }
+    if (top->homography_seq_busy) fail("busy after frame start");
+    check_buffers("after frame start");
+  }
+
+  void reset(int cycles) {
+    top->rst_n = 0;
+    for (int index = 0; index < cycles; ++index) tick();
+    top->rst_n = 1;
+    tick();
+    for (auto& eye : expected) {
+      for (auto& buffer : eye) buffer.valid = false;
+    }
+    ++stats.resets;
+    if (top->homography_seq_busy) fail("busy after reset");
+    check_buffers("after reset");
+  }
+};
+
+// =============================================================================
+// Stimulus
+// =============================================================================
+Inputs pose_inputs(stim::Random& random, const stim::Quat& delta, double move, double plane,
+                   bool random_geometry) {
+  Inputs inputs;
+  stim::Quat base = stim::random_rotation(random, 60.0);
+  double rx = random.real(-2.0, 2.0);
+  double ry = random.real(-2.0, 2.0);
+  double rz = random.real(-2.0, 2.0);
+  stim::set_pose(inputs.render, base, rx, ry, rz);
+  stim::set_pose(inputs.latched, stim::multiply(base, delta), rx + random.real(-move, move),
+                 ry + random.real(-move, move), rz + random.real(-move, move));
+  for (int eye = 0; eye < kNumEyes; ++eye) {
+    if (random_geometry) {
+      stim::random_geometry(random, inputs.geom[eye], eye);
+    } else {
+      stim::default_geometry(inputs.geom[eye], eye, plane);
+    }
+  }
+  // The focal plane is shared by both eyes
+  for (int index = 0; index < 3; ++index) inputs.geom[1].plane_n[index] = inputs.geom[0].plane_n[index];
+  inputs.geom[1].plane_inv_dist = inputs.geom[0].plane_inv_dist;
+  return inputs;
+}
+
+Inputs raw_inputs(stim::Random& random) {
+  Inputs inputs;
+  auto word = [&]() { return static_cast<int32_t>(random.engine()); };
+  for (auto& value : inputs.render.q) value = word();
+  for (auto& value : inputs.render.t) value = word();
+  for (auto& value : inputs.latched.q) value = word();
+  for (auto& value : inputs.latched.t) value = word();
+  for (int eye = 0; eye < kNumEyes; ++eye) {
+    bat_eye_geom_t& geom = inputs.geom[eye];
+    geom.src_fx = word();
+    geom.src_fy = word();
+    geom.src_cx = word();
+    geom.src_cy = word();
+    for (auto& value : geom.eye_ofs) value = word();
+    for (auto& value : geom.kmesh) value = word();
+    for (auto& value : geom.plane_n) value = word();
+    geom.plane_inv_dist = word();
+  }
+  for (int index = 0; index < 3; ++index) inputs.geom[1].plane_n[index] = inputs.geom[0].plane_n[index];
+  inputs.geom[1].plane_inv_dist = inputs.geom[0].plane_inv_dist;
+  return inputs;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  top = std::make_unique<Vtb>(context.get());
+
+  uint64_t seed = 1;
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  if (seed_arg[0] != '\0') seed = std::strtoull(seed_arg + 6, nullptr, 10);
+  Bench bench(seed);
+  stim::Random& random = bench.random;
+
+  top->clk = 0;
+  top->rst_n = 1;
+  top->seq_homography_start = 0;
+  top->seq_homography_frame_start = 0;
+  top->eval();
+  bench.reset(4);
+
+  // Directed poses
+  stim::Quat identity{1.0, 0.0, 0.0, 0.0};
+  std::vector<Inputs> cases;
+  cases.push_back(pose_inputs(random, identity, 0.0, 1.0, false));
+  cases.push_back(pose_inputs(random, stim::axis_angle(0, 1, 0, 15.0), 0.0, 1.0, false));
+  cases.push_back(pose_inputs(random, stim::axis_angle(1, 0, 0, -15.0), 0.0, 1.0, false));
+  cases.push_back(pose_inputs(random, stim::axis_angle(0, 0, 1, 15.0), 0.0, 1.0, false));
+  cases.push_back(pose_inputs(random, identity, 0.08, 0.25, false));
+  cases.push_back(pose_inputs(random, stim::random_rotation(random, 5.0), 0.1, 0.2, false));
+  for (int index = 0; index < 24; ++index) {
+    cases.push_back(pose_inputs(random, stim::random_rotation(random, 15.0), 0.05,
+                                random.real(0.2, 5.0), true));
+  }
+  for (int index = 0; index < 12; ++index) cases.push_back(raw_inputs(random));
+
+  // Exact ties in R - rs(t m, 18): m = 2^17 makes every odd t a tie
+  for (int index = 0; index < 4; ++index) {
+    Inputs inputs = pose_inputs(random, stim::random_rotation(random, 10.0), 0.5, 1.0, true);
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      inputs.geom[eye].plane_n[0] = index == 3 ? (1 << 29) : 0;
+      inputs.geom[eye].plane_n[1] = 0;
+      inputs.geom[eye].plane_n[2] = 1 << 30;
+      inputs.geom[eye].plane_inv_dist = 1 << 17;
+    }
+    cases.push_back(inputs);
+  }
+
+  // Exact ties at the other rounding points: m, N, H and the rotation matrix
+  for (int index = 0; index < 4; ++index) {
+    Inputs inputs = pose_inputs(random, stim::random_rotation(random, 10.0), 0.2, 1.0, true);
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      bat_eye_geom_t& geom = inputs.geom[eye];
+      if (index == 0) {
+        geom.plane_n[0] = 1 << 29;
+        geom.plane_inv_dist = (1 << 17) + 1;
+      } else if (index == 1) {
+        geom.kmesh[0] = 1 << 29;
+        geom.kmesh[4] = 1 << 29;
+        geom.kmesh[8] = 1 << 29;
+      } else if (index == 2) {
+        geom.src_fx = 1 << 27;
+        geom.src_fy = 1 << 27;
+        geom.src_cx = 1 << 27;
+        geom.src_cy = 3 << 26;
+      }
+    }
+    if (index == 3) {
+      inputs.render.q[0] = 1 << 30;
+      inputs.render.q[1] = 0;
+      inputs.render.q[2] = 1 << 14;
+      inputs.render.q[3] = 0;
+    }
+    cases.push_back(inputs);
+  }
+
+  uint32_t slice = 0;
+  for (const Inputs& inputs : cases) {
+    bench.compute(inputs, slice);
+    slice = (slice + 1) & 1023;
+    for (int idle = static_cast<int>(random.below(4)); idle > 0; --idle) bench.tick();
+  }
+
+  // Walker holds each eye in turn, then both frame start cases and a reset
+  for (int round = 0; round < 6; ++round) {
+    const Inputs& inputs = cases[random.below(cases.size())];
+    bench.compute(inputs, slice, round & 1, static_cast<int>(random.below(300)));
+    slice = (slice + 1) & 1023;
+  }
+
+  for (int round = 0; round < 8; ++round) {
+    const Inputs& inputs = cases[random.below(cases.size())];
+    Buffer unused[kNumEyes];
+    bench.expect(inputs, slice, unused);
+    bench.start(inputs, slice);
+    int run = static_cast<int>(random.below(140));
+    for (int index = 0; index < run; ++index) bench.tick();
+    if (round & 1) {
+      bench.reset(static_cast<int>(1 + random.below(4)));
+    } else {
+      bench.frame_start();
+      ++bench.stats.aborted;
+    }
+    bench.compute(cases[random.below(cases.size())], slice);
+    slice = (slice + 1) & 1023;
+    bench.compute(cases[random.below(cases.size())], slice);
+    slice = (slice + 1) & 1023;
+  }
+  bench.frame_start();
+  for (int index = 0; index < 10; ++index) bench.tick();
+  bench.check_buffers("idle after frame start");
+
+  const Stats& stats = bench.stats;
+  std::printf("homography: %llu computations, longest %llu cycles, %llu saturated values, "
+              "%llu walker holds, %llu aborts, %llu resets\n",
+              (unsigned long long)stats.computations, (unsigned long long)stats.longest,
+              (unsigned long long)stats.saturated_values, (unsigned long long)stats.held_by_walker,
+              (unsigned long long)stats.aborted, (unsigned long long)stats.resets);
+  if (stats.registers_checked != stats.computations * kHomNumRegs) {
+    fail("not every register was compared");
+  }
+  if (stats.computations < 60 || stats.saturated_values == 0 || stats.held_by_walker < 6) {
+    fail("coverage floor not reached");
+  }
+
+  top->final();
+  if (errors != 0) {
+    std::printf("FAIL homography seed %llu: %d errors\n", (unsigned long long)seed, errors);
+    return 1;
+  }
+  std::printf("PASS homography seed %llu\n", (unsigned long long)seed);
+  return 0;
+}
