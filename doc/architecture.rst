@@ -147,19 +147,72 @@ have no ready, and the receiver accepts one transfer per cycle.
 3. Band Walker
 ==============
 
-The walker starts a frame in the cycle after the frame start. For band b it
-waits until buffer b mod 2 is free and the homography of the band's slice is
-valid, then claims the buffer. The corner path computes the two corner rows of
-the band, six corner channels per block, and runs at least two blocks ahead
-of the interpolator through a FIFO. The interpolator produces one pixel pair
-per clock in the order chosen for tag efficiency and marks the band's last
-pair. The first pair of a frame carries the frame-start flag, which makes the
-tag unit take the new buffer descriptor and, when the buffer changed, clear
-every line.
+The walker starts a frame once the previous frame's work has drained, at the
+earliest in the cycle after the frame start. It renders the frame when the
+enable, the eye's mesh and a buffer are all in effect, and otherwise stays idle
+until the next frame start. The mesh streamer of the eye is started and
+stopped by the walker, so a vsync also halts the old frame's row fetch at once.
 
-When the walker stops in the middle of a band, because of an abandonment or an
-early vsync, it sends one empty pair marked as the last of its band. That pair
-closes every open lane run in the tag unit and so returns every reference.
+For band b the walker waits until buffer b mod 2 is free, the homography of the
+band's slice is valid in one of the two buffers, and mesh rows 4b >> k and the
+row below it have arrived, where the cell size is 2^k. It then claims the
+buffer with a band start pulse in the same cycle. The slice in use that is
+reported to the homography unit changes only when every corner request of the
+previous slice has returned, and a vsync clears it at once.
+
+The corner path walks the band's corner columns left to right. For each column
+it issues the top corner's three channels and then the bottom corner's, reads
+the mesh ring once per corner and interpolates the directions in a six-stage
+pipeline. Requests wait in a 16-entry queue for the vertex transform. At most
+four corner columns are issued ahead of the interpolator, and the column FIFO
+holds four, so every result that the vertex transform pushes has space and the
+corner path runs at least two blocks ahead.
+
+The interpolator takes a block's left and right corner columns, computes the
+forward-difference constants of the block in a four-stage setup pipeline while
+the previous block is running, and then produces one pixel pair per clock with
+no gap between blocks or between bands whose columns are ready. The pair order
+inside a block of 16 by 4 pixels is given below. Pairs go down each pair column
+before moving right, so a lane's footprint stays in the same tiles for four
+pairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair in block
+     - Line
+     - Pixels
+   * - 0 to 3
+     - 0 to 3
+     - 16 i and 16 i + 1
+   * - 4 to 7
+     - 0 to 3
+     - 16 i + 2 and 16 i + 3
+   * - 4 p to 4 p + 3
+     - 0 to 3
+     - 16 i + 2 p and 16 i + 2 p + 1
+   * - 28 to 31
+     - 0 to 3
+     - 16 i + 14 and 16 i + 15
+
+The band's last pair is pair 31 of its last block. Each pair passes eight
+output stages (coordinate rounding, three stages of edge distance, the fade
+multiply and its clamp) into a 16-entry pair FIFO, and the interpolator issues a
+pair only when it holds a credit for a FIFO entry. The first pair of a frame
+carries the frame-start flag, which makes the tag unit take the new buffer
+descriptor and, when the buffer changed, clear every line.
+
+When the walker stops in the middle of a band, because of an abandonment or a
+vsync, it sends one empty pair marked as the last of its band. That pair
+closes every open lane run in the tag unit and so returns every reference. No
+empty pair is sent for a band none of whose pairs has been sent. After the
+abandonment of band b the walker restarts at band b + 2, and after a vsync it
+starts the new frame at band 0. Requests already queued for the vertex
+transform still go out, and their results are dropped.
+
+A WALK_IDLE event is counted in every cycle in which the walker has a claimed
+band not yet fully sent, or waits for a band whose buffer is free, and offers
+no pair to the tag unit.
 
 4. Tag Unit
 ===========

@@ -816,7 +816,7 @@ does the following, in order:
 
 While the enable in effect is clear the engine fetches nothing, fires no
 latch and sends nothing. An eye that is enabled without a buffer in use or
-without a valid mesh renders nothing and sends every active line black with
+without a valid mesh fetches no mesh rows, renders nothing and sends every active line black with
 full framing, and these lines do not count as underflows. FRAMES counts every
 vsync after reset, whether or not the engine is enabled. Band rendering of a frame
 starts after its frame start, and the mesh rows of a frame are fetched only
@@ -846,7 +846,8 @@ latch that fires after its slice's first beat has been taken is not
 measured. A latch that falls
 due while the homography of the previous latch is still being computed fires
 when that computation ends. A latch that has not fired by the start of the
-slice's first line still fires, late, and is counted normally.
+slice's first line still fires, late, and is counted normally. A frame start
+abandons a homography computation in progress.
 
 8.4 Pose Selection
 ------------------
@@ -1072,10 +1073,11 @@ has, per channel and per coordinate,
 .. code-block:: none
 
    P = (16-a)*(4-j)*c00 + a*(4-j)*c10 + (16-a)*j*c01 + a*j*c11
-   coordinate = rs(P, 10)
+   coordinate = sat(rs(P, 10), 24)
 
 The result is a signed 24-bit Q16.8 texel coordinate. A pixel channel is
-invalid when any of its four corners is invalid for that channel. An integer
+invalid when any of its four corners is invalid for that channel, and the
+coordinates of an invalid channel are not used. An integer
 coordinate value names the centre of a texel.
 
 9.10 Edge Fade
@@ -1138,9 +1140,11 @@ for the 10-bit BORDER_COLOR field c:
    f   = rs(top*(256-fy) + bot*fy, 16)
    g   = rs(f * fade, 8)                     valid channel
    g   = bc                                  invalid channel
-   o   = min(1023, (g + 32) >> 6)
+   o   = (g - (g >> 10) + 32) >> 6
 
-o is the 10-bit output component.
+o is the 10-bit output component. The rounding approximates g x 1023 / 65535
+within 0.52 of an output step and returns every border color component
+unchanged.
 
 9.13 Texel Conversion
 ---------------------

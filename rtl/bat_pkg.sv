@@ -75,6 +75,7 @@ package bat_pkg;
   localparam int TEXEL_W   = COORD_W - COORD_FRAC;  // integer texel index
 
   localparam int MUL_LATENCY = 3;
+  localparam int VX_LATENCY  = 30;  // corner request to result
 
   // ===========================================================================
   // Cache geometry
@@ -136,12 +137,12 @@ package bat_pkg;
     logic signed [31:0]            src_fy;
     logic signed [31:0]            src_cx;
     logic signed [31:0]            src_cy;
-    logic signed [2:0][TRANS_W-1:0] eye_offset;  // Q8.24 metres, x y z
-    logic signed [8:0][31:0]       kmesh_inv;  // row-major, see interface spec
+    logic signed [2:0][TRANS_W-1:0] eye_offset;  // Q8.24 metres, index 0 is x
+    logic signed [8:0][31:0]       kmesh_inv;  // index 3 row + column
   } bat_eye_geom_t;
 
   typedef struct packed {
-    logic signed [2:0][QUAT_W-1:0] plane_normal;  // Q2.30
+    logic signed [2:0][QUAT_W-1:0] plane_normal;  // Q2.30, index 0 is x
     logic signed [31:0]            plane_inv_dist;  // Q8.24 per metre
     bat_eye_geom_t [NUM_EYES-1:0]  eye;
   } bat_slice_cfg_t;
