@@ -640,8 +640,8 @@ read LO first. The global counters are listed below.
      - Mesh bytes read in the last complete frame, both eyes
    * - 0x228, 0x22C
      - FIRST_ERR_ADDR_LO, HI
-     - Address of the first failing texel fill since clear; HI [31] valid,
-       [7:0] address bits 39:32
+     - Start address of the tile of the first failing texel fill since
+       clear; HI [31] valid, [7:0] address bits 39:32
    * - 0x230
      - MESH_ERRORS
      - Mesh beats with an error response
@@ -687,8 +687,9 @@ Each eye has the counters below at base 0x300 (eye 0) and 0x340 (eye 1).
 
 A frame is complete at the next frame start, when FRAME_BYTES and MESH_BYTES
 take the count of the frame just ended. Bytes are counted per accepted read
-beat, 64 bytes each, and a beat in the frame-start cycle counts toward the new
-frame. The HI half of a byte counter reads the snapshot directly, with no
+beat, 64 bytes each. A beat reaches its counter three cycles after it is
+accepted, so a beat accepted in the frame-start cycle or up to three cycles
+before it counts toward the new frame. The HI half of a byte counter reads the snapshot directly, with no
 capture on the LO read, and the snapshot changes only at a frame start.
 
 6. Memory Formats
@@ -809,7 +810,8 @@ does the following, in order:
    marks the mesh valid. A swap requested in the frame-start cycle applies at
    the next frame start.
 4. Counts the frame in FRAMES, sets FRAME_START, and snapshots the byte
-   counters.
+   counters. An APB read that completes five or more cycles after the vsync
+   pulse at the port sees these updates.
 5. Checks the display timing: if the first active line starts less than
    FRAME_LEAD cycles after the vsync, a timing error is counted when that line
    starts.

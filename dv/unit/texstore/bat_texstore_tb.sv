@@ -1,0 +1,55 @@
+// =============================================================================
+// bat_texstore_tb.sv: texel store unit test top
+// =============================================================================
+
+module bat_texstore_tb
+  import bat_pkg::*;
+#(
+    parameter  int CACHE_LINES = 4096,
+    localparam int LANES       = NUM_CHANNELS * TEXSTORE_BANKS
+) (
+    input  logic                                      clk,
+    input  logic                                      fill_valid,
+    input  logic [                        SLOT_W-1:0] fill_slot,
+    input  logic [                   TILE_TEXELS-1:0] fill_mask,
+    input  logic [TILE_TEXELS*NUM_CHANNELS*LIN_W-1:0] fill_data,
+    input  logic                                      rd_en,
+    input  logic [                  LANES*SLOT_W-1:0] rd_slot,
+    output logic [                   LANES*LIN_W-1:0] rd_data
+);
+
+  bat_fill_t fill;
+  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] read_slot;
+  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] read_data;
+
+  // Texel t channel c sits at bits (3t + c) * 16, channel 0 red
+  always_comb begin
+    fill.slot = fill_slot;
+    fill.texel_mask = fill_mask;
+    for (int texel = 0; texel < TILE_TEXELS; texel++) begin
+      fill.texel[texel].red   = fill_data[(3*texel+0)*LIN_W+:LIN_W];
+      fill.texel[texel].green = fill_data[(3*texel+1)*LIN_W+:LIN_W];
+      fill.texel[texel].blue  = fill_data[(3*texel+2)*LIN_W+:LIN_W];
+    end
+  end
+
+  // Lane l is channel l / 16, bank l % 16
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      read_slot[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS] = rd_slot[lane*SLOT_W+:SLOT_W];
+      rd_data[lane*LIN_W+:LIN_W] = read_data[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS];
+    end
+  end
+
+  bat_texstore #(
+      .CACHE_LINES(CACHE_LINES)
+  ) u_dut (
+      .clk                    (clk),
+      .axi_texstore_fill_valid(fill_valid),
+      .axi_texstore_fill      (fill),
+      .filter_texstore_rd_en  (rd_en),
+      .filter_texstore_rd_slot(read_slot),
+      .texstore_filter_rd_data(read_data)
+  );
+
+endmodule

@@ -1,0 +1,6 @@
+-f rtl/bat_common.f
+rtl/bat_texstore.sv
+dv/checkers/bat_texstore_chk.sv
+dv/unit/texstore/bat_texstore_tb.sv
+--top-module bat_texstore_tb
+dv/unit/texstore/bat_texstore_tb.cpp
