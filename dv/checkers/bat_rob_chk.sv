@@ -1,0 +1,120 @@
+// =============================================================================
+// bat_rob_chk.sv: band ownership and video stream checks
+// =============================================================================
+
+module bat_rob_chk
+  import bat_pkg::*;
+#(
+    parameter int PIX_PER_CLK = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              walk_rob_band_start,
+    input logic [BAND_W-1:0] walk_rob_band,
+    input logic [       1:0] rob_walk_buf_free,
+    input logic              rob_walk_abandon,
+    input logic              rob_regs_band_abandoned,
+
+    input logic [PIXEL_W*PIX_PER_CLK-1:0] vid_tdata,
+    input logic                           vid_tvalid,
+    input logic                           vid_tready,
+    input logic                           vid_tuser,
+    input logic                           vid_tlast,
+
+    // Internal state
+    input logic            out_push_ready,
+    input logic            s1_valid_q,
+    input logic            gen_active_q,
+    input logic            gen_black_q,
+    input logic            gen_buf_q,
+    input logic [1:0][1:0] buf_state_q,
+    input logic [1:0]      buf_free_deferred_q
+);
+
+  localparam logic [1:0] BUF_COMPLETE = 2'd2;
+
+  // ===========================================================================
+  // Video stream
+  // ===========================================================================
+  a_tvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !vid_tvalid);
+
+  a_tvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) vid_tvalid && !vid_tready |=> vid_tvalid);
+
+  a_payload_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) vid_tvalid && !vid_tready |=> $stable(
+      vid_tdata
+  ) && $stable(
+      vid_tuser
+  ) && $stable(
+      vid_tlast
+  ));
+
+  // tuser only on a line's first beat
+  logic line_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open_q <= 1'b0;
+    end else if (vid_tvalid && vid_tready) begin
+      line_open_q <= !vid_tlast;
+    end
+  end
+
+  a_tuser_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) vid_tvalid && vid_tuser |-> !line_open_q);
+
+  // ===========================================================================
+  // Output queue credit
+  // ===========================================================================
+  a_out_push_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> out_push_ready);
+
+  // ===========================================================================
+  // Band ownership
+  // ===========================================================================
+  a_claim_free_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rob_band_start |-> rob_walk_buf_free[walk_rob_band[0]]);
+
+  a_read_complete_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gen_active_q && !gen_black_q |-> buf_state_q[gen_buf_q] == BUF_COMPLETE);
+
+  for (genvar index = 0; index < 2; index++) begin : g_deferred
+    a_deferred_while_reading :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      buf_free_deferred_q[index] |-> gen_active_q && !gen_black_q && gen_buf_q == 1'(index));
+  end
+
+  a_abandon_counts_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_walk_abandon |-> rob_regs_band_abandoned ##1 rob_regs_band_abandoned);
+
+endmodule
+
+bind bat_rob bat_rob_chk #(
+    .PIX_PER_CLK(PIX_PER_CLK)
+) u_bat_rob_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .walk_rob_band_start    (walk_rob_band_start),
+    .walk_rob_band          (walk_rob_band),
+    .rob_walk_buf_free      (rob_walk_buf_free),
+    .rob_walk_abandon       (rob_walk_abandon),
+    .rob_regs_band_abandoned(rob_regs_band_abandoned),
+    .vid_tdata              (vid_tdata),
+    .vid_tvalid             (vid_tvalid),
+    .vid_tready             (vid_tready),
+    .vid_tuser              (vid_tuser),
+    .vid_tlast              (vid_tlast),
+    .out_push_ready         (out_push_ready),
+    .s1_valid_q             (s1_valid_q),
+    .gen_active_q           (gen_active_q),
+    .gen_black_q            (gen_black_q),
+    .gen_buf_q              (gen_buf_q),
+    .buf_state_q            (buf_state_q),
+    .buf_free_deferred_q    (buf_free_deferred_q)
+);

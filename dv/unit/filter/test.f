@@ -1,0 +1,8 @@
+-f rtl/bat_common.f
+rtl/bat_filter.sv
+dv/checkers/bat_filter_chk.sv
+--top-module bat_filter
+-CFLAGS -I../../dv/model
+-CFLAGS -I../../dv/unit/filter
+dv/unit/filter/bat_filter_tb.cpp
+dv/model/bat_model.cpp

@@ -1,0 +1,710 @@
+// =============================================================================
+// bat_rob_tb.cpp: reorder buffer and line formatter unit test
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "Vtb.h"
+#include "bat_bits.h"
+#include "verilated.h"
+
+#ifndef BAT_PIX_PER_CLK
+#define BAT_PIX_PER_CLK 2
+#endif
+
+namespace {
+
+// =============================================================================
+// Interface layouts
+// =============================================================================
+constexpr int kPix = BAT_PIX_PER_CLK;
+constexpr int kPixelW = 30;
+constexpr int kBandLines = 4;
+constexpr uint64_t kNever = ~uint64_t(0);
+
+BatLayout write_layout() {
+  BatLayout layout;
+  layout.add("last_of_band", 1);
+  layout.add("empty", 1);
+  layout.add("pix_valid", 2);
+  layout.add("band", 10);
+  layout.add("line", 2);
+  layout.add("xpair", 12);
+  layout.add("pixel1", kPixelW);
+  layout.add("pixel0", kPixelW);
+  layout.close();
+  return layout;
+}
+
+BatLayout frame_cfg_layout() {
+  BatLayout layout;
+  layout.add("enable", 1);
+  layout.add("active_width", 13);
+  layout.add("active_height", 13);
+  layout.add("first_active_line", 16);
+  layout.add("frame_lead", 32);
+  layout.add("slice_lines", 8);
+  layout.add("latch_lead", 32);
+  layout.add("latch_lead0", 32);
+  layout.add("border1", kPixelW);
+  layout.add("border0", kPixelW);
+  layout.add("fade1", 20);
+  layout.add("fade0", 20);
+  layout.close();
+  return layout;
+}
+
+BatLayout eye_buf_layout() {
+  BatLayout layout;
+  layout.add("valid", 1);
+  layout.add("base", 40);
+  layout.add("pitch", 24);
+  layout.add("width", 16);
+  layout.add("height", 16);
+  layout.add("format", 2);
+  layout.close();
+  return layout;
+}
+
+// One pixel of a beat, narrow or wide port
+inline uint64_t pixel_of(uint64_t data, int pix) { return (data >> (pix * kPixelW)) & 0x3FFFFFFFu; }
+
+template <std::size_t N>
+uint64_t pixel_of(const VlWide<N>& data, int pix) {
+  return bat_get(&data[0], pix * kPixelW, kPixelW);
+}
+
+// Nonzero pixel value of one rendered position
+uint32_t pixel_value(uint32_t frame, uint32_t band, uint32_t line, uint32_t x) {
+  uint32_t hash = frame * 0x9E3779B1u ^ band * 0x85EBCA77u ^ line * 0xC2B2AE3Du ^ x * 0x27D4EB2Fu;
+  hash ^= hash >> 15;
+  hash *= 0x2C1B3C6Du;
+  hash ^= hash >> 12;
+  return (hash & 0x3FFFFFFFu) | 0x20000000u;
+}
+
+// =============================================================================
+// Frame settings
+// =============================================================================
+struct FrameSetup {
+  uint32_t width;
+  uint32_t height;
+  uint32_t line_period;
+  uint32_t short_period_pct;  // lines that start before the previous ends
+  uint32_t ready_pct;
+  uint32_t render_pct;        // chance of a write per cycle
+  uint32_t render_delay;      // cycles from the claim to the first write
+  bool enable;
+  bool buffer;
+  int early_after;            // active lines before an early vsync, or -1
+  bool burst;                 // three line starts in a row on one line
+};
+
+struct Write {
+  uint64_t due;
+  uint32_t frame;
+  bool last_of_band;
+  bool empty;
+  uint32_t pix_valid;
+  uint32_t band;
+  uint32_t line;
+  uint32_t xpair;
+  uint32_t pixel[2];
+};
+
+struct LineRecord {
+  uint32_t line;
+  uint32_t frame;
+  uint64_t pulse;
+  bool buffer;
+  uint32_t width;
+};
+
+class RobTest {
+ public:
+  explicit RobTest(uint32_t seed) : rng_(seed) {
+    wr_ = write_layout();
+    cfg_ = frame_cfg_layout();
+    buf_ = eye_buf_layout();
+    context_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vtb>(context_.get());
+  }
+
+  int run(int frames);
+
+ private:
+  static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
+
+  uint32_t rand(uint32_t bound) { return bound ? rng_() % bound : 0; }
+  bool chance(uint32_t pct) { return rand(100) < pct; }
+
+  void fail(const char* what) {
+    ++errors_;
+    if (errors_ < 12) std::printf("FAIL: cycle %llu %s\n", (unsigned long long)cycle_, what);
+  }
+
+  // ===========================================================================
+  // Port access
+  // ===========================================================================
+  void set_cfg(bool enable, uint32_t width) {
+    bat_put(&top_->frame_cfg[0], cfg_.at("enable").lsb, 1, enable);
+    bat_put(&top_->frame_cfg[0], cfg_.at("active_width").lsb, 13, width);
+  }
+
+  void set_buffer(bool valid) {
+    bat_put(&top_->eye_buf[0], buf_.at("valid").lsb, 1, valid);
+  }
+
+  void drive_write(const Write* write) {
+    for (int word = 0; word < 3; ++word) top_->filter_rob_write[word] = rng_();
+    top_->filter_rob_write_valid = write != nullptr;
+    if (!write) return;
+    uint32_t* words = &top_->filter_rob_write[0];
+    bat_put(words, wr_.at("last_of_band").lsb, 1, write->last_of_band);
+    bat_put(words, wr_.at("empty").lsb, 1, write->empty);
+    bat_put(words, wr_.at("pix_valid").lsb, 2, write->pix_valid);
+    bat_put(words, wr_.at("band").lsb, 10, write->band);
+    bat_put(words, wr_.at("line").lsb, 2, write->line);
+    bat_put(words, wr_.at("xpair").lsb, 12, write->xpair);
+    if (write->pix_valid & 1) bat_put(words, wr_.at("pixel0").lsb, kPixelW, write->pixel[0]);
+    if (write->pix_valid & 2) bat_put(words, wr_.at("pixel1").lsb, kPixelW, write->pixel[1]);
+  }
+
+  // ===========================================================================
+  // Renderer: claims bands, writes them in a random order through a delay
+  // ===========================================================================
+  void render_start_frame() {
+    render_band_ = 0;
+    render_active_ = false;
+    render_frame_ = frame_;
+  }
+
+  void render_stop() {
+    if (render_active_) {
+      Write marker{};
+      marker.due = cycle_ + 1;
+      marker.last_of_band = true;
+      marker.empty = true;
+      marker.band = render_current_;
+      delay_.push_back(marker);
+      render_active_ = false;
+      render_queue_.clear();
+    }
+  }
+
+  void render_step(bool band_start_allowed) {
+    top_->walk_rob_band_start = 0;
+    top_->walk_rob_band = rng_() & 1023;
+    if (!render_enabled_) return;
+
+    if (!render_active_ && band_start_allowed && render_band_ < bands_ &&
+        ((top_->rob_walk_buf_free >> (render_band_ & 1)) & 1) && rand(100) < 50) {
+      render_current_ = render_band_;
+      ++render_band_;
+      render_active_ = true;
+      render_wait_ = setup_.render_delay;
+      top_->walk_rob_band_start = 1;
+      top_->walk_rob_band = render_current_;
+      claimed_[render_current_] = cycle_;
+      render_queue_.clear();
+      uint32_t pairs = width_ / 2;
+      for (uint32_t line = 0; line < kBandLines; ++line) {
+        for (uint32_t xpair = 0; xpair < pairs; ++xpair) {
+          if (rand(40) == 0) {
+            render_queue_.push_back((line << 16) | xpair | (1u << 30));
+            render_queue_.push_back((line << 16) | xpair | (2u << 30));
+          } else {
+            render_queue_.push_back((line << 16) | xpair | (3u << 30));
+          }
+        }
+      }
+      std::shuffle(render_queue_.begin(), render_queue_.end(), rng_);
+      return;
+    }
+
+    if (render_active_) {
+      if (render_wait_ > 0) {
+        --render_wait_;
+        return;
+      }
+      if (!chance(setup_.render_pct) || render_queue_.empty()) return;
+      uint32_t item = render_queue_.front();
+      render_queue_.pop_front();
+      Write write{};
+      write.due = cycle_ + 6 + rand(4);
+      write.band = render_current_;
+      write.frame = render_frame_;
+      write.line = (item >> 16) & 3;
+      write.xpair = item & 0xFFFF;
+      write.pix_valid = item >> 30;
+      write.last_of_band = render_queue_.empty();
+      uint32_t global_line = render_current_ * kBandLines + write.line;
+      write.pixel[0] = pixel_value(render_frame_, render_current_, global_line, write.xpair * 2);
+      write.pixel[1] = pixel_value(render_frame_, render_current_, global_line, write.xpair * 2 + 1);
+      if (!delay_.empty()) write.due = std::max(write.due, delay_.back().due);
+      delay_.push_back(write);
+      if (render_queue_.empty()) render_active_ = false;
+    }
+  }
+
+  void deliver_write() {
+    if (!delay_.empty() && delay_.front().due <= cycle_) {
+      const Write& write = delay_.front();
+      drive_write(&write);
+      if (write.last_of_band && !write.empty) {
+        complete_at_[key(write.frame, write.band)] = cycle_;
+      }
+      delay_.pop_front();
+    } else {
+      drive_write(nullptr);
+    }
+  }
+
+  // ===========================================================================
+  // Stream sink and scoreboard
+  // ===========================================================================
+  void sink_sample();
+  void check_line(const LineRecord& record, bool black, uint64_t first_beat);
+  void end_frame_checks();
+
+  void step() {
+    context_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+  }
+
+  void clear_pulses() {
+    top_->seq_rob_frame_start = 0;
+    top_->seq_rob_early_vsync = 0;
+    top_->seq_rob_line_start = 0;
+    top_->seq_rob_line = rng_() & 0x1FFF;
+  }
+
+  void cycle(bool band_start_allowed = true);
+  void do_reset();
+  void run_frame(const FrameSetup& setup, bool reset_inside);
+
+  std::mt19937 rng_;
+  BatLayout wr_;
+  BatLayout cfg_;
+  BatLayout buf_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb> top_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+
+  // Frame under test
+  FrameSetup setup_{};
+  uint32_t frame_ = 1;
+  uint32_t width_ = 64;
+  uint32_t bands_ = 0;
+  bool cfg_pending_ = false;
+
+  // Renderer
+  bool render_enabled_ = false;
+  bool render_active_ = false;
+  uint32_t render_band_ = 0;
+  uint32_t render_current_ = 0;
+  uint32_t render_frame_ = 0;
+  uint32_t render_wait_ = 0;
+  std::deque<uint32_t> render_queue_;
+  std::deque<Write> delay_;
+  std::map<uint32_t, uint64_t> complete_at_;
+  std::map<uint32_t, uint64_t> claimed_;
+
+  // Lines
+  std::deque<LineRecord> lines_;  // accepted, not finished
+  std::vector<uint32_t> beat_pixels_;
+  uint32_t beats_in_line_ = 0;
+  uint64_t line_first_beat_ = 0;
+  std::set<uint64_t> abandoned_;  // frame and band
+  std::vector<uint64_t> abandon_pulses_;
+  bool early_pending_ = false;
+  uint32_t expect_abandons_ = 0;
+  uint32_t expect_timing_errors_ = 0;
+  uint32_t expect_underflows_ = 0;
+  uint32_t seen_timing_errors_ = 0;
+  uint32_t seen_underflows_ = 0;
+  uint32_t seen_band_abandoned_ = 0;
+  uint32_t seen_lines_sent_ = 0;
+  uint32_t expect_lines_sent_ = 0;
+  uint32_t seen_first_beats_ = 0;
+  uint64_t lines_checked_ = 0;
+  uint64_t black_lines_ = 0;
+  uint64_t data_lines_ = 0;
+  uint64_t dropped_lines_ = 0;
+  uint64_t resets_ = 0;
+  uint64_t abandons_ = 0;
+};
+
+void RobTest::sink_sample() {
+  // Registered event pulses
+  if (top_->rob_seq_timing_error) ++seen_timing_errors_;
+  if (top_->rob_regs_underflow_line) ++seen_underflows_;
+  if (top_->rob_regs_band_abandoned) ++seen_band_abandoned_;
+  if (top_->rob_regs_line_sent) ++seen_lines_sent_;
+  if (top_->rob_seq_first_beat) ++seen_first_beats_;
+  if (top_->rob_walk_abandon) {
+    // A band already abandoned in this frame never starts a new abandonment
+    if (abandoned_.count(key(frame_, top_->rob_walk_abandon_band))) {
+      fail("abandonment of a band that was already abandoned");
+    }
+    abandon_pulses_.push_back(key(frame_, top_->rob_walk_abandon_band));
+    ++abandons_;
+    abandoned_.insert(key(frame_, top_->rob_walk_abandon_band));
+    abandoned_.insert(key(frame_, top_->rob_walk_abandon_band + 1));
+    if (render_enabled_ && render_frame_ == frame_) {
+      uint32_t band = top_->rob_walk_abandon_band;
+      if (render_active_ && render_current_ <= band + 1) render_stop();
+      if (render_band_ <= band + 2) render_band_ = band + 2;
+    }
+  }
+
+  // Stream handshake
+  if (!top_->vid_tvalid || !top_->vid_tready) return;
+  if (lines_.empty()) {
+    fail("beat with no line started");
+    return;
+  }
+  const LineRecord& record = lines_.front();
+  if (beats_in_line_ == 0) line_first_beat_ = cycle_;
+  bool expect_user = (record.line == 0) && beats_in_line_ == 0;
+  if (bool(top_->vid_tuser) != expect_user) fail("tuser");
+  for (int pix = 0; pix < kPix; ++pix) {
+    beat_pixels_.push_back(uint32_t(pixel_of(top_->vid_tdata, pix)));
+  }
+  ++beats_in_line_;
+  uint32_t beats = record.width / kPix;
+  bool last = beats_in_line_ == beats;
+  if (bool(top_->vid_tlast) != last) fail("tlast");
+  if (last) {
+    bool black = true;
+    for (uint32_t value : beat_pixels_) black = black && value == 0;
+    check_line(record, black, line_first_beat_);
+    lines_.pop_front();
+    beat_pixels_.clear();
+    beats_in_line_ = 0;
+  }
+}
+
+void RobTest::check_line(const LineRecord& record, bool black, uint64_t first_beat) {
+  ++lines_checked_;
+  ++expect_lines_sent_;
+  uint32_t band = record.line / kBandLines;
+  bool abandoned = abandoned_.count(key(record.frame, band)) != 0;
+  auto done = complete_at_.find(key(record.frame, band));
+  uint64_t complete = (done != complete_at_.end()) ? done->second : kNever;
+  char text[200];
+
+  if (!record.buffer) {
+    if (!black) fail("line with data while no buffer is in use");
+    ++black_lines_;
+    return;
+  }
+  if (black) {
+    ++black_lines_;
+    ++expect_underflows_;
+    // A band complete well before the line start must be sent
+    if (complete != kNever && complete + 2 < record.pulse && !abandoned) {
+      std::snprintf(text, sizeof(text), "line %u black although band %u completed at %llu, pulse %llu",
+                    record.line, band, (unsigned long long)complete, (unsigned long long)record.pulse);
+      fail(text);
+    }
+    if ((record.line % kBandLines) == kBandLines - 1 && complete == kNever) {
+      bool covered = abandoned_.count(key(record.frame, band)) != 0;
+      if (!covered) {
+        std::snprintf(text, sizeof(text), "band %u incomplete at its last line but not abandoned", band);
+        fail(text);
+      }
+    }
+    return;
+  }
+  ++data_lines_;
+  if (abandoned) {
+    std::snprintf(text, sizeof(text), "line %u of abandoned band %u sent with data", record.line, band);
+    fail(text);
+  }
+  if (complete == kNever || complete >= first_beat) {
+    std::snprintf(text, sizeof(text), "line %u of frame %u sent before band %u completed (frame now %u)",
+                  record.line, record.frame, band, frame_);
+    fail(text);
+  }
+  for (uint32_t x = 0; x < record.width; ++x) {
+    uint32_t expected = pixel_value(record.frame, band, record.line, x);
+    if (beat_pixels_[x] != expected) {
+      std::snprintf(text, sizeof(text), "line %u pixel %u is %08x, expected %08x", record.line, x,
+                    beat_pixels_[x], expected);
+      fail(text);
+      break;
+    }
+  }
+}
+
+void RobTest::cycle(bool band_start_allowed) {
+  if (cfg_pending_) {
+    set_cfg(setup_.enable, setup_.width);
+    set_buffer(setup_.buffer);
+    cfg_pending_ = false;
+  }
+  render_step(band_start_allowed);
+  deliver_write();
+  top_->vid_tready = chance(setup_.ready_pct) ? 1 : 0;
+  top_->eval();
+  sink_sample();
+  step();
+  clear_pulses();
+}
+
+void RobTest::do_reset() {
+  top_->rst_n = 0;
+  clear_pulses();
+  top_->filter_rob_write_valid = 0;
+  top_->walk_rob_band_start = 0;
+  top_->eval();
+  for (int i = 0; i < 4; ++i) {
+    if (top_->vid_tvalid) fail("tvalid during reset");
+    step();
+  }
+  top_->rst_n = 1;
+  top_->eval();
+  lines_.clear();
+  beat_pixels_.clear();
+  beats_in_line_ = 0;
+  delay_.clear();
+  render_active_ = false;
+  render_enabled_ = false;
+  render_queue_.clear();
+  abandon_pulses_.clear();
+  abandoned_.clear();
+  complete_at_.clear();
+  seen_timing_errors_ = expect_timing_errors_ = 0;
+  seen_underflows_ = expect_underflows_ = 0;
+  seen_band_abandoned_ = expect_abandons_ = 0;
+  seen_lines_sent_ = expect_lines_sent_ = 0;
+  seen_first_beats_ = 0;
+  ++resets_;
+}
+
+void RobTest::end_frame_checks() {
+  // Pulses are registered, so let them land
+  for (int i = 0; i < 3; ++i) cycle(false);
+  char text[200];
+  if (seen_underflows_ != expect_underflows_) {
+    std::snprintf(text, sizeof(text), "underflow events %u, black lines with a buffer %u",
+                  seen_underflows_, expect_underflows_);
+    fail(text);
+  }
+  if (seen_timing_errors_ != expect_timing_errors_) {
+    std::snprintf(text, sizeof(text), "timing errors %u, expected %u", seen_timing_errors_,
+                  expect_timing_errors_);
+    fail(text);
+  }
+  if (seen_band_abandoned_ != 2 * abandon_pulses_.size()) {
+    std::snprintf(text, sizeof(text), "band abandoned events %u for %zu abandonments",
+                  seen_band_abandoned_, abandon_pulses_.size());
+    fail(text);
+  }
+  if (seen_lines_sent_ != expect_lines_sent_) {
+    std::snprintf(text, sizeof(text), "line sent events %u, lines %u", seen_lines_sent_,
+                  expect_lines_sent_);
+    fail(text);
+  }
+  if (seen_first_beats_ != expect_lines_sent_) {
+    std::snprintf(text, sizeof(text), "first beat events %u, lines %u", seen_first_beats_,
+                  expect_lines_sent_);
+    fail(text);
+  }
+  seen_underflows_ = expect_underflows_ = 0;
+  seen_timing_errors_ = expect_timing_errors_ = 0;
+  seen_band_abandoned_ = 0;
+  seen_lines_sent_ = expect_lines_sent_ = 0;
+  seen_first_beats_ = 0;
+  abandon_pulses_.clear();
+}
+
+void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
+  setup_ = setup;
+  ++frame_;
+  width_ = setup.width;
+  bands_ = setup.height / kBandLines;
+  uint32_t beats = width_ / kPix;
+  bool early = setup.early_after >= 0;
+
+  // Vsync, then the frame configuration one cycle later
+  top_->seq_rob_frame_start = 1;
+  top_->seq_rob_early_vsync = early_pending_ ? 1 : 0;
+  early_pending_ = false;
+  if (render_active_ || !delay_.empty()) render_stop();
+  claimed_.clear();
+  cfg_pending_ = true;
+  render_enabled_ = false;
+  cycle(false);
+
+  // The renderer waits for the old frame's writes to drain
+  while (!delay_.empty()) cycle(false);
+  render_enabled_ = setup.enable && setup.buffer;
+  render_start_frame();
+
+  // Lead-in before the first active line
+  uint32_t lead = 200 + rand(400);
+  for (uint32_t i = 0; i < lead; ++i) cycle();
+
+  uint32_t reset_line = reset_inside ? rand(setup.height) : ~0u;
+  uint32_t last_line = early ? uint32_t(setup.early_after) : setup.height;
+  for (uint32_t line = 0; line < last_line; ++line) {
+    if (line == reset_line) {
+      do_reset();
+      return;
+    }
+
+    // Line start, with the line-start-during-a-line rule
+    bool busy = !lines_.empty();
+    if (setup.enable) {
+      if (busy) ++expect_timing_errors_;
+      if (lines_.size() >= 2) {
+        fail("testbench allowed two lines outstanding");
+      }
+      lines_.push_back({line, frame_, cycle_, setup.buffer, width_});
+    }
+    top_->seq_rob_line_start = 1;
+    top_->seq_rob_line = line;
+    cycle();
+
+    // Three starts in a row: the third finds the pending slot full
+    if (setup.burst && setup.enable && line == 1 && !busy && beats > 4) {
+      top_->seq_rob_line_start = 1;
+      top_->seq_rob_line = line + 1;
+      cycle();
+      top_->seq_rob_line_start = 1;
+      top_->seq_rob_line = line + 2;
+      cycle();
+      lines_.push_back({line + 1, frame_, cycle_ - 2, setup.buffer, width_});
+      expect_timing_errors_ += 2;
+      ++dropped_lines_;
+      ++line;
+    }
+
+    // Line period, shortened now and then so the next start lands in a line
+    uint32_t period = setup.line_period;
+    if (chance(setup.short_period_pct)) period = beats / 2 + rand(beats / 2 + 1);
+    for (uint32_t i = 1; i < period || lines_.size() >= 2; ++i) {
+      cycle();
+      if (i > 200000) {
+        fail("watchdog: line never finished");
+        return;
+      }
+    }
+  }
+
+  // Early vsync only with no line waiting behind the one being sent
+  if (early) {
+    for (int i = 0; i < 3 || lines_.size() > 1; ++i) cycle();
+    early_pending_ = true;
+    return;
+  }
+
+  // Drain the frame
+  uint64_t start = cycle_;
+  while (!lines_.empty()) {
+    cycle();
+    if (cycle_ - start > 400000) {
+      fail("watchdog: frame never drained");
+      return;
+    }
+  }
+  end_frame_checks();
+}
+
+int RobTest::run(int frames) {
+  top_->clk = 0;
+  top_->rst_n = 0;
+  clear_pulses();
+  top_->vid_tready = 0;
+  top_->filter_rob_write_valid = 0;
+  top_->walk_rob_band_start = 0;
+  top_->eval();
+  do_reset();
+  resets_ = 0;
+
+  for (int frame = 0; frame < frames; ++frame) {
+    FrameSetup setup{};
+    setup.width = 16 * (1 + rand(6));
+    setup.height = 4 * (2 + rand(5));
+    uint32_t beats = setup.width / kPix;
+    setup.line_period = beats + 4 + rand(beats);
+    setup.short_period_pct = 0;
+    setup.ready_pct = 100;
+    setup.render_pct = 100;
+    setup.render_delay = 0;
+    setup.enable = true;
+    setup.buffer = true;
+    setup.early_after = -1;
+    setup.burst = false;
+
+    // Directed frames first, then random mixes
+    switch (frame) {
+      case 0: break;
+      case 1: setup.ready_pct = 60; break;
+      case 2: setup.render_pct = 15; break;                      // late bands
+      case 3: setup.render_delay = setup.line_period * 9; break;  // abandonment
+      case 4: setup.buffer = false; break;
+      case 5: setup.enable = false; break;
+      case 6: setup.short_period_pct = 40; setup.ready_pct = 70; break;
+      case 7: setup.early_after = int(setup.height / 2); break;
+      case 8: setup.burst = true; break;
+      case 9: setup.early_after = 1; break;
+      default:
+        setup.ready_pct = 50 + rand(51);
+        setup.render_pct = chance(70) ? 100 : 10 + rand(60);
+        setup.render_delay = chance(20) ? rand(setup.line_period * 10) : 0;
+        setup.short_period_pct = chance(30) ? rand(40) : 0;
+        setup.buffer = chance(90);
+        setup.enable = chance(92);
+        setup.early_after = chance(10) ? int(rand(setup.height)) : -1;
+        setup.burst = chance(10);
+        break;
+    }
+    bool reset_inside = frame >= 10 && chance(8);
+    run_frame(setup, reset_inside);
+    if (errors_ > 10) break;
+  }
+
+  std::printf("rob: %llu lines checked, %llu with data, %llu black, %llu dropped starts, %llu abandonments, "
+              "%llu resets, %llu cycles\n",
+              (unsigned long long)lines_checked_, (unsigned long long)data_lines_,
+              (unsigned long long)black_lines_, (unsigned long long)dropped_lines_,
+              (unsigned long long)abandons_, (unsigned long long)resets_, (unsigned long long)cycle_);
+  if (data_lines_ == 0 || black_lines_ == 0 || abandons_ == 0 || dropped_lines_ == 0) {
+    fail("a line kind or event was never exercised");
+  }
+  return errors_ == 0 ? 0 : 1;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 1;
+  int frames = 60;
+  const char* arg = Verilated::commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = uint32_t(std::strtoul(arg + 6, nullptr, 10));
+  arg = Verilated::commandArgsPlusMatch("frames=");
+  if (arg && *arg) frames = std::atoi(arg + 8);
+
+  auto test = std::make_unique<RobTest>(seed);
+  int result = test->run(frames);
+  std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
+  return result;
+}

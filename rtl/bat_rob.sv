@@ -1,0 +1,500 @@
+// =============================================================================
+// bat_rob.sv: band store and line formatter
+// =============================================================================
+
+module bat_rob
+  import bat_pkg::*;
+#(
+    parameter int PIX_PER_CLK = 2,
+    parameter int MAX_WIDTH   = 2880
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Frame configuration and buffer in use, of which the enable, the active
+    // width and the buffer valid flag are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bat_frame_cfg_t frame_cfg,
+    input bat_eye_buf_t   eye_buf,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Display timing
+    input logic              seq_rob_frame_start,
+    input logic              seq_rob_early_vsync,
+    input logic              seq_rob_line_start,
+    input logic [LINE_W-1:0] seq_rob_line,
+
+    // Filter writes
+    input logic           filter_rob_write_valid,
+    input bat_rob_write_t filter_rob_write,
+
+    // Band ownership
+    input  logic              walk_rob_band_start,
+    input  logic [BAND_W-1:0] walk_rob_band,
+    output logic [       1:0] rob_walk_buf_free,
+    output logic              rob_walk_abandon,
+    output logic [BAND_W-1:0] rob_walk_abandon_band,
+
+    // Video stream
+    output logic [PIXEL_W*PIX_PER_CLK-1:0] vid_tdata,
+    output logic                           vid_tvalid,
+    input  logic                           vid_tready,
+    output logic                           vid_tuser,
+    output logic                           vid_tlast,
+
+    // Events
+    output logic              rob_seq_first_beat,
+    output logic [LINE_W-1:0] rob_seq_first_beat_line,
+    output logic              rob_seq_timing_error,
+    output logic              rob_regs_underflow_line,
+    output logic              rob_regs_band_abandoned,
+    output logic              rob_regs_line_sent
+);
+
+  // ===========================================================================
+  // Band store geometry
+  // ===========================================================================
+  // A word holds two pixels, or one beat when a beat is wider, so a filter
+  // write touches one word and a beat never spans two words.
+  localparam int BUFFERS = 2;
+  localparam int WORD_PIX = (PIX_PER_CLK > 2) ? PIX_PER_CLK : 2;
+  localparam int BEATS_PER_WORD = WORD_PIX / PIX_PER_CLK;
+  localparam int PAIRS_PER_WORD = WORD_PIX / 2;
+  localparam int WORD_W = WORD_PIX * PIXEL_W;
+  localparam int BEAT_W = PIX_PER_CLK * PIXEL_W;
+  localparam int WORDS_PER_LINE = MAX_WIDTH / WORD_PIX;
+  localparam int REGIONS = BUFFERS * BAND_LINES;
+  localparam int DEPTH = REGIONS * WORDS_PER_LINE;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int REGION_W = $clog2(REGIONS);
+  localparam int WORD_IDX_W = XPAIR_W;
+  localparam int PIX_SHIFT = $clog2(PIX_PER_CLK);
+  localparam int BEAT_SEL_W = (BEATS_PER_WORD > 1) ? $clog2(BEATS_PER_WORD) : 1;
+  localparam int PAIR_SEL_W = (PAIRS_PER_WORD > 1) ? $clog2(PAIRS_PER_WORD) : 1;
+  localparam int PAIR_SHIFT = $clog2(PAIRS_PER_WORD);
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int LAST_LINE_OF_BAND = BAND_LINES - 1;
+
+  if (PIX_PER_CLK != 1 && PIX_PER_CLK != 2 && PIX_PER_CLK != 4) begin : g_bad_pix
+    $fatal(1, "bat_rob: PIX_PER_CLK must be 1, 2 or 4");
+  end
+  if (WORDS_PER_LINE * WORD_PIX != MAX_WIDTH) begin : g_bad_width
+    $fatal(1, "bat_rob: MAX_WIDTH must be a multiple of the word size");
+  end
+
+  typedef logic [REGIONS-1:0][ADDR_W-1:0] base_table_t;
+
+  function automatic base_table_t region_bases();
+    base_table_t table_value;
+    for (int region = 0; region < REGIONS; region++) begin
+      table_value[region] = ADDR_W'(region * WORDS_PER_LINE);
+    end
+    return table_value;
+  endfunction
+
+  localparam base_table_t REGION_BASE = region_bases();
+
+  // ===========================================================================
+  // Buffer ownership
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    BUF_FREE     = 2'd0,
+    BUF_CLAIMED  = 2'd1,
+    BUF_COMPLETE = 2'd2
+  } buf_state_e;
+
+  buf_state_e [   BUFFERS-1:0]             buf_state_q;
+  logic       [   BUFFERS-1:0][BAND_W-1:0] buf_band_q;
+  logic       [   BUFFERS-1:0]             buf_free_deferred_q;
+  logic       [   BUFFERS-1:0]             buf_free_now;
+  logic       [   BUFFERS-1:0]             buf_claim;
+  logic       [   BUFFERS-1:0]             buf_complete;
+  logic                                    abandon_valid_q;
+  logic       [    BAND_W-1:0]             abandon_through_q;
+
+  // ===========================================================================
+  // Filter write
+  // ===========================================================================
+  logic                                    write_buf;
+  logic                                    write_owned;
+  logic                                    write_in_line;
+  logic                                    ram_wr_en;
+  logic       [    ADDR_W-1:0]             ram_wr_addr;
+  logic       [  WORD_PIX-1:0]             ram_wr_mask;
+  logic       [    WORD_W-1:0]             ram_wr_data;
+  logic       [WORD_IDX_W-1:0]             write_word;
+  logic       [  REGION_W-1:0]             write_region;
+
+  assign write_buf = filter_rob_write.band[0];
+  assign write_owned = (buf_state_q[write_buf] == BUF_CLAIMED)
+      && (buf_band_q[write_buf] == filter_rob_write.band);
+  assign write_word = WORD_IDX_W'(filter_rob_write.xpair >> PAIR_SHIFT);
+  assign write_in_line = (write_word < WORD_IDX_W'(WORDS_PER_LINE));
+  assign write_region = {write_buf, filter_rob_write.line};
+  assign ram_wr_addr = REGION_BASE[write_region] + ADDR_W'(write_word);
+  assign ram_wr_en = filter_rob_write_valid && write_owned && write_in_line
+      && !filter_rob_write.empty && (filter_rob_write.pix_valid != '0);
+  assign ram_wr_data = {PAIRS_PER_WORD{filter_rob_write.pixel}};
+
+  if (PAIRS_PER_WORD > 1) begin : g_wide_mask
+    always_comb begin
+      ram_wr_mask = '0;
+      ram_wr_mask[2*filter_rob_write.xpair[PAIR_SEL_W-1:0]+:2] = filter_rob_write.pix_valid;
+    end
+  end else begin : g_pair_mask
+    assign ram_wr_mask = filter_rob_write.pix_valid;
+  end
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_complete
+    assign buf_complete[index] = filter_rob_write_valid && write_owned
+        && (write_buf == 1'(index)) && filter_rob_write.last_of_band;
+    assign buf_claim[index] = walk_rob_band_start && (walk_rob_band[0] == 1'(index))
+        && !(abandon_valid_q && (walk_rob_band <= abandon_through_q));
+  end
+
+  // ===========================================================================
+  // Line start queue
+  // ===========================================================================
+  logic              enabled;
+  logic              pending_valid_q;
+  logic [LINE_W-1:0] pending_line_q;
+  logic              pending_take;
+  logic              line_busy;
+  logic              line_start;
+  logic              line_accept;
+  logic              timing_error;
+
+  assign enabled = frame_cfg.enable;
+  assign line_start = seq_rob_line_start && enabled;
+  assign line_accept = line_start && (!pending_valid_q || pending_take);
+  assign timing_error = line_start && (line_busy || pending_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+    end else if (line_accept) begin
+      pending_valid_q <= 1'b1;
+    end else if (pending_take || (seq_rob_early_vsync && pending_valid_q)) begin
+      pending_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_line_q <= '0;
+    end else if (line_accept) begin
+      pending_line_q <= seq_rob_line;
+    end
+  end
+
+  // ===========================================================================
+  // Line decision
+  // ===========================================================================
+  logic              gen_active_q;
+  logic              gen_black_q;
+  logic              gen_buf_q;
+  logic [LINE_W-1:0] gen_line_q;
+  logic              gen_done;
+  logic              gen_issue;
+
+  logic [BAND_W-1:0] start_band;
+  logic              start_buf;
+  logic              start_complete;
+  logic              start_underflow;
+  logic              start_abandon;
+  logic              start_last_line;
+  logic              abandoned_band;
+
+  assign pending_take = pending_valid_q && !gen_active_q;
+  assign start_band = pending_line_q[BAND_W+1:2];
+  assign start_buf = start_band[0];
+  assign start_last_line = (pending_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
+  assign start_complete = eye_buf.valid && (buf_state_q[start_buf] == BUF_COMPLETE)
+      && (buf_band_q[start_buf] == start_band);
+  assign start_underflow = eye_buf.valid && !start_complete;
+  assign abandoned_band = abandon_valid_q && (start_band <= abandon_through_q);
+  assign start_abandon = pending_take && start_underflow && start_last_line && !abandoned_band;
+
+  // Bands b and b+1 stay abandoned until the next frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon_valid_q   <= 1'b0;
+      abandon_through_q <= '0;
+    end else if (seq_rob_frame_start) begin
+      abandon_valid_q   <= 1'b0;
+      abandon_through_q <= '0;
+    end else if (start_abandon) begin
+      abandon_valid_q   <= 1'b1;
+      abandon_through_q <= start_band + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Beat generator
+  // ===========================================================================
+  logic [     XPOS_W-1:0] gen_beat_q;
+  logic [     XPOS_W-1:0] gen_last_beat_q;
+  logic [     ADDR_W-1:0] gen_addr_q;
+  logic [ BEAT_SEL_W-1:0] gen_beat_sel_q;
+  logic                   gen_last;
+  logic                   gen_read;
+  logic [     XPOS_W-1:0] line_beats;
+  logic                   out_credit;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic                   s1_valid_q;
+
+  assign line_beats = frame_cfg.active_width >> PIX_SHIFT;
+  assign out_credit = (OUT_COUNT_W'(s1_valid_q) + out_count) < OUT_COUNT_W'(OUT_DEPTH - 1);
+  assign gen_issue  = gen_active_q && out_credit;
+  assign gen_last   = (gen_beat_q == gen_last_beat_q);
+  assign gen_done   = gen_issue && gen_last;
+  assign gen_read   = gen_issue && !gen_black_q && (gen_beat_sel_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_active_q <= 1'b0;
+    end else if (pending_take) begin
+      gen_active_q <= 1'b1;
+    end else if (gen_done) begin
+      gen_active_q <= 1'b0;
+    end
+  end
+
+  // A zero width still sends one beat per line so framing never stalls
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_black_q     <= 1'b1;
+      gen_buf_q       <= 1'b0;
+      gen_line_q      <= '0;
+      gen_last_beat_q <= '0;
+    end else if (pending_take) begin
+      gen_black_q     <= !start_complete;
+      gen_buf_q       <= start_buf;
+      gen_line_q      <= pending_line_q;
+      gen_last_beat_q <= (line_beats == '0) ? '0 : line_beats - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_beat_q     <= '0;
+      gen_beat_sel_q <= '0;
+      gen_addr_q     <= '0;
+    end else if (pending_take) begin
+      gen_beat_q     <= '0;
+      gen_beat_sel_q <= '0;
+      gen_addr_q     <= REGION_BASE[{start_buf, pending_line_q[1:0]}];
+    end else if (gen_issue) begin
+      gen_beat_q     <= gen_beat_q + 1'b1;
+      gen_beat_sel_q <= (BEATS_PER_WORD > 1) ? gen_beat_sel_q + 1'b1 : '0;
+      if (gen_read) begin
+        gen_addr_q <= gen_addr_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Buffer state
+  // ===========================================================================
+  // A buffer that the generator is reading is freed only once its line has
+  // been read, so a new band cannot overwrite a line still being sent. An
+  // abandonment frees the buffers one cycle after the walker sees the abandon
+  // pulse, and a claim of an abandoned band is ignored, so the walker cannot
+  // claim band b+1 again in the cycle the buffers come free.
+  logic line_done_free;
+
+  assign line_done_free = gen_done && !gen_black_q && (gen_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_buf
+    logic reading;
+    logic release_req;
+
+    assign reading = gen_active_q && !gen_black_q && (gen_buf_q == 1'(index)) && !gen_done;
+    assign release_req = rob_walk_abandon || seq_rob_early_vsync;
+    assign buf_free_now[index] = (release_req && !reading)
+        || (gen_done && (gen_buf_q == 1'(index))
+            && (buf_free_deferred_q[index] || (line_done_free
+                && buf_band_q[index] == gen_line_q[BAND_W+1:2])));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_free_deferred_q[index] <= 1'b0;
+      end else if (buf_free_now[index]) begin
+        buf_free_deferred_q[index] <= 1'b0;
+      end else if (release_req && reading) begin
+        buf_free_deferred_q[index] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_state_q[index] <= BUF_FREE;
+      end else if (buf_free_now[index]) begin
+        buf_state_q[index] <= BUF_FREE;
+      end else if (buf_claim[index]) begin
+        buf_state_q[index] <= BUF_CLAIMED;
+      end else if (buf_complete[index]) begin
+        buf_state_q[index] <= BUF_COMPLETE;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_band_q[index] <= '0;
+      end else if (buf_claim[index]) begin
+        buf_band_q[index] <= walk_rob_band;
+      end
+    end
+
+    assign rob_walk_buf_free[index] = (buf_state_q[index] == BUF_FREE);
+  end
+
+  // ===========================================================================
+  // Band store
+  // ===========================================================================
+  logic [WORD_W-1:0] ram_rd_data;
+
+  // One RAM per pixel column, so a single-pixel write needs no write mask
+  for (genvar column = 0; column < WORD_PIX; column++) begin : g_column
+    bat_ram_1r1w #(
+        .DEPTH (DEPTH),
+        .WIDTH (PIXEL_W),
+        .MASK_W(1)
+    ) u_band_store (
+        .clk    (clk),
+        .wr_en  (ram_wr_en && ram_wr_mask[column]),
+        .wr_addr(ram_wr_addr),
+        .wr_mask(1'b1),
+        .wr_data(ram_wr_data[column*PIXEL_W+:PIXEL_W]),
+        .rd_en  (gen_read),
+        .rd_addr(gen_addr_q),
+        .rd_data(ram_rd_data[column*PIXEL_W+:PIXEL_W])
+    );
+  end
+
+  // ===========================================================================
+  // Stage 1: beat assembly
+  // ===========================================================================
+  typedef struct packed {
+    logic              tuser;
+    logic              tlast;
+    logic              first;
+    logic [LINE_W-1:0] line;
+    logic [BEAT_W-1:0] data;
+  } out_beat_t;
+
+  logic                       s1_black_q;
+  logic                       s1_tuser_q;
+  logic                       s1_tlast_q;
+  logic                       s1_first_q;
+  logic      [    LINE_W-1:0] s1_line_q;
+  logic      [BEAT_SEL_W-1:0] s1_beat_sel_q;
+  logic      [    WORD_W-1:0] word_hold_q;
+  logic                       s1_read_q;
+  logic      [    WORD_W-1:0] s1_word;
+  out_beat_t                  s1_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_read_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= gen_issue;
+      s1_read_q  <= gen_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gen_issue) begin
+      s1_black_q    <= gen_black_q;
+      s1_tuser_q    <= (gen_line_q == '0) && (gen_beat_q == '0);
+      s1_tlast_q    <= gen_last;
+      s1_first_q    <= (gen_beat_q == '0);
+      s1_line_q     <= gen_line_q;
+      s1_beat_sel_q <= gen_beat_sel_q;
+    end
+  end
+
+  // The word of a two-beat read is kept for its second beat
+  always_ff @(posedge clk) begin
+    if (s1_read_q) begin
+      word_hold_q <= ram_rd_data;
+    end
+  end
+
+  assign s1_word = s1_read_q ? ram_rd_data : word_hold_q;
+
+  always_comb begin
+    s1_beat.tuser = s1_tuser_q;
+    s1_beat.tlast = s1_tlast_q;
+    s1_beat.first = s1_first_q;
+    s1_beat.line  = s1_line_q;
+    s1_beat.data  = s1_black_q ? '0 : s1_word[BEAT_W*s1_beat_sel_q+:BEAT_W];
+  end
+
+  // ===========================================================================
+  // Output queue
+  // ===========================================================================
+  logic      out_valid;
+  // The credit check keeps room for every beat, so the push is never refused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      out_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      out_take;
+  out_beat_t out_beat;
+
+  bat_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(s1_valid_q),
+      .push_ready(out_push_ready),
+      .push_data (s1_beat),
+      .pop_valid (out_valid),
+      .pop_ready (vid_tready),
+      .pop_data  (out_beat),
+      .count     (out_count)
+  );
+
+  assign vid_tvalid = out_valid;
+  assign vid_tdata  = out_beat.data;
+  assign vid_tuser  = out_beat.tuser;
+  assign vid_tlast  = out_beat.tlast;
+  assign out_take   = out_valid && vid_tready;
+  assign line_busy  = gen_active_q || s1_valid_q || (out_count != '0);
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+  logic abandon_second_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_seq_first_beat      <= 1'b0;
+      rob_seq_first_beat_line <= '0;
+      rob_seq_timing_error    <= 1'b0;
+      rob_regs_underflow_line <= 1'b0;
+      rob_regs_band_abandoned <= 1'b0;
+      rob_regs_line_sent      <= 1'b0;
+      rob_walk_abandon        <= 1'b0;
+      rob_walk_abandon_band   <= '0;
+      abandon_second_q        <= 1'b0;
+    end else begin
+      rob_seq_first_beat      <= out_take && out_beat.first;
+      rob_seq_first_beat_line <= out_beat.line;
+      rob_seq_timing_error    <= timing_error;
+      rob_regs_underflow_line <= pending_take && start_underflow;
+      rob_regs_band_abandoned <= start_abandon || abandon_second_q;
+      rob_regs_line_sent      <= out_take && out_beat.tlast;
+      rob_walk_abandon        <= start_abandon;
+      abandon_second_q        <= start_abandon;
+      if (start_abandon) begin
+        rob_walk_abandon_band <= start_band;
+      end
+    end
+  end
+
+endmodule
