@@ -1,0 +1,223 @@
+// =============================================================================
+// bat_walk_chk.sv: walker handshake, credit and slice checks
+// =============================================================================
+
+module bat_walk_chk
+  import bat_pkg::*;
+#(
+    parameter int REQ_FIFO_DEPTH = 16,
+    parameter int COLUMN_DEPTH   = 4,
+    parameter int ITEMS_W        = 5,
+    parameter int INFLIGHT_W     = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                          walk_vxform_corner_req_valid,
+    input logic                          vxform_walk_corner_req_ready,
+    input bat_corner_req_t               walk_vxform_corner_req,
+    input logic                          vxform_walk_corner_valid,
+    input logic                          walk_tag_valid,
+    input logic                          tag_walk_ready,
+    input bat_pair_t                     walk_tag_pair,
+    input logic                          walk_rob_band_start,
+    input logic            [ BAND_W-1:0] walk_rob_band,
+    input logic            [        1:0] rob_walk_buf_free,
+    input bat_hbuf_t       [        1:0] homography_walk_hbuf,
+    input logic            [SLICE_W-1:0] walk_homography_slice,
+    input logic                          walk_homography_slice_valid,
+
+    // Internal state
+    input logic                  flushing,
+    input logic                  item_issue,
+    input logic                  corner_path_empty,
+    input logic [   ITEMS_W-1:0] items_q,
+    input logic [INFLIGHT_W-1:0] inflight_q,
+    input logic                  dir_valid,
+    input logic                  req_fifo_ready,
+    input logic                  column_push,
+    input logic                  column_fifo_ready,
+    input logic                  tag_fifo_push,
+    input logic                  tag_fifo_ready
+);
+
+  // ===========================================================================
+  // Corner requests
+  // ===========================================================================
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_vxform_corner_req_valid && !vxform_walk_corner_req_ready
+    |=> walk_vxform_corner_req_valid && $stable(
+      walk_vxform_corner_req
+  ));
+
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vxform_walk_corner_valid |-> inflight_q != '0);
+
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    inflight_q <= INFLIGHT_W'(COLUMN_DEPTH * 2 * NUM_CHANNELS));
+
+  a_items_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) items_q <= ITEMS_W'(REQ_FIFO_DEPTH));
+
+  a_req_queue_space :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_valid && !flushing |-> req_fifo_ready);
+
+  a_no_issue_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flushing |-> !item_issue);
+
+  // The buffer a request names holds the slice in use
+  a_req_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_vxform_corner_req_valid && walk_homography_slice_valid
+    |-> homography_walk_hbuf[walk_vxform_corner_req.hsel].valid
+        && (homography_walk_hbuf[walk_vxform_corner_req.hsel].slice == walk_homography_slice));
+
+  a_slice_switch_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      walk_homography_slice_valid
+  ) || (walk_homography_slice_valid && $changed(
+      walk_homography_slice
+  )) |-> $past(
+      corner_path_empty
+  ));
+
+  // ===========================================================================
+  // Column queues
+  // ===========================================================================
+  a_column_space :
+  assert property (@(posedge clk) disable iff (!rst_n) column_push |-> column_fifo_ready);
+
+  a_column_tag_space :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_fifo_push |-> tag_fifo_ready);
+
+  // ===========================================================================
+  // Band claim
+  // ===========================================================================
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rob_band_start |-> rob_walk_buf_free[walk_rob_band[0]]);
+
+  a_claim_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rob_band_start |-> walk_homography_slice_valid);
+
+  // ===========================================================================
+  // Pixel pairs
+  // ===========================================================================
+  a_pair_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_tag_valid && !tag_walk_ready |=> walk_tag_valid && $stable(
+      walk_tag_pair
+  ));
+
+  a_marker_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_tag_valid && walk_tag_pair.empty
+    |-> walk_tag_pair.last_of_band && (walk_tag_pair.pix_valid == 2'b00)
+        && !walk_tag_pair.frame_start);
+
+  a_pair_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_tag_valid && !walk_tag_pair.empty |-> walk_tag_pair.pix_valid == 2'b11);
+
+  a_last_pair_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_tag_valid && walk_tag_pair.last_of_band && !walk_tag_pair.empty
+    |-> (walk_tag_pair.line == 2'd3) && (walk_tag_pair.xpair[2:0] == 3'd7));
+
+endmodule
+
+module bat_walk_interp_chk
+  import bat_pkg::*;
+#(
+    parameter int PAIR_FIFO_DEPTH = 16,
+    parameter int CREDIT_W        = 5
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                column_valid,
+    input logic                column_first,
+    input logic                left_valid_q,
+    input logic                fifo_push,
+    input logic                fifo_push_ready,
+    input logic [CREDIT_W-1:0] credit_q,
+    input logic                bank_valid_q,
+    input logic                setup_done,
+    input logic                marker_pending_q,
+    input logic                issue
+);
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CREDIT_W'(PAIR_FIFO_DEPTH));
+
+  a_pair_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_push_ready);
+
+  // A band's later columns only follow its first one
+  a_column_has_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    column_valid && !column_first |-> left_valid_q);
+
+  a_bank_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_done |-> !bank_valid_q);
+
+  a_marker_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_pending_q |-> !issue);
+
+endmodule
+
+bind bat_walk bat_walk_chk #(
+    .REQ_FIFO_DEPTH(REQ_FIFO_DEPTH),
+    .COLUMN_DEPTH  (COLUMN_DEPTH),
+    .ITEMS_W       (ITEMS_W),
+    .INFLIGHT_W    (INFLIGHT_W)
+) u_bat_walk_chk (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .walk_vxform_corner_req_valid(walk_vxform_corner_req_valid),
+    .vxform_walk_corner_req_ready(vxform_walk_corner_req_ready),
+    .walk_vxform_corner_req      (walk_vxform_corner_req),
+    .vxform_walk_corner_valid    (vxform_walk_corner_valid),
+    .walk_tag_valid              (walk_tag_valid),
+    .tag_walk_ready              (tag_walk_ready),
+    .walk_tag_pair               (walk_tag_pair),
+    .walk_rob_band_start         (walk_rob_band_start),
+    .walk_rob_band               (walk_rob_band),
+    .rob_walk_buf_free           (rob_walk_buf_free),
+    .homography_walk_hbuf        (homography_walk_hbuf),
+    .walk_homography_slice       (walk_homography_slice),
+    .walk_homography_slice_valid (walk_homography_slice_valid),
+    .flushing                    (flushing),
+    .item_issue                  (item_issue),
+    .corner_path_empty           (corner_path_empty),
+    .items_q                     (items_q),
+    .inflight_q                  (inflight_q),
+    .dir_valid                   (dir_valid),
+    .req_fifo_ready              (req_fifo_ready),
+    .column_push                 (column_push),
+    .column_fifo_ready           (column_fifo_ready),
+    .tag_fifo_push               (item_issue && column_begin),
+    .tag_fifo_ready              (tag_fifo_ready)
+);
+
+bind bat_walk_interp bat_walk_interp_chk #(
+    .PAIR_FIFO_DEPTH(PAIR_FIFO_DEPTH),
+    .CREDIT_W       (CREDIT_W)
+) u_bat_walk_interp_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .column_valid    (column_valid),
+    .column_first    (column.first),
+    .left_valid_q    (left_valid_q),
+    .fifo_push       (out_valid_q[OUT_STAGES]),
+    .fifo_push_ready (fifo_push_ready),
+    .credit_q        (credit_q),
+    .bank_valid_q    (bank_valid_q),
+    .setup_done      (setup_valid_q[SETUP_STAGES]),
+    .marker_pending_q(marker_pending_q),
+    .issue           (issue)
+);

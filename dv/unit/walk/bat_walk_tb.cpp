@@ -1,0 +1,1016 @@
+// =============================================================================
+// bat_walk_tb.cpp: walker and mesh unit test against the reference model
+// =============================================================================
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb.h"
+#include "bat_model.h"
+#include "verilated.h"
+
+namespace {
+
+// =============================================================================
+// Constants
+// =============================================================================
+constexpr int kChannels = 3;
+constexpr int kPairsPerBlock = 32;
+constexpr int kChanBits = 58;  // invalid, fade 9, u 24, v 24
+constexpr int kPixBits = kChannels * kChanBits;
+constexpr int kCoordBits = 24;
+constexpr int kMaxWidth = 2880;
+constexpr uint64_t kWatchdogCycles = 200000;
+
+// =============================================================================
+// Run state
+// =============================================================================
+std::unique_ptr<Vtb> top;
+std::mt19937_64 rng;
+uint64_t cycle = 0;
+int errors = 0;
+
+void fail(const std::string& what) {
+  ++errors;
+  if (errors <= 25) {
+    std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
+  }
+}
+
+bool chance(double probability) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < probability;
+}
+
+int64_t range(int64_t low, int64_t high) {
+  return std::uniform_int_distribution<int64_t>(low, high)(rng);
+}
+
+// Bit access on Verilator wide ports
+template <std::size_t N>
+void put_bits(VlWide<N>& port, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; ++bit) {
+    int index = lsb + bit;
+    uint32_t mask = 1u << (index % 32);
+    if ((value >> bit) & 1) {
+      port[index / 32] |= mask;
+    } else {
+      port[index / 32] &= ~mask;
+    }
+  }
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& port, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    int index = lsb + bit;
+    value |= uint64_t((port[index / 32] >> (index % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+int64_t sign_extend(uint64_t value, int width) {
+  uint64_t sign = uint64_t(1) << (width - 1);
+  value &= (sign << 1) - 1;
+  return int64_t(value ^ sign) - int64_t(sign);
+}
+
+// Pixel coordinates are signed 24-bit values, so the closed form is held to
+// that range before the comparison.
+int32_t coord24(int32_t value) { return int32_t(bat_sat(value, kCoordBits)); }
+
+// =============================================================================
+// Run options
+// =============================================================================
+enum class Mode { kRandom, kThroughput, kAbandon, kVsync };
+
+struct Options {
+  Mode mode = Mode::kRandom;
+  int frames = 6;
+  int cell = -1;  // cell select, random when negative
+  bool resets = false;
+  double error_rate = 0.0;
+};
+
+Options options;
+
+// =============================================================================
+// Frame description
+// =============================================================================
+struct Frame {
+  int id = 0;
+  bool run = true;
+  int width = 64;
+  int height = 16;
+  int slice_lines = 8;
+  uint32_t gain = 0;
+  uint64_t mesh_base = 0;
+  uint32_t mesh_stride = 0;
+  int cell_sel = 0;
+  int cell_log2 = 4;
+  int columns = 0;
+  int rows = 0;
+  int beats_per_row = 0;
+  int buf_width = 0;
+  int buf_height = 0;
+  std::vector<std::array<int32_t, 9>> hmat;  // per slice
+  std::vector<std::array<int16_t, 6>> vertex;  // row-major
+  std::vector<bool> vertex_valid;
+  int bands() const { return height / 4; }
+  int blocks() const { return width / 16; }
+  int slice_of(int band) const { return (4 * band) / slice_lines; }
+  int slices() const { return (height + slice_lines - 1) / slice_lines; }
+};
+
+std::map<uint64_t, std::pair<const Frame*, int>> mesh_beats;  // address to frame, row * 1024 + beat
+std::vector<std::unique_ptr<Frame>> frames;
+std::set<uint64_t> error_beats;
+uint64_t next_mesh_base = 0x1000000;
+
+std::array<int32_t, 9> random_homography() {
+  std::array<int32_t, 9> h{};
+  int kind = int(range(0, 9));
+  // Scale and shear, Q.28 per mesh unit; translation Q16.16; w row near one
+  h[0] = int32_t(range(-(1 << 27), 1 << 27));
+  h[1] = int32_t(range(-(1 << 24), 1 << 24));
+  h[2] = int32_t(range(-(200 << 16), 3000 << 16));
+  h[3] = int32_t(range(-(1 << 24), 1 << 24));
+  h[4] = int32_t(range(-(1 << 27), 1 << 27));
+  h[5] = int32_t(range(-(200 << 16), 3000 << 16));
+  h[6] = int32_t(range(-(1 << 20), 1 << 20));
+  h[7] = int32_t(range(-(1 << 20), 1 << 20));
+  h[8] = int32_t(range(1 << 27, 1 << 29));
+  if (kind == 0) {
+    for (auto& value : h) value = int32_t(rng());
+  } else if (kind == 1) {
+    h[8] = int32_t(range(1 << 23, 1 << 25));  // w near the low limit
+    h[6] = int32_t(range(-(1 << 22), 1 << 22));
+  }
+  return h;
+}
+
+std::unique_ptr<Frame> make_frame(int id, bool big) {
+  auto frame = std::make_unique<Frame>();
+  frame->id = id;
+  frame->cell_sel = options.cell >= 0 ? options.cell : int(range(0, 3));
+  frame->cell_log2 = 4 + std::min(frame->cell_sel, 2);
+  if (big) {
+    frame->width = kMaxWidth;
+    frame->height = 16;
+  } else {
+    frame->width = 16 * int(range(1, 24));
+    frame->height = 4 * int(range(1, 16));
+  }
+  frame->slice_lines = 4 * int(range(2, 8));
+  frame->gain = chance(0.3) ? 0 : uint32_t(range(1, (1 << 20) - 1));
+  frame->buf_width = int(range(1, 8191));
+  frame->buf_height = int(range(1, 8191));
+  int cell = 1 << frame->cell_log2;
+  frame->columns = (frame->width + cell - 1) / cell + 1;
+  frame->rows = (frame->height + cell - 1) / cell + 1;
+  frame->beats_per_row = (frame->columns + 3) / 4;
+  frame->mesh_stride = uint32_t(64 * (frame->beats_per_row + range(0, 70)));
+  frame->mesh_base = next_mesh_base + 64 * uint64_t(range(0, 63));
+  next_mesh_base += (uint64_t(frame->mesh_stride) * frame->rows + 0x10000) & ~uint64_t(0xfff);
+  for (int slice = 0; slice < frame->slices(); ++slice) {
+    frame->hmat.push_back(random_homography());
+  }
+  frame->vertex.resize(size_t(frame->rows) * frame->columns);
+  frame->vertex_valid.assign(frame->vertex.size(), true);
+  int spread = int(range(0, 3));
+  for (auto& record : frame->vertex) {
+    for (auto& value : record) {
+      value = spread == 0 ? int16_t(rng()) : int16_t(range(-3000, 3000));
+    }
+  }
+  for (int row = 0; row < frame->rows; ++row) {
+    for (int beat = 0; beat < frame->beats_per_row; ++beat) {
+      uint64_t address = frame->mesh_base + uint64_t(row) * frame->mesh_stride + 64 * beat;
+      mesh_beats[address] = {frame.get(), row * 1024 + beat};
+      if (chance(options.error_rate)) {
+        error_beats.insert(address);
+        for (int slot = 0; slot < 4; ++slot) {
+          int column = 4 * beat + slot;
+          if (column < frame->columns) {
+            frame->vertex_valid[size_t(row) * frame->columns + column] = false;
+          }
+        }
+      }
+    }
+  }
+  return frame;
+}
+
+// =============================================================================
+// Expected corners from the reference model
+// =============================================================================
+struct Corner {
+  bool valid = false;
+  int32_t u = 0;
+  int32_t v = 0;
+  bool dir_valid = false;
+  int32_t dir_x = 0;
+  int32_t dir_y = 0;
+};
+
+Corner model_corner(const Frame& frame, int band, int column, int row_sel, int channel) {
+  int x = 16 * column;
+  int y = 4 * band + 4 * row_sel;
+  int k = frame.cell_log2;
+  int cell = 1 << k;
+  int cx = x >> k, fx = x & (cell - 1);
+  int cy = y >> k, fy = y & (cell - 1);
+  int32_t comp[2][2][2];
+  bool valid = true;
+  for (int dy = 0; dy < 2; ++dy) {
+    for (int dx = 0; dx < 2; ++dx) {
+      int weight_x = dx ? fx : cell - fx;
+      int weight_y = dy ? fy : cell - fy;
+      if (weight_x == 0 || weight_y == 0) {
+        comp[dy][dx][0] = comp[dy][dx][1] = 0;
+        continue;
+      }
+      size_t index = size_t(cy + dy) * frame.columns + (cx + dx);
+      valid = valid && frame.vertex_valid[index];
+      comp[dy][dx][0] = frame.vertex[index][2 * channel];
+      comp[dy][dx][1] = frame.vertex[index][2 * channel + 1];
+    }
+  }
+  Corner corner;
+  corner.dir_valid = valid;
+  corner.dir_x = bat_corner_direction(comp[0][0][0], comp[0][1][0], comp[1][0][0], comp[1][1][0],
+                                      uint32_t(fx), uint32_t(fy), uint32_t(k));
+  corner.dir_y = bat_corner_direction(comp[0][0][1], comp[0][1][1], comp[1][0][1], comp[1][1][1],
+                                      uint32_t(fx), uint32_t(fy), uint32_t(k));
+  int32_t u = 0, v = 0;
+  corner.valid = bat_corner_project(frame.hmat[size_t(frame.slice_of(band))].data(),
+                                    corner.dir_x, corner.dir_y, valid ? 1 : 0, &u, &v) != 0;
+  corner.u = u;
+  corner.v = v;
+  return corner;
+}
+
+struct BandCorners {
+  int band = -1;
+  std::vector<Corner> corner;  // [column][row][channel]
+  const Corner& at(int column, int row, int channel) const {
+    return corner[size_t(column) * 6 + row * 3 + channel];
+  }
+};
+
+BandCorners band_corners(const Frame& frame, int band) {
+  BandCorners result;
+  result.band = band;
+  for (int column = 0; column <= frame.blocks(); ++column) {
+    for (int row = 0; row < 2; ++row) {
+      for (int channel = 0; channel < kChannels; ++channel) {
+        result.corner.push_back(model_corner(frame, band, column, row, channel));
+      }
+    }
+  }
+  return result;
+}
+
+// =============================================================================
+// Harness models
+// =============================================================================
+struct Burst {
+  uint64_t address;
+  int beats;
+  int sent;
+  int slot;
+  int first_beat;
+};
+
+struct VxResult {
+  uint64_t due;
+  bool valid;
+  int32_t u;
+  int32_t v;
+};
+
+struct Claim {
+  int band;
+  const Frame* frame;
+  int epoch;
+};
+
+struct Stats {
+  uint64_t pairs = 0;
+  uint64_t markers = 0;
+  uint64_t bands_done = 0;
+  uint64_t requests = 0;
+  uint64_t mesh_beats = 0;
+  uint64_t mesh_errors = 0;
+  uint64_t abandons = 0;
+  uint64_t vsyncs = 0;
+  uint64_t resets = 0;
+  uint64_t idle_pulses = 0;
+  uint64_t throughput_bands = 0;
+  uint64_t invalid_channels = 0;
+  uint64_t band_gap_max = 0;
+  uint64_t band_gaps = 0;
+};
+
+Stats stats;
+
+struct Bench {
+  // Frame sequencing
+  Frame* frame = nullptr;
+  int frame_count = 0;
+  bool frame_pending = false;
+  uint64_t frame_start_due = 0;
+  bool early_vsync_due = false;
+
+  // Reorder buffer model
+  std::array<bool, 2> buf_free{{true, true}};
+  std::array<int, 2> buf_band{{-1, -1}};
+  std::array<uint64_t, 2> free_due{{0, 0}};
+  std::array<bool, 2> free_pending{{false, false}};
+  std::deque<Claim> claimed;
+  int epoch = 0;
+  int open_epoch = 0;
+  int expect_claim = -1;
+  int bands_finished = 0;
+  bool abandon_due = false;
+  int abandon_band = 0;
+
+  // Homography model
+  std::array<bool, 2> hbuf_valid{{false, false}};
+  std::array<int, 2> hbuf_slice{{0, 0}};
+  std::array<std::array<int32_t, 9>, 2> hbuf_matrix{};
+  int next_slice = 0;
+  bool hbuf_clear_due = false;
+
+  // Corner transform model
+  int vx_latency = 20;
+  std::deque<VxResult> vx_queue;
+  int req_band_index = -1;
+  int req_item = 0;
+  bool stop_seen = false;
+
+  // Mesh memory model
+  const Frame* previous_frame = nullptr;
+  const Frame* request_frame = nullptr;
+  uint64_t started_cycle = ~uint64_t(0);
+  std::vector<Burst> bursts;
+  std::set<uint64_t> fetched;
+
+  // Pair scoreboard
+  BandCorners corners;
+  int pair_band = -1;
+  int pair_index = 0;
+  bool band_open = false;
+  uint64_t band_first_cycle = 0;
+  uint64_t last_progress = 0;
+
+  // Back-pressure
+  double tag_ready_rate = 1.0;
+  double vx_ready_rate = 1.0;
+  double mesh_ready_rate = 1.0;
+  double mesh_beat_rate = 1.0;
+  uint64_t display_delay = 0;
+  double slice_rate = 1.0;
+
+  void clear_models() {
+    buf_free = {true, true};
+    buf_band = {-1, -1};
+    free_pending = {false, false};
+    claimed.clear();
+    expect_claim = -1;
+    hbuf_valid = {false, false};
+    next_slice = 0;
+    vx_queue.clear();
+    req_band_index = -1;
+    req_item = 0;
+    bursts.clear();
+    request_frame = nullptr;
+    pair_band = -1;
+    band_open = false;
+    abandon_due = false;
+    early_vsync_due = false;
+  }
+
+  // ---------------------------------------------------------------------------
+  // Frame start
+  // ---------------------------------------------------------------------------
+  void start_frame(bool early) {
+    ++frame_count;
+    if (std::getenv("WALK_TRACE")) {
+      std::printf("%llu frame start %d early %d\n", (unsigned long long)cycle, frame_count + 1,
+                  int(early));
+    }
+    bool big = options.mode == Mode::kThroughput;
+    frames.push_back(make_frame(frame_count, big));
+    previous_frame = frame;
+    started_cycle = cycle;
+    frame = frames.back().get();
+    frame->run = !(options.mode == Mode::kRandom && chance(0.1));
+    top->cfg_enable = frame->run ? 1 : 0;
+    top->cfg_active_width = uint32_t(frame->width);
+    top->cfg_active_height = uint32_t(frame->height);
+    top->cfg_slice_lines = uint32_t(frame->slice_lines);
+    top->cfg_fade_gain = frame->gain;
+    top->cfg_mesh_base = frame->mesh_base;
+    top->cfg_mesh_stride = frame->mesh_stride;
+    top->cfg_mesh_cell = uint32_t(frame->cell_sel);
+    top->cfg_mesh_valid = 1;
+    top->cfg_buf_valid = 1;
+    top->cfg_buf_width = uint32_t(frame->buf_width);
+    top->cfg_buf_height = uint32_t(frame->buf_height);
+    top->seq_frame_start = 1;
+    top->seq_early_vsync = early ? 1 : 0;
+    if (early) ++stats.vsyncs;
+
+    // Stop of the old frame: buffers, homography and claims start afresh
+    buf_free = {true, true};
+    buf_band = {-1, -1};
+    free_pending = {false, false};
+    ++epoch;
+    expect_claim = 0;
+    hbuf_clear_due = true;
+    bands_finished = 0;
+    stop_seen = true;
+    req_band_index = -1;
+    frame_start_pending = frame->run;
+    abandon_due = false;
+  }
+
+  bool frame_start_pending = false;
+  uint64_t last_band_end = 0;
+  const Frame* open_frame = nullptr;
+
+  // ---------------------------------------------------------------------------
+  // Inputs for one cycle
+  // ---------------------------------------------------------------------------
+  void drive() {
+    top->seq_frame_start = 0;
+    top->seq_early_vsync = 0;
+    top->rob_abandon = 0;
+
+    // The homography unit drops the old frame's matrices one cycle after the
+    // frame start, as a registered unit does
+    if (hbuf_clear_due) {
+      hbuf_clear_due = false;
+      hbuf_valid = {false, false};
+      next_slice = 0;
+    }
+
+    if (frame_pending && cycle >= frame_start_due) {
+      frame_pending = false;
+      start_frame(early_vsync_due);
+      early_vsync_due = false;
+    }
+
+    // Reorder buffer frees
+    for (int index = 0; index < 2; ++index) {
+      if (free_pending[index] && cycle >= free_due[index]) {
+        free_pending[index] = false;
+        buf_free[index] = true;
+        buf_band[index] = -1;
+      }
+    }
+
+    // Abandon of the oldest open band
+    if (options.mode == Mode::kAbandon && frame != nullptr && band_open && open_epoch == epoch &&
+        pair_index > 5 && chance(0.002)) {
+      int band = pair_band;
+      top->rob_abandon = 1;
+      top->rob_abandon_band = uint32_t(band);
+      ++stats.abandons;
+      if (std::getenv("WALK_TRACE")) {
+        std::printf("%llu abandon %d open %d\n", (unsigned long long)cycle, band, int(band_open));
+      }
+      buf_free = {true, true};
+      buf_band = {-1, -1};
+      free_pending = {false, false};
+      ++epoch;
+      expect_claim = band + 2;
+      bands_finished = std::max(bands_finished, band + 2);
+      stop_seen = true;
+      req_band_index = -1;
+    }
+
+    // Early vsync in the middle of a frame
+    if (options.mode == Mode::kVsync && frame != nullptr && !frame_pending && band_open &&
+        chance(0.002)) {
+      frame_pending = true;
+      frame_start_due = cycle;
+      early_vsync_due = true;
+      frame_pending = false;
+      start_frame(true);
+    }
+
+    top->rob_buf_free = (buf_free[0] ? 1 : 0) | (buf_free[1] ? 2 : 0);
+
+    // Homography publication
+    if (frame != nullptr && next_slice < frame->slices() && chance(slice_rate)) {
+      bool used_valid = top->slice_used_valid;
+      int used = int(top->slice_used);
+      bool allowed = used_valid ? next_slice <= used + 1 : next_slice == 0;
+      if (allowed) {
+        int target = next_slice % 2;
+        if (used_valid) {
+          for (int index = 0; index < 2; ++index) {
+            if (hbuf_valid[index] && hbuf_slice[index] == used) target = 1 - index;
+          }
+        }
+        hbuf_valid[target] = true;
+        hbuf_slice[target] = next_slice;
+        hbuf_matrix[target] = frame->hmat[size_t(next_slice)];
+        ++next_slice;
+      }
+    }
+    top->hbuf_valid = (hbuf_valid[0] ? 1 : 0) | (hbuf_valid[1] ? 2 : 0);
+    top->hbuf_slice = uint32_t(hbuf_slice[0]) | (uint32_t(hbuf_slice[1]) << 10);
+    for (int index = 0; index < 2; ++index) {
+      for (int entry = 0; entry < 9; ++entry) {
+        put_bits(top->hbuf_matrix, index * 288 + entry * 32, 32,
+                 uint32_t(hbuf_matrix[index][size_t(entry)]));
+      }
+    }
+
+    // Corner transform results, in order
+    top->vx_res_valid = 0;
+    if (!vx_queue.empty() && vx_queue.front().due <= cycle) {
+      VxResult result = vx_queue.front();
+      vx_queue.pop_front();
+      top->vx_res_valid = 1;
+      top->vx_res_point_valid = result.valid ? 1 : 0;
+      top->vx_res_u = uint32_t(result.u) & 0xfffffff;
+      top->vx_res_v = uint32_t(result.v) & 0xfffffff;
+    }
+    top->vx_req_ready = chance(vx_ready_rate) ? 1 : 0;
+
+    // Mesh beats, any burst in any order, each burst's beats in order
+    top->mesh_beat_valid = 0;
+    if (!bursts.empty() && chance(mesh_beat_rate)) {
+      size_t pick = size_t(range(0, int64_t(bursts.size()) - 1));
+      Burst& burst = bursts[pick];
+      uint64_t address = burst.address + 64 * uint64_t(burst.sent);
+      top->mesh_beat_valid = 1;
+      top->mesh_beat_slot = uint32_t(burst.slot);
+      top->mesh_beat_index = uint32_t(burst.first_beat + burst.sent);
+      bool error = error_beats.count(address) != 0;
+      top->mesh_beat_error = error ? 1 : 0;
+      auto found = mesh_beats.find(address);
+      for (int word = 0; word < 16; ++word) top->mesh_beat_data[size_t(word)] = uint32_t(rng());
+      if (found != mesh_beats.end()) {
+        const Frame* owner = found->second.first;
+        int row = found->second.second / 1024;
+        int beat = found->second.second % 1024;
+        for (int slot = 0; slot < 4; ++slot) {
+          int column = 4 * beat + slot;
+          if (column >= owner->columns) continue;
+          const auto& record = owner->vertex[size_t(row) * owner->columns + column];
+          for (int comp = 0; comp < 6; ++comp) {
+            put_bits(top->mesh_beat_data, slot * 128 + comp * 16, 16, uint16_t(record[comp]));
+          }
+        }
+      }
+      ++stats.mesh_beats;
+      if (error) ++stats.mesh_errors;
+      if (++burst.sent == burst.beats) bursts.erase(bursts.begin() + long(pick));
+    }
+    top->mesh_req_ready = chance(mesh_ready_rate) ? 1 : 0;
+    top->pair_ready = chance(tag_ready_rate) ? 1 : 0;
+  }
+
+  // ---------------------------------------------------------------------------
+  // Observation before the clock edge
+  // ---------------------------------------------------------------------------
+  void observe() {
+    if (top->rob_band_start) on_claim(int(top->rob_band));
+    if (top->vx_req_valid && top->vx_req_ready) on_request();
+    // A request raised before a frame start belongs to the frame before it
+    if (top->mesh_req_valid && request_frame == nullptr) {
+      request_frame = started_cycle == cycle ? previous_frame : frame;
+    }
+    if (top->mesh_req_valid && top->mesh_req_ready) {
+      on_mesh_request();
+      request_frame = nullptr;
+    }
+    if (top->pair_valid && top->pair_ready) on_pair();
+    if (top->walk_idle) ++stats.idle_pulses;
+  }
+
+  void on_claim(int band) {
+    if (std::getenv("WALK_TRACE")) std::printf("%llu claim %d\n", (unsigned long long)cycle, band);
+    if (frame == nullptr) {
+      fail("claim without a frame");
+      return;
+    }
+    if (expect_claim >= 0 && band != expect_claim) {
+      fail("claimed band " + std::to_string(band) + ", expected " + std::to_string(expect_claim));
+    }
+    if (!buf_free[size_t(band % 2)]) fail("claim of a busy buffer, band " + std::to_string(band));
+    if (band >= frame->bands()) fail("claim past the last band");
+    buf_free[size_t(band % 2)] = false;
+    buf_band[size_t(band % 2)] = band;
+    claimed.push_back({band, frame, epoch});
+    expect_claim = band + 1;
+  }
+
+  void on_request() {
+    ++stats.requests;
+    int hsel = top->vx_req_hsel;
+    int channel = top->vx_req_channel;
+    bool dir_valid = top->vx_req_dir_valid;
+    int32_t dir_x = int32_t(sign_extend(top->vx_req_dir_x, 20));
+    int32_t dir_y = int32_t(sign_extend(top->vx_req_dir_y, 20));
+    int32_t u = 0, v = 0;
+    bool valid = bat_corner_project(hbuf_matrix[size_t(hsel)].data(), dir_x, dir_y,
+                                    dir_valid ? 1 : 0, &u, &v) != 0;
+    vx_queue.push_back({cycle + uint64_t(vx_latency), valid, u, v});
+
+    // Requests follow the claimed bands, a stop may cut a band short
+    if (frame == nullptr) return;
+    int items_per_band = (frame->blocks() + 1) * 6;
+    auto matches = [&](int band, int item) {
+      if (band < 0 || band >= frame->bands()) return false;
+      if (item >= items_per_band) return false;
+      int column = item / 6, row = (item / 3) % 2;
+      if (channel != item % 3) return false;
+      Corner corner = model_corner(*frame, band, column, row, channel);
+      return corner.dir_valid == dir_valid && corner.dir_x == dir_x && corner.dir_y == dir_y;
+    };
+    bool ok = false;
+    if (req_band_index >= 0 && req_item < items_per_band && matches(req_band_index, req_item)) {
+      ok = true;
+    } else {
+      for (const Claim& claim : claimed) {
+        if (claim.frame == frame && claim.band != req_band_index && matches(claim.band, 0)) {
+          req_band_index = claim.band;
+          req_item = 0;
+          ok = true;
+          break;
+        }
+      }
+      if (!ok && stop_seen) return;  // queued request of a stopped band
+    }
+    if (!ok) {
+      for (const Claim& claim : claimed) {
+        int band = claim.band;
+        Corner corner = model_corner(*frame, band, 0, 0, channel);
+        std::printf("claimed band %d item 0 model dir %d,%d valid %d cell %d\n", band,
+                    corner.dir_x, corner.dir_y, int(corner.dir_valid), frame->cell_log2);
+      }
+      for (int band = 0; band < frame->bands(); ++band) {
+        for (int item = 0; item < items_per_band; ++item) {
+          if (matches(band, item)) std::printf("request matches band %d item %d\n", band, item);
+        }
+      }
+      if (req_band_index >= 0) {
+        int column = req_item / 6, row = (req_item / 3) % 2;
+        Corner corner = model_corner(*frame, req_band_index, column, row, channel);
+        std::printf("cursor model dir %d,%d valid %d items %d\n", corner.dir_x, corner.dir_y,
+                    int(corner.dir_valid), items_per_band);
+      }
+      fail("corner request channel " + std::to_string(channel) + " dir " +
+           std::to_string(dir_x) + "," + std::to_string(dir_y) + " valid " +
+           std::to_string(dir_valid) + " does not match band " + std::to_string(req_band_index) +
+           " item " + std::to_string(req_item));
+      return;
+    }
+    stop_seen = false;
+    int slice = frame->slice_of(req_band_index);
+    if (!hbuf_valid[size_t(hsel)] || hbuf_slice[size_t(hsel)] != slice) {
+      fail("corner request uses homography buffer " + std::to_string(hsel) + " without slice " +
+           std::to_string(slice));
+    }
+    ++req_item;
+  }
+
+  void on_mesh_request() {
+    uint64_t address = top->mesh_req_addr;
+    int beats = int(top->mesh_req_len) + 1;
+    int slot = int(top->mesh_req_slot);
+    int first = int(top->mesh_req_first_beat);
+    if (beats > 16) fail("mesh burst of " + std::to_string(beats) + " beats");
+    if ((address & 63) != 0) fail("unaligned mesh address");
+    if ((address >> 12) != ((address + 64 * uint64_t(beats) - 1) >> 12)) {
+      fail("mesh burst crosses 4 KB");
+    }
+    for (int beat = 0; beat < beats; ++beat) {
+      uint64_t beat_address = address + 64 * uint64_t(beat);
+      auto found = mesh_beats.find(beat_address);
+      if (found == mesh_beats.end() || found->second.first != request_frame) {
+        std::printf("mesh read %llx beats %d slot %d first %d, frame base %llx stride %u rows %d "
+                    "beats %d owner %d\n",
+                    (unsigned long long)address, beats, slot, first,
+                    (unsigned long long)frame->mesh_base, frame->mesh_stride, frame->rows,
+                    frame->beats_per_row, found == mesh_beats.end() ? -1 : found->second.first->id);
+        fail("mesh read outside the current frame's mesh");
+        break;
+      }
+      int row = found->second.second / 1024;
+      int index = found->second.second % 1024;
+      if (row % 4 != slot || index != first + beat) fail("mesh slot or beat number wrong");
+      if (!fetched.insert(beat_address).second) fail("mesh beat fetched twice in a frame");
+    }
+    bursts.push_back({address, beats, 0, slot, first});
+  }
+
+  void on_pair() {
+    last_progress = cycle;
+    bool empty = top->pair_empty;
+    bool last = top->pair_last_of_band;
+    int band = int(top->pair_band);
+    if (std::getenv("WALK_TRACE") && (empty || pair_index == 0 || !band_open)) {
+      std::printf("%llu pair band %d empty %d open %d index %d\n", (unsigned long long)cycle,
+                  band, int(empty), int(band_open), pair_index);
+    }
+    if (empty) {
+      ++stats.markers;
+      if (!last) fail("empty pair without last_of_band");
+      if (top->pair_pix_valid != 0) fail("empty pair with pixels");
+      if (!(band_open && open_epoch < epoch && band == pair_band)) {
+        fail("unexpected empty pair for band " + std::to_string(band));
+      }
+      band_open = false;
+      return;
+    }
+    bool opening = false;
+    if (band_open && band != pair_band && open_epoch < epoch) {
+      fail("missing empty pair for stopped band " + std::to_string(pair_band));
+      band_open = false;
+    }
+    if (!band_open) {
+      // Bands claimed but never started were dropped by a stop. The first
+      // pair of a new frame belongs to that frame's claims.
+      bool fresh = top->pair_frame_start;
+      while (!claimed.empty() &&
+             (claimed.front().band != band || (fresh && claimed.front().epoch < epoch))) {
+        claimed.pop_front();
+      }
+      if (claimed.empty()) {
+        fail("pair for unclaimed band " + std::to_string(band));
+        return;
+      }
+      pair_band = band;
+      pair_index = 0;
+      band_open = true;
+      open_frame = claimed.front().frame;
+      open_epoch = claimed.front().epoch;
+      corners = band_corners(*open_frame, band);
+      band_first_cycle = cycle;
+      opening = true;
+      if (last_band_end != 0 && open_epoch == epoch && band > 0) {
+        uint64_t gap = cycle - last_band_end - 1;
+        stats.band_gap_max = std::max(stats.band_gap_max, gap);
+        ++stats.band_gaps;
+      }
+    }
+    if (band != pair_band) {
+      fail("pair of band " + std::to_string(band) + " inside band " + std::to_string(pair_band));
+      return;
+    }
+    ++stats.pairs;
+    int block = pair_index / kPairsPerBlock;
+    int within = pair_index % kPairsPerBlock;
+    int pair_column = within / 4;
+    int line = within % 4;
+    const Frame& owner = *open_frame;
+    int pairs_per_band = owner.blocks() * kPairsPerBlock;
+    bool expect_last = pair_index == pairs_per_band - 1;
+    if (int(top->pair_line) != line || int(top->pair_xpair) != 8 * block + pair_column) {
+      fail("pair order: line " + std::to_string(top->pair_line) + " xpair " +
+           std::to_string(top->pair_xpair) + ", expected " + std::to_string(line) + " " +
+           std::to_string(8 * block + pair_column));
+    }
+    if (last != expect_last) fail("last_of_band wrong at pair " + std::to_string(pair_index));
+    bool expect_frame_start = opening && frame_start_pending && open_epoch == epoch;
+    if (expect_frame_start) frame_start_pending = false;
+    if (bool(top->pair_frame_start) != expect_frame_start) fail("frame_start flag wrong");
+    if (top->pair_pix_valid != 3) fail("pix_valid not set");
+
+    for (int pixel = 0; pixel < 2; ++pixel) {
+      int a = 2 * pair_column + pixel;
+      for (int channel = 0; channel < kChannels; ++channel) {
+        const Corner& c00 = corners.at(block, 0, channel);
+        const Corner& c10 = corners.at(block + 1, 0, channel);
+        const Corner& c01 = corners.at(block, 1, channel);
+        const Corner& c11 = corners.at(block + 1, 1, channel);
+        bool invalid = !(c00.valid && c10.valid && c01.valid && c11.valid);
+        int32_t u = coord24(bat_pixel_coord(c00.u, c10.u, c01.u, c11.u, uint32_t(a), uint32_t(line)));
+        int32_t v = coord24(bat_pixel_coord(c00.v, c10.v, c01.v, c11.v, uint32_t(a), uint32_t(line)));
+        uint32_t fade = bat_edge_fade(u, v, uint32_t(owner.buf_width),
+                                      uint32_t(owner.buf_height), owner.gain);
+        int lsb = pixel * kPixBits + channel * kChanBits;
+        int32_t got_v = int32_t(sign_extend(get_bits(top->pair_pix, lsb, 24), 24));
+        int32_t got_u = int32_t(sign_extend(get_bits(top->pair_pix, lsb + 24, 24), 24));
+        uint32_t got_fade = uint32_t(get_bits(top->pair_pix, lsb + 48, 9));
+        bool got_invalid = get_bits(top->pair_pix, lsb + 57, 1) != 0;
+        if (invalid) ++stats.invalid_channels;
+        if (got_u != u || got_v != v || got_fade != fade || got_invalid != invalid) {
+          char text[256];
+          std::snprintf(text, sizeof text,
+                        "band %d pair %d pixel %d channel %d: got u %d v %d fade %u inv %d, "
+                        "expected u %d v %d fade %u inv %d",
+                        band, pair_index, pixel, channel, got_u, got_v, got_fade, got_invalid, u,
+                        v, fade, invalid);
+          fail(text);
+        }
+      }
+    }
+
+    ++pair_index;
+    if (expect_last) {
+      band_open = false;
+      ++stats.bands_done;
+      uint64_t span = cycle - band_first_cycle + 1;
+      if (options.mode == Mode::kThroughput) {
+        ++stats.throughput_bands;
+        if (span != uint64_t(pairs_per_band)) {
+          fail("band " + std::to_string(band) + " took " + std::to_string(span) +
+               " cycles for " + std::to_string(pairs_per_band) + " pairs");
+        }
+      }
+      if (!claimed.empty() && claimed.front().band == band) claimed.pop_front();
+      last_band_end = cycle;
+      size_t buffer = size_t(band % 2);
+      if (open_epoch == epoch && buf_band[buffer] == band) {
+        free_pending[buffer] = true;
+        free_due[buffer] = cycle + display_delay;
+        bands_finished = std::max(bands_finished, band + 1);
+      }
+    }
+  }
+
+  bool frame_finished() const {
+    if (frame == nullptr) return true;
+    if (!frame->run) return true;
+    return bands_finished >= frame->bands() && !band_open;
+  }
+};
+
+// =============================================================================
+// Clocking
+// =============================================================================
+void step(Bench& bench) {
+  bench.drive();
+  top->clk = 0;
+  top->eval();
+  bench.observe();
+  top->clk = 1;
+  top->eval();
+  ++cycle;
+}
+
+void reset(Bench& bench, int cycles) {
+  top->rst_n = 0;
+  for (int index = 0; index < cycles; ++index) {
+    top->clk = 0;
+    top->eval();
+    top->clk = 1;
+    top->eval();
+    ++cycle;
+  }
+  top->rst_n = 1;
+  bench.clear_models();
+  bench.frame = nullptr;
+}
+
+const char* plus_arg(const char* name) {
+  const char* match = Verilated::commandArgsPlusMatch(name);
+  return (match != nullptr && match[0] != '\0') ? match : nullptr;
+}
+
+}  // namespace
+
+// =============================================================================
+// Main
+// =============================================================================
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  if (const char* arg = plus_arg("seed=")) {
+    seed = std::strtoull(arg + 6, nullptr, 10);
+  }
+  if (const char* arg = plus_arg("mode=")) {
+    std::string mode = arg + 6;
+    if (mode == "throughput") options.mode = Mode::kThroughput;
+    else if (mode == "abandon") options.mode = Mode::kAbandon;
+    else if (mode == "vsync") options.mode = Mode::kVsync;
+    else if (mode != "random") {
+      std::printf("FAIL unknown mode %s\n", mode.c_str());
+      return 1;
+    }
+  }
+  if (const char* arg = plus_arg("frames=")) {
+    options.frames = std::atoi(arg + 8);
+  }
+  if (const char* arg = plus_arg("cell=")) {
+    options.cell = std::atoi(arg + 6);
+  }
+  if (Verilated::commandArgsPlusMatch("resets")[0]) options.resets = true;
+  if (const char* arg = plus_arg("mesh_errors=")) {
+    options.error_rate = std::atof(arg + 13);
+  }
+  rng.seed(seed);
+  top = std::make_unique<Vtb>();
+
+  Bench bench;
+  if (options.mode == Mode::kThroughput) {
+    bench.vx_latency = 32;
+  } else {
+    bench.vx_latency = int(range(4, 40));
+    bench.tag_ready_rate = chance(0.5) ? 1.0 : 0.6;
+    bench.vx_ready_rate = chance(0.5) ? 1.0 : 0.5;
+    bench.mesh_ready_rate = 0.7;
+    bench.mesh_beat_rate = 0.6;
+    bench.display_delay = uint64_t(range(0, 300));
+    bench.slice_rate = chance(0.5) ? 1.0 : 0.01;
+  }
+
+  if (const char* arg = plus_arg("vx_ready=")) bench.vx_ready_rate = std::atof(arg + 10);
+
+  top->rst_n = 1;
+  top->clk = 0;
+  top->eval();
+  reset(bench, 4);
+
+  int frames_started = 0;
+  bool reset_done = !options.resets;
+  uint64_t reset_at = uint64_t(range(3000, 20000));
+  bench.last_progress = cycle;
+  while (true) {
+    if (!bench.frame_pending && bench.frame_finished()) {
+      if (frames_started == options.frames) break;
+      bench.frame_pending = true;
+      bench.frame_start_due = cycle + uint64_t(range(1, 40));
+      ++frames_started;
+    }
+    if (!reset_done && cycle >= reset_at) {
+      reset_done = true;
+      ++stats.resets;
+      reset(bench, int(range(1, 4)));
+      bench.frame_pending = true;
+      bench.frame_start_due = cycle + uint64_t(range(0, 10));
+      bench.band_open = false;
+    }
+    step(bench);
+    if (bench.frame_pending || !bench.frame_finished()) {
+      if (cycle - bench.last_progress > kWatchdogCycles) {
+        fail("watchdog: no pair for " + std::to_string(kWatchdogCycles) + " cycles");
+        std::printf("frame %d run %d bands %d width %d cell %d slices %d finished %d open %d "
+                    "pair band %d claimed %zu free %d%d hbuf %d:%d %d:%d next slice %d used %d:%d\n",
+                    bench.frame ? bench.frame->id : -1, bench.frame ? bench.frame->run : 0,
+                    bench.frame ? bench.frame->bands() : 0, bench.frame ? bench.frame->width : 0,
+                    bench.frame ? bench.frame->cell_log2 : 0, bench.frame ? bench.frame->slices() : 0,
+                    bench.bands_finished, bench.band_open, bench.pair_band, bench.claimed.size(),
+                    int(bench.buf_free[0]), int(bench.buf_free[1]), int(bench.hbuf_valid[0]),
+                    bench.hbuf_slice[0], int(bench.hbuf_valid[1]), bench.hbuf_slice[1],
+                    bench.next_slice, int(top->slice_used_valid), int(top->slice_used));
+        break;
+      }
+    } else {
+      bench.last_progress = cycle;
+    }
+    if (errors > 25) break;
+  }
+  for (int index = 0; index < 40; ++index) step(bench);
+  if (bench.band_open && bench.open_epoch < bench.epoch) fail("empty pair never sent");
+
+  top->final();
+  top.reset();
+  std::printf(
+      "walk: %llu cycles, %llu pairs, %llu bands, %llu markers, %llu corner requests, %llu mesh "
+      "beats (%llu errors), %llu invalid channels, %llu abandons, %llu early vsyncs, %llu "
+      "resets, %llu idle cycles, %llu bands timed\n",
+      (unsigned long long)cycle, (unsigned long long)stats.pairs,
+      (unsigned long long)stats.bands_done, (unsigned long long)stats.markers,
+      (unsigned long long)stats.requests, (unsigned long long)stats.mesh_beats,
+      (unsigned long long)stats.mesh_errors, (unsigned long long)stats.invalid_channels,
+      (unsigned long long)stats.abandons, (unsigned long long)stats.vsyncs,
+      (unsigned long long)stats.resets, (unsigned long long)stats.idle_pulses,
+      (unsigned long long)stats.throughput_bands);
+  if (options.mode == Mode::kThroughput) {
+    std::printf("walk: %llu band changes inside frames, longest gap %llu cycles\n",
+                (unsigned long long)stats.band_gaps, (unsigned long long)stats.band_gap_max);
+  }
+  if (stats.pairs == 0) fail("no pairs checked");
+  if (options.mode == Mode::kThroughput && stats.throughput_bands == 0) fail("no band timed");
+  if (options.mode == Mode::kThroughput && stats.band_gap_max != 0) {
+    fail("gap between bands with free buffers");
+  }
+  if (options.mode == Mode::kAbandon && stats.abandons == 0) fail("no abandon issued");
+  if (options.mode == Mode::kVsync && stats.vsyncs == 0) fail("no early vsync issued");
+  if (options.error_rate > 0 && stats.mesh_errors == 0) fail("no mesh error beat returned");
+  if (errors == 0) {
+    std::printf("PASS walk seed %llu\n", (unsigned long long)seed);
+    return 0;
+  }
+  std::printf("FAIL walk seed %llu: %d errors\n", (unsigned long long)seed, errors);
+  return 1;
+}
