@@ -1,0 +1,200 @@
+// =============================================================================
+// bat_tag_bank_chk.sv: tag bank line state checks
+// =============================================================================
+
+module bat_tag_bank_chk
+  import bat_pkg::*;
+  import bat_tag_pkg::*;
+#(
+    parameter  int SLOTS   = 2048,
+    localparam int LOCAL_W = $clog2(SLOTS),
+    localparam int WAY_W   = $clog2(TAG_WAYS)
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           job_valid,
+    input logic                                           job_ready,
+    input logic                                           result_valid,
+    input logic                                           result_ready,
+    input bat_tag_result_t                                result,
+    input logic                                           miss_valid,
+    input logic                                           miss_ready,
+    input bat_tag_bank_miss_t                             miss,
+    input logic                                           valid_s1,
+    input logic               [TAG_WAYS-1:0]              hit_vector,
+    input logic                                           hit,
+    input logic                                           alloc,
+    input logic                                           lookup_take,
+    input logic               [   WAY_W-1:0]              victim_way,
+    input logic               [ LOCAL_W-1:0]              local_slot_s1,
+    input logic               [         1:0]              refs,
+    input bat_tag_release_t                               release_lanes,
+    input logic                                           fill_valid,
+    input logic               [ LOCAL_W-1:0]              fill_slot,
+    input logic               [   SLOTS-1:0]              line_valid_q,
+    input logic               [   SLOTS-1:0]              line_pending_q,
+    input logic               [   SLOTS-1:0][COUNT_W-1:0] line_count_q
+);
+
+  // Properties read the ports directly, as the simulator does not always
+  // refresh a checker's own nets before it samples them
+  function automatic logic [LOCAL_W-1:0] victim_of(logic [LOCAL_W-1:0] slot, logic [WAY_W-1:0] way);
+    return {slot[LOCAL_W-1:WAY_W], way};
+  endfunction
+
+  function automatic logic [1:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
+    logic [1:0] drops;
+    drops = '0;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      if (lanes.valid[chan] && lanes.slot[chan][LOCAL_W-1:0] == slot) begin
+        drops = drops + 2'd1;
+      end
+    end
+    return drops;
+  endfunction
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+  a_job_push_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready);
+
+  a_result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result_valid && !result_ready |=> result_valid && $stable(
+      result
+  ));
+
+  a_miss_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    miss_valid && !miss_ready |=> miss_valid && $stable(
+      miss
+  ));
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+  a_one_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> $onehot0(hit_vector));
+
+  a_alloc_is_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> lookup_take && !hit);
+
+  // A line with references or a fill in flight is never replaced
+  a_alloc_free_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> line_count_q[victim_of(
+      local_slot_s1, victim_way
+  )] == '0 && !line_pending_q[victim_of(
+      local_slot_s1, victim_way
+  )]);
+
+  a_take_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_take |-> ({1'b0, line_count_q[local_slot_s1]} + (COUNT_W + 1)'(refs))
+      <= (COUNT_W + 1)'(COUNT_MAX));
+
+  a_take_refs :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> refs != '0);
+
+  // ===========================================================================
+  // Releases and fills
+  // ===========================================================================
+  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_release
+    a_release_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_lanes.valid[chan] |-> line_count_q[release_lanes.slot[chan][LOCAL_W-1:0]] != '0);
+  end
+
+  a_releases_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (release_lanes.valid == 3'b111 && release_lanes.slot[0] == release_lanes.slot[1]
+      && release_lanes.slot[1] == release_lanes.slot[2])
+      |-> line_count_q[release_lanes.slot[0][LOCAL_W-1:0]] >= COUNT_W'(3));
+
+  // A lookup and a release meeting on one line both land in its count. The
+  // expected counts are formed at the clock edge and compared a cycle later.
+  logic take_last;
+  logic [LOCAL_W-1:0] take_slot_last;
+  logic [COUNT_W-1:0] take_count_expected;
+  logic [NUM_CHANNELS-1:0] drop_last;
+  logic [NUM_CHANNELS-1:0][LOCAL_W-1:0] drop_slot_last;
+  logic [NUM_CHANNELS-1:0][COUNT_W-1:0] drop_count_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_last <= 1'b0;
+      drop_last <= '0;
+    end else begin
+      take_last <= lookup_take;
+      take_slot_last <= local_slot_s1;
+      take_count_expected <= line_count_q[local_slot_s1] + COUNT_W'(refs) - COUNT_W'(drops_on(
+          release_lanes, local_slot_s1
+      ));
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        logic [LOCAL_W-1:0] slot;
+        slot = release_lanes.slot[chan][LOCAL_W-1:0];
+        drop_last[chan] <= release_lanes.valid[chan];
+        drop_slot_last[chan] <= slot;
+        drop_count_expected[chan] <= line_count_q[slot]
+            + ((lookup_take && local_slot_s1 == slot) ? COUNT_W'(refs) : '0)
+            - COUNT_W'(drops_on(
+            release_lanes, slot
+        ));
+      end
+    end
+  end
+
+  a_count_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_last |-> line_count_q[take_slot_last] == take_count_expected);
+
+  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_drop
+    a_release_update :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      drop_last[chan] |-> line_count_q[drop_slot_last[chan]] == drop_count_expected[chan]);
+  end
+
+  // Every fill completes a miss of its own line
+  a_fill_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> line_pending_q[fill_slot]);
+
+  a_alloc_sets_state :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> line_valid_q[$past(
+      victim_of(local_slot_s1, victim_way)
+  )] && line_pending_q[$past(
+      victim_of(local_slot_s1, victim_way)
+  )]);
+
+  // ===========================================================================
+  // Protocol model counterexamples met in this run
+  // ===========================================================================
+  int unsigned take_with_release;
+  int unsigned allocs_back_to_back;
+  logic alloc_last;
+  logic [LOCAL_W-WAY_W-1:0] alloc_set_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_last <= 1'b0;
+      take_with_release <= 0;
+      allocs_back_to_back <= 0;
+    end else begin
+      if (lookup_take && drops_on(release_lanes, local_slot_s1) != '0) begin
+        take_with_release <= take_with_release + 1;
+      end
+      if (alloc && alloc_last && alloc_set_last == local_slot_s1[LOCAL_W-1:WAY_W]) begin
+        allocs_back_to_back <= allocs_back_to_back + 1;
+      end
+      alloc_last <= alloc;
+      alloc_set_last <= local_slot_s1[LOCAL_W-1:WAY_W];
+    end
+  end
+
+  final begin
+    $display("%m: lookup and release on one line %0d times, allocations in one set %0d times",
+             take_with_release, allocs_back_to_back);
+  end
+
+endmodule
+
+bind bat_tag_bank bat_tag_bank_chk #(.SLOTS(SLOTS)) u_bat_tag_bank_chk (.*);

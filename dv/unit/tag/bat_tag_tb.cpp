@@ -1,0 +1,982 @@
+// =============================================================================
+// bat_tag_tb.cpp: tag unit test against an independent cache model
+// =============================================================================
+
+#include <cinttypes>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb.h"
+#include "bat_model.h"
+#include "verilated.h"
+
+namespace {
+
+// =============================================================================
+// Field layout, least significant field first
+// =============================================================================
+constexpr int kChannels = 3;
+constexpr int kBanks = 4;
+constexpr int kLanes = kChannels * kBanks;
+
+constexpr int kCoordW = 24;
+constexpr int kChanCoordW = 58;  // v, u, fade, invalid
+constexpr int kPixCoordW = kChannels * kChanCoordW;
+constexpr int kPairXpair = 2 * kPixCoordW;
+constexpr int kPairLine = kPairXpair + 12;
+constexpr int kPairBand = kPairLine + 2;
+constexpr int kPairPixValid = kPairBand + 10;
+constexpr int kPairEmpty = kPairPixValid + 2;
+constexpr int kPairLast = kPairEmpty + 1;
+constexpr int kPairFrameStart = kPairLast + 1;
+
+constexpr int kSampW = 38;  // outside, frac_y, frac_x, y_low, x_low, fade, invalid
+constexpr int kLaneW = 14;
+constexpr int kReqLane = 2 * kChannels * kSampW;
+constexpr int kReqRelease = kReqLane + kLanes * kLaneW;
+constexpr int kReqMissSeq = kReqRelease + kLanes;
+constexpr int kReqXpair = kReqMissSeq + 16;
+constexpr int kReqLine = kReqXpair + 12;
+constexpr int kReqBand = kReqLine + 2;
+constexpr int kReqPixValid = kReqBand + 10;
+constexpr int kReqEmpty = kReqPixValid + 2;
+constexpr int kReqLast = kReqEmpty + 1;
+
+constexpr int kFormatRgba16f = 3;
+
+struct Bits {
+  std::vector<uint32_t> words;
+  explicit Bits(int width) : words((width + 31) / 32, 0) {}
+  void put(int lsb, int width, uint64_t value) {
+    for (int index = 0; index < width; ++index) {
+      int bit = lsb + index;
+      uint32_t mask = 1u << (bit % 32);
+      if ((value >> index) & 1) {
+        words[bit / 32] |= mask;
+      } else {
+        words[bit / 32] &= ~mask;
+      }
+    }
+  }
+  uint64_t get(int lsb, int width) const {
+    uint64_t value = 0;
+    for (int index = 0; index < width; ++index) {
+      int bit = lsb + index;
+      value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << index;
+    }
+    return value;
+  }
+};
+
+template <std::size_t N>
+void to_port(VlWide<N>& port, const Bits& bits) {
+  for (std::size_t index = 0; index < N; ++index) port[index] = bits.words[index];
+}
+
+template <std::size_t N>
+Bits from_port(const VlWide<N>& port, int width) {
+  Bits bits(width);
+  for (std::size_t index = 0; index < N; ++index) bits.words[index] = port[index];
+  return bits;
+}
+
+// =============================================================================
+// Run state
+// =============================================================================
+std::mt19937_64 rng;
+uint64_t cycle = 0;
+int errors = 0;
+
+void fail(const std::string& what) {
+  ++errors;
+  if (errors <= 25) {
+    std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle, what.c_str());
+  }
+}
+
+bool chance(double probability) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < probability;
+}
+
+int64_t between(int64_t low, int64_t high) {
+  return std::uniform_int_distribution<int64_t>(low, high)(rng);
+}
+
+double uniform(double low, double high) {
+  return std::uniform_real_distribution<double>(low, high)(rng);
+}
+
+// =============================================================================
+// Test settings
+// =============================================================================
+struct Settings {
+  std::string test = "walk";
+  uint64_t pairs = 60000;
+  double scale_low = 0.8;
+  double scale_high = 1.3;
+  double max_angle = 0.26;
+  double chroma = 1.5;
+  double error_rate = 0.003;
+  double abandon_rate = 0.03;
+  double buffer_change_rate = 0.5;
+  double reset_rate = 0.0;  // per band
+  double walk_gap = 0.05;
+  double filter_stall = 0.3;
+  double miss_stall = 0.2;
+  double long_miss_stall = 0.0;  // per cycle, starts a stall of hundreds of cycles
+  double invalid_rate = 0.02;
+  int latency_low = 20;
+  int latency_high = 400;
+  int width = 128;     // output pixels per line
+  int bands = 12;      // bands per frame
+  bool same_rows = false;
+  bool alternate = false;   // pairs jump between two tiles of one class
+  double slow_miss_rate = 0.0;
+  bool large_buffer = false;
+  bool scatter = false;  // every pair and channel at a random place
+  bool same_set = false;  // misses of one set of the 256-line cache in a row
+};
+
+// =============================================================================
+// Buffers
+// =============================================================================
+struct Buffer {
+  int id = 0;
+  uint64_t base = 0;
+  uint32_t pitch = 0;
+  uint32_t width = 0;
+  uint32_t height = 0;
+  uint32_t format = 0;
+  uint32_t tile_bytes() const { return format == kFormatRgba16f ? 128 : 64; }
+  uint32_t tile_rows() const { return (height + 3) / 4; }
+};
+
+std::vector<Buffer> buffers;
+
+Buffer make_buffer(int id, bool large) {
+  Buffer buffer;
+  buffer.id = id;
+  buffer.format = uint32_t(between(0, 3));
+  buffer.width = uint32_t(large ? between(1500, 2500) : between(40, 400));
+  buffer.height = uint32_t(large ? between(800, 1200) : between(40, 300));
+  uint32_t row_bytes = ((buffer.width + 3) / 4) * buffer.tile_bytes();
+  buffer.pitch = row_bytes + uint32_t(between(0, 4)) * 128;
+  buffer.base = (uint64_t(id + 1) << 30) + uint64_t(between(0, 1000)) * 128;
+  return buffer;
+}
+
+Bits buffer_bits(const Buffer& buffer) {
+  Bits bits(99);
+  bits.put(0, 2, buffer.format);
+  bits.put(2, 16, buffer.height);
+  bits.put(18, 16, buffer.width);
+  bits.put(34, 24, buffer.pitch);
+  bits.put(58, 40, buffer.base);
+  bits.put(98, 1, 1);
+  return bits;
+}
+
+// =============================================================================
+// Pairs and the requests they give
+// =============================================================================
+struct ChanCoord {
+  bool invalid = false;
+  uint32_t fade = 256;
+  int32_t u = 0;
+  int32_t v = 0;
+};
+
+struct Pair {
+  bool frame_start = false;
+  bool last_of_band = false;
+  bool empty = false;
+  uint32_t pix_valid = 3;
+  uint32_t band = 0;
+  uint32_t line = 0;
+  uint32_t xpair = 0;
+  ChanCoord pix[2][kChannels];
+};
+
+Bits pair_bits(const Pair& pair) {
+  Bits bits(377);
+  for (int pix = 0; pix < 2; ++pix) {
+    for (int chan = 0; chan < kChannels; ++chan) {
+      int lsb = pix * kPixCoordW + chan * kChanCoordW;
+      const ChanCoord& coord = pair.pix[pix][chan];
+      bits.put(lsb, kCoordW, uint32_t(coord.v));
+      bits.put(lsb + 24, kCoordW, uint32_t(coord.u));
+      bits.put(lsb + 48, 9, coord.fade);
+      bits.put(lsb + 57, 1, coord.invalid);
+    }
+  }
+  bits.put(kPairXpair, 12, pair.xpair);
+  bits.put(kPairLine, 2, pair.line);
+  bits.put(kPairBand, 10, pair.band);
+  bits.put(kPairPixValid, 2, pair.pix_valid);
+  bits.put(kPairEmpty, 1, pair.empty);
+  bits.put(kPairLast, 1, pair.last_of_band);
+  bits.put(kPairFrameStart, 1, pair.frame_start);
+  return bits;
+}
+
+struct TileKey {
+  int buffer = 0;
+  uint32_t tx = 0;
+  uint32_t ty = 0;
+  bool operator<(const TileKey& other) const {
+    if (buffer != other.buffer) return buffer < other.buffer;
+    if (ty != other.ty) return ty < other.ty;
+    return tx < other.tx;
+  }
+  bool operator==(const TileKey& other) const {
+    return buffer == other.buffer && tx == other.tx && ty == other.ty;
+  }
+};
+
+std::string tile_name(const TileKey& key) {
+  char text[64];
+  std::snprintf(text, sizeof text, "buffer %d tile (%u, %u)", key.buffer, key.tx, key.ty);
+  return text;
+}
+
+struct Expected {
+  Pair pair;
+  uint32_t pix_mask = 3;
+  bool frame_start = false;
+  bool last_of_band = false;
+  uint64_t accept_cycle = 0;
+  bat_footprint_t foot[2][kChannels];
+  bool lane_use[kLanes] = {};
+  TileKey lane_tile[kLanes];
+};
+
+// Footprints and lanes of one request, written from the tile classes of the
+// interface specification
+bool build_lanes(Expected& expected, const Buffer& buffer) {
+  bool clash = false;
+  for (int pix = 0; pix < 2; ++pix) {
+    for (int chan = 0; chan < kChannels; ++chan) {
+      const ChanCoord& coord = expected.pair.pix[pix][chan];
+      bool valid = ((expected.pair.pix_valid >> pix) & 1) && !expected.pair.empty &&
+                   !coord.invalid;
+      bat_footprint(coord.u, coord.v, buffer.width, buffer.height, valid ? 1 : 0,
+                    &expected.foot[pix][chan]);
+      if (!((expected.pix_mask >> pix) & 1)) continue;
+      const bat_footprint_t& foot = expected.foot[pix][chan];
+      for (int texel = 0; texel < 4; ++texel) {
+        if (!((foot.fetch >> texel) & 1)) continue;
+        TileKey key{buffer.id, uint32_t(foot.x0 + (texel & 1)) >> 2,
+                    uint32_t(foot.y0 + (texel >> 1)) >> 2};
+        int tile_class = int((key.tx + 2 * key.ty) & 3);
+        int lane = chan * kBanks + tile_class;
+        if (expected.lane_use[lane] && !(expected.lane_tile[lane] == key)) clash = true;
+        expected.lane_use[lane] = true;
+        expected.lane_tile[lane] = key;
+      }
+    }
+  }
+  return !clash;
+}
+
+bool pair_splits(const Pair& pair, const Buffer& buffer) {
+  if (pair.empty || pair.pix_valid != 3) return false;
+  bool split = false;
+  for (int chan = 0; chan < kChannels; ++chan) {
+    if (pair.pix[0][chan].invalid || pair.pix[1][chan].invalid) continue;
+    bat_footprint_t left, right;
+    bat_footprint(pair.pix[0][chan].u, pair.pix[0][chan].v, buffer.width, buffer.height, 1,
+                  &left);
+    bat_footprint(pair.pix[1][chan].u, pair.pix[1][chan].v, buffer.width, buffer.height, 1,
+                  &right);
+    split |= bat_pair_split(&left, &right) != 0;
+  }
+  return split;
+}
+
+// =============================================================================
+// Walker stimulus
+// =============================================================================
+struct Mapping {
+  double origin_x = 0, origin_y = 0;
+  double step_xx = 1, step_xy = 0, step_yx = 0, step_yy = 1;
+  double chroma_x[kChannels] = {};
+  double chroma_y[kChannels] = {};
+};
+
+class Walker {
+ public:
+  explicit Walker(const Settings& settings) : settings_(settings) {}
+
+  void start_frame(const Buffer& buffer) {
+    buffer_ = buffer;
+    band_ = 0;
+    pending_.clear();
+    first_ = true;
+    double scale = uniform(settings_.scale_low, settings_.scale_high);
+    double angle = uniform(-settings_.max_angle, settings_.max_angle);
+    map_.step_xx = scale * std::cos(angle);
+    map_.step_xy = settings_.same_rows ? 0.0 : -scale * std::sin(angle);
+    map_.step_yx = scale * std::sin(angle);
+    map_.step_yy = settings_.same_rows ? 0.0 : scale * std::cos(angle);
+    double margin = settings_.same_rows ? 2.0 : -8.0;
+    map_.origin_x = uniform(margin, double(buffer.width) * 0.3);
+    map_.origin_y = uniform(margin, double(buffer.height) * 0.3);
+    for (int chan = 0; chan < kChannels; ++chan) {
+      map_.chroma_x[chan] = uniform(-settings_.chroma, settings_.chroma);
+      map_.chroma_y[chan] = uniform(-settings_.chroma, settings_.chroma);
+    }
+  }
+
+  // Next pair of the frame, refilling one band at a time
+  bool next(Pair& pair) {
+    if (pending_.empty()) {
+      if (band_ >= uint32_t(settings_.bands)) return false;
+      fill_band();
+    }
+    pair = pending_.front();
+    pending_.pop_front();
+    return true;
+  }
+
+  // Stops the band and leaves the empty marker as its last pair
+  void abandon() {
+    if (pending_.empty() || pending_.front().frame_start) return;
+    uint32_t band = pending_.front().band;
+    pending_.clear();
+    Pair marker;
+    marker.empty = true;
+    marker.last_of_band = true;
+    marker.pix_valid = 0;
+    marker.band = band;
+    pending_.push_back(marker);
+    band_ += 1;
+  }
+
+  bool mid_band() const { return !pending_.empty() && !pending_.front().last_of_band; }
+
+ private:
+  void fill_band() {
+    int blocks = settings_.width / 16;
+    std::vector<bool> block_invalid(size_t(blocks) * kChannels);
+    for (auto&& flag : block_invalid) flag = chance(settings_.invalid_rate);
+    for (int block = 0; block < blocks; ++block) {
+      for (uint32_t line = 0; line < 4; ++line) {
+        for (uint32_t offset = 0; offset < 8; ++offset) {
+          Pair pair;
+          pair.band = band_;
+          pair.line = line;
+          pair.xpair = uint32_t(block * 8) + offset;
+          pair.pix_valid = 3;
+          for (int pix = 0; pix < 2; ++pix) {
+            double x = double(block * 16 + offset * 2 + pix);
+            double y = double(band_ * 4 + line);
+            for (int chan = 0; chan < kChannels; ++chan) {
+              double u = map_.origin_x + map_.step_xx * x + map_.step_xy * y +
+                         map_.chroma_x[chan];
+              double v = map_.origin_y + map_.step_yx * x + map_.step_yy * y +
+                         map_.chroma_y[chan];
+              if (settings_.scatter) {
+                if (pix == 0) {
+                  scatter_u_[chan] = uniform(-2.0, double(buffer_.width) + 2.0);
+                  scatter_v_[chan] = uniform(-2.0, double(buffer_.height) + 2.0);
+                }
+                u = scatter_u_[chan] + 1.5 * pix;
+                v = scatter_v_[chan];
+              }
+              if (settings_.same_set) {
+                // Tiles (1 + 32 c, 1 + 8 k) share class 3 and set 4 of the
+                // 256-line build, and 24 of them thrash its eight ways
+                u = 5.0 + 128.0 * chan + 0.3 * pix;
+                v = double(1 + 8 * (pair.xpair % 8)) * 4.0 + 1.2;
+              }
+              if (settings_.alternate) {
+                // Tiles (1, 1) and (5, 1) are both of class 3
+                u = ((offset & 1) ? 21.0 : 5.0) + 0.3 * pix;
+                v = 5.2;
+              }
+              ChanCoord& coord = pair.pix[pix][chan];
+              coord.u = int32_t(std::floor(u * 256.0));
+              coord.v = int32_t(std::floor(v * 256.0));
+              if (chance(0.05)) coord.u &= ~255;
+              if (chance(0.05)) coord.v &= ~255;
+              if (chance(0.002)) {
+                // Anywhere in the coordinate range
+                coord.u = int32_t(between(-(1 << 23), (1 << 23) - 1));
+                coord.v = int32_t(between(-(1 << 23), (1 << 23) - 1));
+              }
+              coord.fade = uint32_t(between(0, 256));
+              coord.invalid = block_invalid[size_t(block) * kChannels + chan];
+            }
+          }
+          pending_.push_back(pair);
+        }
+      }
+    }
+    pending_.back().last_of_band = true;
+    if (first_) pending_.front().frame_start = true;
+    first_ = false;
+    band_ += 1;
+  }
+
+  const Settings& settings_;
+  Buffer buffer_;
+  Mapping map_;
+  uint32_t band_ = 0;
+  bool first_ = true;
+  std::deque<Pair> pending_;
+  double scatter_u_[kChannels] = {};
+  double scatter_v_[kChannels] = {};
+};
+
+// =============================================================================
+// Memory stub
+// =============================================================================
+struct Outstanding {
+  uint64_t due = 0;
+  uint32_t slot = 0;
+  uint32_t miss_seq = 0;
+  bool error = false;
+};
+
+// =============================================================================
+// Slot model
+// =============================================================================
+struct SlotState {
+  bool allocated = false;
+  bool valid = false;  // not invalidated by an error or a buffer change
+  bool pending = false;
+  bool error_done = false;
+  uint64_t error_cycle = 0;
+  uint32_t generation = 0;
+  TileKey tile;
+  int refs = 0;
+};
+
+}  // namespace
+
+// =============================================================================
+// Testbench
+// =============================================================================
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vtb>(context.get());
+
+  Settings settings;
+  uint64_t seed = 1;
+  {
+    const char* arg;
+    if ((arg = context->commandArgsPlusMatch("seed=")) && *arg) seed = std::strtoull(arg + 6, nullptr, 10);
+    if ((arg = context->commandArgsPlusMatch("test=")) && *arg) settings.test = std::string(arg + 6);
+    if ((arg = context->commandArgsPlusMatch("pairs=")) && *arg) settings.pairs = std::strtoull(arg + 7, nullptr, 10);
+  }
+  rng.seed(seed * 0x9E3779B97F4A7C15ull + 17);
+
+  const std::string& test = settings.test;
+  if (test == "walk") {
+    // Defaults
+  } else if (test == "steps") {
+    // Frames alternate between 2.5 and 4 texels a pixel
+    settings.max_angle = 0.1;
+  } else if (test == "band_reuse") {
+    // Every band maps onto the same few tiles, so the last pair of a band and
+    // the first pair of the next share lanes
+    settings.same_rows = true;
+    settings.scale_low = 0.005;
+    settings.scale_high = 0.03;
+    settings.chroma = 0.5;
+    settings.bands = 40;
+    settings.abandon_rate = 0.0;
+  } else if (test == "miss_stall") {
+    settings.long_miss_stall = 0.002;
+    settings.miss_stall = 0.5;
+  } else if (test == "reset") {
+    settings.reset_rate = 0.15;
+  } else if (test == "error") {
+    settings.error_rate = 0.1;
+  } else if (test == "abandon") {
+    settings.abandon_rate = 0.3;
+  } else if (test == "count_max") {
+    settings.alternate = true;
+    settings.filter_stall = 0.97;
+    settings.invalid_rate = 0.0;
+    settings.abandon_rate = 0.0;
+    settings.error_rate = 0.0;
+  } else if (test == "throughput") {
+    settings.filter_stall = 0.0;
+    settings.miss_stall = 0.0;
+    settings.walk_gap = 0.0;
+    settings.latency_low = 300;
+    settings.latency_high = 600;
+    settings.scale_low = 1.0;
+    settings.scale_high = 1.2;
+    settings.error_rate = 0.0;
+    settings.abandon_rate = 0.0;
+    settings.invalid_rate = 0.0;
+    settings.buffer_change_rate = 0.0;
+    settings.width = 512;
+    settings.large_buffer = true;
+  } else if (test == "same_set") {
+    settings.same_set = true;
+    settings.large_buffer = true;
+    settings.invalid_rate = 0.0;
+  } else if (test == "window") {
+    // Scattered footprints make many misses, and a slow read holds the
+    // frontier back
+    settings.scatter = true;
+    settings.large_buffer = true;
+    settings.slow_miss_rate = 0.01;
+    settings.latency_low = 5;
+    settings.latency_high = 60;
+  } else {
+    std::printf("FAIL unknown test %s\n", test.c_str());
+    return 1;
+  }
+
+  Walker walker(settings);
+  std::deque<Expected> expected;
+  std::deque<Outstanding> memory;
+  std::map<uint32_t, SlotState> slots;
+  std::map<TileKey, std::set<uint32_t>> valid_tiles;
+  std::set<int64_t> seen_seq;
+  uint32_t lane_slot[kLanes] = {};
+  bool lane_open[kLanes] = {};
+
+  Buffer current = make_buffer(0, settings.large_buffer);
+  int next_buffer_id = 1;
+  buffers.push_back(current);
+
+  uint64_t pairs_sent = 0;
+  uint64_t requests_popped = 0;
+  uint64_t misses_seen = 0;
+  uint64_t splits_expected = 0;
+  uint64_t step_stalls_seen = 0;
+  uint64_t resets_done = 0;
+  uint64_t error_fills = 0;
+  uint64_t frames = 0;
+  uint64_t abandons = 0;
+  uint64_t last_progress = 0;
+  uint64_t long_stall_until = 0;
+  int64_t max_seq = 0;
+  uint64_t first_pair_cycle = 0;
+  uint64_t last_pair_cycle = 0;
+
+  bool have_pair = false;
+  Pair pair;
+  bool walker_done = false;
+  int frame_delay = 0;
+  bool change_pulse = false;
+  bool buffer_change_pending = false;
+  int reset_cycles = 0;
+
+  auto start_frame = [&]() {
+    frames += 1;
+    if (frames > 1 && chance(settings.buffer_change_rate)) {
+      current = make_buffer(next_buffer_id++, settings.large_buffer);
+      buffers.push_back(current);
+      change_pulse = true;
+    }
+    if (settings.test == "steps") {
+      settings.scale_low = settings.scale_high = (frames % 2) ? 2.5 : 4.0;
+    }
+    walker.start_frame(current);
+    frame_delay = int(between(0, 6));
+  };
+
+  auto clear_model = [&]() {
+    expected.clear();
+    memory.clear();
+    slots.clear();
+    valid_tiles.clear();
+    seen_seq.clear();
+    max_seq = 0;
+    for (int lane = 0; lane < kLanes; ++lane) lane_open[lane] = false;
+    have_pair = false;
+  };
+
+  top->clk = 0;
+  top->rst_n = 0;
+  top->walk_tag_valid = 0;
+  top->axi_tag_miss_ready = 0;
+  top->axi_tag_fill_done_valid = 0;
+  top->filter_tag_req_ready = 0;
+  top->regs_tag_buf_changed = 0;
+  to_port(top->regs_tag_buf, buffer_bits(current));
+  top->eval();
+  for (int index = 0; index < 4; ++index) {
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+  }
+  top->rst_n = 1;
+  top->eval();
+  start_frame();
+
+  const uint64_t watchdog = 40000;
+  uint64_t drain_start = 0;
+
+  while (true) {
+    cycle += 1;
+    context->time(cycle);
+
+    // =========================================================================
+    // Reset in mid-traffic
+    // =========================================================================
+    if (reset_cycles > 0) {
+      reset_cycles -= 1;
+      top->rst_n = reset_cycles == 0 ? 1 : 0;
+    }
+
+    // =========================================================================
+    // Drive inputs
+    // =========================================================================
+    if (!have_pair && !walker_done && top->rst_n && reset_cycles == 0) {
+      if (frame_delay > 0) {
+        frame_delay -= 1;
+      } else if (!chance(settings.walk_gap)) {
+        if (walker.mid_band() && chance(settings.abandon_rate / 200.0)) {
+          walker.abandon();
+          abandons += 1;
+        }
+        if (walker.next(pair)) {
+          have_pair = true;
+        } else if (pairs_sent >= settings.pairs) {
+          walker_done = true;
+          drain_start = cycle;
+        } else {
+          start_frame();
+        }
+      }
+    }
+    top->walk_tag_valid = have_pair;
+    if (have_pair) to_port(top->walk_tag_pair, pair_bits(pair));
+
+    top->regs_tag_buf_changed = change_pulse;
+    to_port(top->regs_tag_buf, buffer_bits(current));
+
+    if (settings.long_miss_stall > 0 && cycle >= long_stall_until &&
+        chance(settings.long_miss_stall)) {
+      long_stall_until = cycle + uint64_t(between(200, 1500));
+    }
+    top->axi_tag_miss_ready = cycle >= long_stall_until && !chance(settings.miss_stall);
+    top->filter_tag_req_ready = !chance(settings.filter_stall);
+
+    // Fill completion, any due miss in any order
+    bool fill_now = false;
+    Outstanding fill;
+    if (!memory.empty() && top->rst_n) {
+      std::vector<size_t> due;
+      for (size_t index = 0; index < memory.size(); ++index) {
+        if (memory[index].due <= cycle) due.push_back(index);
+      }
+      if (!due.empty()) {
+        size_t pick = due[size_t(between(0, int64_t(due.size()) - 1))];
+        fill = memory[pick];
+        memory.erase(memory.begin() + int64_t(pick));
+        fill_now = true;
+      }
+    }
+    top->axi_tag_fill_done_valid = fill_now;
+    top->axi_tag_fill_done = fill_now ? ((fill.slot << 17) | (fill.miss_seq << 1) | (fill.error ? 1 : 0)) : 0;
+
+    top->clk = 0;
+    top->eval();
+
+    // =========================================================================
+    // Sample the handshakes of this cycle
+    // =========================================================================
+    bool in_reset = !top->rst_n;
+    bool pulse_driven = top->regs_tag_buf_changed;
+    bool pair_taken = !in_reset && top->walk_tag_valid && top->tag_walk_ready;
+    bool miss_taken = !in_reset && top->tag_axi_miss_valid && top->axi_tag_miss_ready;
+    bool popped = !in_reset && top->tag_filter_req_valid && top->filter_tag_req_ready;
+    Bits miss_bits = from_port(top->tag_axi_miss, 70);
+    Bits req_bits = from_port(top->tag_filter_req, 452);
+    if (!in_reset && bool(top->tag_regs_tag_stall) != (top->walk_tag_valid && !top->tag_walk_ready)) {
+      fail("tag stall event differs from an offered pair not taken");
+    }
+    if (!in_reset && top->tag_regs_step_stall) step_stalls_seen += 1;
+
+    top->clk = 1;
+    top->eval();
+
+    if (in_reset) {
+      continue;
+    }
+
+    // =========================================================================
+    // Request popped by the filter
+    // =========================================================================
+    if (popped) {
+      requests_popped += 1;
+      last_progress = cycle;
+      if (expected.empty()) {
+        fail("request popped with none expected");
+      } else {
+        Expected head = expected.front();
+        expected.pop_front();
+        bool has_next = !expected.empty();
+        if (!head.last_of_band && !has_next) {
+          fail("request left before its successor was mapped");
+        }
+        const Expected* next = has_next ? &expected.front() : nullptr;
+
+        auto field = [&](int lsb, int width) { return req_bits.get(lsb, width); };
+        uint32_t pix_valid = head.pair.pix_valid & head.pix_mask;
+        if (field(kReqPixValid, 2) != pix_valid) fail("request pix_valid");
+        if (field(kReqLast, 1) != head.last_of_band) fail("request last_of_band");
+        if (field(kReqEmpty, 1) != head.pair.empty) fail("request empty");
+        if (field(kReqBand, 10) != head.pair.band) fail("request band");
+        if (field(kReqLine, 2) != head.pair.line) fail("request line");
+        if (field(kReqXpair, 12) != head.pair.xpair) fail("request xpair");
+
+        // Sample fields of each pixel the request carries
+        for (int pix = 0; pix < 2; ++pix) {
+          if (!((pix_valid >> pix) & 1)) continue;
+          for (int chan = 0; chan < kChannels; ++chan) {
+            int lsb = (pix * kChannels + chan) * kSampW;
+            const bat_footprint_t& foot = head.foot[pix][chan];
+            const ChanCoord& coord = head.pair.pix[pix][chan];
+            if (field(lsb, 4) != foot.outside) {
+              fail("sample outside bits " + std::to_string(field(lsb, 4)) + " expected " +
+                   std::to_string(foot.outside) + " x0 " + std::to_string(foot.x0) + " y0 " +
+                   std::to_string(foot.y0) + " pix " + std::to_string(pix) + " chan " +
+                   std::to_string(chan));
+            }
+            if (field(lsb + 4, 8) != foot.fy) fail("sample frac_y");
+            if (field(lsb + 12, 8) != foot.fx) fail("sample frac_x");
+            if (field(lsb + 20, 4) != (uint32_t(foot.y0) & 15)) fail("sample y_low");
+            if (field(lsb + 24, 4) != (uint32_t(foot.x0) & 15)) fail("sample x_low");
+            if (field(lsb + 28, 9) != coord.fade) fail("sample fade");
+            if (field(lsb + 37, 1) != coord.invalid) fail("sample invalid");
+          }
+        }
+
+        // Lanes, slots, runs and releases
+        for (int lane = 0; lane < kLanes; ++lane) {
+          bool valid = field(kReqLane + lane * kLaneW + 13, 1);
+          uint32_t slot = uint32_t(field(kReqLane + lane * kLaneW, 13));
+          bool release = field(kReqRelease + lane, 1);
+          if (valid != head.lane_use[lane]) {
+            fail("lane " + std::to_string(lane) + " use differs");
+            continue;
+          }
+          bool same_next = next && !head.last_of_band && !next->frame_start &&
+                           next->lane_use[lane] && next->lane_tile[lane] == head.lane_tile[lane];
+          bool expect_release = head.lane_use[lane] && !same_next;
+          if (release != expect_release) fail("lane " + std::to_string(lane) + " release differs");
+          if (!valid) continue;
+
+          SlotState& state = slots[slot];
+          if (!state.allocated || !(state.tile == head.lane_tile[lane])) {
+            fail("lane " + std::to_string(lane) + " slot " + std::to_string(slot) + " holds " +
+                 (state.allocated ? tile_name(state.tile) : std::string("nothing")) +
+                 ", request needs " + tile_name(head.lane_tile[lane]));
+          }
+          if (state.pending) fail("request popped before its line was filled");
+          if (lane_open[lane]) {
+            if (slot != lane_slot[lane]) fail("slot changed inside a lane run");
+          } else {
+            state.refs += 1;
+            // A lookup after the error completed must not hit the line
+            if (state.error_done && state.error_cycle + 2 < head.accept_cycle) {
+              fail("lookup hit a line whose fill failed");
+            }
+          }
+          lane_slot[lane] = slot;
+          lane_open[lane] = !expect_release;
+          if (expect_release) {
+            state.refs -= 1;
+            if (state.refs < 0) fail("reference count below zero");
+          }
+        }
+      }
+    }
+
+    // =========================================================================
+    // Pair taken by the tag unit
+    // =========================================================================
+    if (pulse_driven) buffer_change_pending = true;
+    if (pair_taken) {
+      last_progress = cycle;
+      if (pairs_sent == 0) first_pair_cycle = cycle;
+      last_pair_cycle = cycle;
+      pairs_sent += 1;
+      have_pair = false;
+      if (pair.frame_start) {
+        // Buffer change applies as the frame-start pair is taken
+        if (buffer_change_pending) {
+          buffer_change_pending = false;
+          for (auto& entry : slots) entry.second.valid = false;
+          valid_tiles.clear();
+        }
+      }
+      bool split = pair_splits(pair, current);
+      if (split) splits_expected += 1;
+      for (int part = 0; part < (split ? 2 : 1); ++part) {
+        Expected entry;
+        entry.pair = pair;
+        entry.pix_mask = split ? (part == 0 ? 1u : 2u) : 3u;
+        entry.frame_start = pair.frame_start && part == 0;
+        entry.last_of_band = pair.last_of_band && (!split || part == 1);
+        entry.accept_cycle = cycle;
+        if (!build_lanes(entry, current)) fail("model put two tiles in one lane");
+        expected.push_back(entry);
+      }
+    }
+    change_pulse = false;
+
+    // =========================================================================
+    // Miss taken by the memory port
+    // =========================================================================
+    if (miss_taken) {
+      misses_seen += 1;
+      last_progress = cycle;
+      uint32_t miss_seq = uint32_t(miss_bits.get(0, 16));
+      uint32_t slot = uint32_t(miss_bits.get(16, 13));
+      bool two_beats = miss_bits.get(29, 1);
+      uint64_t addr = miss_bits.get(30, 40);
+
+      // Tile from the address
+      const Buffer* owner = nullptr;
+      for (const Buffer& buffer : buffers) {
+        if (addr >= buffer.base && addr < buffer.base + uint64_t(buffer.pitch) * buffer.tile_rows()) {
+          owner = &buffer;
+        }
+      }
+      TileKey key;
+      if (!owner) {
+        fail("miss address outside every buffer");
+      } else {
+        uint64_t offset = addr - owner->base;
+        key.buffer = owner->id;
+        key.ty = uint32_t(offset / owner->pitch);
+        uint64_t column = offset % owner->pitch;
+        key.tx = uint32_t(column / owner->tile_bytes());
+        if (column % owner->tile_bytes() != 0) fail("miss address not on a tile");
+        if (key.tx * 4 >= owner->width) fail("miss tile beyond the buffer width");
+        if (two_beats != (owner->format == kFormatRgba16f)) fail("miss beat count");
+      }
+
+      // Miss numbers are 16-bit serial numbers, unwrapped here
+      int64_t unwrapped = max_seq + int64_t(int16_t(uint16_t(miss_seq - uint32_t(max_seq))));
+      if (seen_seq.count(unwrapped)) fail("miss number used twice");
+      seen_seq.insert(unwrapped);
+      if (unwrapped > max_seq) max_seq = unwrapped;
+
+      SlotState& state = slots[slot];
+      if (state.pending) fail("second miss for a slot with a fill in flight");
+      if (state.refs > 0) fail("line with references replaced");
+      if (state.allocated && state.valid) {
+        valid_tiles[state.tile].erase(slot);
+      }
+      if (owner) {
+        auto& holders = valid_tiles[key];
+        for (uint32_t other : holders) {
+          if (other != slot) fail("tile read again while cached: " + tile_name(key));
+        }
+        holders.insert(slot);
+      }
+      state.allocated = true;
+      state.valid = true;
+      state.pending = true;
+      state.error_done = false;
+      state.generation += 1;
+      state.tile = key;
+
+      Outstanding read;
+      read.due = cycle + uint64_t(between(settings.latency_low, settings.latency_high));
+      if (chance(settings.slow_miss_rate)) read.due = cycle + uint64_t(between(3000, 8000));
+      read.slot = slot;
+      read.miss_seq = miss_seq;
+      read.error = chance(settings.error_rate);
+      memory.push_back(read);
+    }
+
+    // =========================================================================
+    // Fill delivered this cycle
+    // =========================================================================
+    if (fill_now) {
+      SlotState& state = slots[fill.slot];
+      state.pending = false;
+      if (fill.error) {
+        error_fills += 1;
+        state.error_done = true;
+        state.error_cycle = cycle;
+        if (state.valid) valid_tiles[state.tile].erase(fill.slot);
+        state.valid = false;
+      }
+    }
+
+    // =========================================================================
+    // Reset, end and watchdog
+    // =========================================================================
+    if (settings.reset_rate > 0 && !walker_done && chance(settings.reset_rate / 2000.0) &&
+        !memory.empty()) {
+      resets_done += 1;
+      top->rst_n = 0;
+      top->eval();
+      reset_cycles = int(between(2, 5));
+      clear_model();
+      buffer_change_pending = false;
+      change_pulse = false;
+      start_frame();
+      continue;
+    }
+
+    if (walker_done && expected.empty() && memory.empty() && cycle > drain_start + 50 &&
+        !top->tag_axi_miss_valid) {
+      break;
+    }
+    if (cycle - last_progress > watchdog) {
+      fail("watchdog: no progress for " + std::to_string(watchdog) + " cycles");
+      break;
+    }
+  }
+
+  // ===========================================================================
+  // End checks
+  // ===========================================================================
+  for (auto& entry : slots) {
+    if (entry.second.refs != 0) fail("slot " + std::to_string(entry.first) + " keeps references");
+    if (entry.second.pending) fail("slot " + std::to_string(entry.first) + " keeps a fill");
+  }
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (lane_open[lane]) fail("lane run left open");
+  }
+  if (int64_t(seen_seq.size()) != max_seq || (!seen_seq.empty() && *seen_seq.begin() != 1)) {
+    fail("miss numbers are not contiguous from one");
+  }
+  if (!resets_done && step_stalls_seen != splits_expected) {
+    fail("step stalls " + std::to_string(step_stalls_seen) + ", expected " +
+         std::to_string(splits_expected));
+  }
+  if (requests_popped == 0 || misses_seen == 0) fail("no traffic");
+
+  std::printf("tag %s seed %" PRIu64 ": %" PRIu64 " cycles, %" PRIu64 " pairs, %" PRIu64
+              " requests, %" PRIu64 " misses, %" PRIu64 " error fills, %" PRIu64
+              " splits, %" PRIu64 " frames, %" PRIu64 " abandons, %" PRIu64 " resets\n",
+              settings.test.c_str(), seed, cycle, pairs_sent, requests_popped, misses_seen,
+              error_fills, splits_expected, frames, abandons, resets_done);
+  if (pairs_sent > 1) {
+    std::printf("tag %s: %.3f pairs per cycle accepted\n", settings.test.c_str(),
+                double(pairs_sent - 1) / double(last_pair_cycle - first_pair_cycle));
+  }
+  top->final();
+  if (errors) {
+    std::printf("FAIL tag %s: %d errors\n", settings.test.c_str(), errors);
+    return 1;
+  }
+  std::printf("PASS tag %s\n", settings.test.c_str());
+  return 0;
+}

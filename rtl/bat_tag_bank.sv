@@ -1,0 +1,480 @@
+// =============================================================================
+// bat_tag_bank.sv: one tag bank with line state
+// =============================================================================
+
+module bat_tag_bank
+  import bat_pkg::*;
+  import bat_tag_pkg::*;
+#(
+    parameter  int BANK         = 0,
+    parameter  int SLOTS        = 2048,
+    parameter  int JOB_DEPTH    = 8,
+    parameter  int RESULT_DEPTH = 8,
+    parameter  int MISS_DEPTH   = 4,
+    localparam int LOCAL_W      = $clog2(SLOTS)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             job_valid,
+    output logic                             job_ready,
+    input  bat_tag_job_t                     job,
+    output logic                             result_valid,
+    input  logic                             result_ready,
+    output bat_tag_result_t                  result,
+    output logic                             miss_valid,
+    input  logic                             miss_ready,
+    output bat_tag_bank_miss_t               miss,
+    output logic                             alloc,
+    input  logic               [ MISS_W-1:0] alloc_seq,
+    input  logic                             window_open,
+    input  bat_tag_release_t                 release_lanes,
+    input  logic                             fill_valid,
+    input  logic               [LOCAL_W-1:0] fill_slot,
+    input  logic                             fill_error,
+    input  logic                             clear_valid,
+    output logic                             idle
+);
+
+  localparam int WAYS = TAG_WAYS;
+  localparam int WAY_W = $clog2(WAYS);
+  localparam int SETS = SLOTS / WAYS;
+  localparam int SET_W = $clog2(SETS);
+  localparam int REFS_W = 2;
+  localparam int JOB_W = $bits(bat_tag_job_t);
+  localparam int RESULT_W = $bits(bat_tag_result_t);
+  localparam int MISS_REC_W = $bits(bat_tag_bank_miss_t);
+  localparam int TAG_ROW_W = WAYS * $bits(bat_tile_t);
+
+  if (SETS < 2 || SETS * WAYS != SLOTS || SET_W > TILE_W - 2) begin : g_bad_size
+    $fatal(1, "bat_tag_bank: SLOTS must be whole sets of 16 to 4096 lines");
+  end
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ===========================================================================
+  // Line state
+  // ===========================================================================
+  logic [SLOTS-1:0] line_valid_q;
+  logic [SLOTS-1:0] line_pending_q;
+  logic [SLOTS-1:0] line_mark_q;
+  count_t [SLOTS-1:0] line_count_q;
+
+  // ===========================================================================
+  // Job queue
+  // ===========================================================================
+  logic job_head_valid;
+  logic job_head_pop;
+  bat_tag_job_t job_head;
+  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
+
+  bat_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(job_valid),
+      .push_ready(job_ready),
+      .push_data (job),
+      .pop_valid (job_head_valid),
+      .pop_ready (job_head_pop),
+      .pop_data  (job_head),
+      .count     (job_count)
+  );
+
+  // ===========================================================================
+  // Stage 0: lookup issue
+  // ===========================================================================
+  logic [JOB_LOOKUPS-1:0] issued_q;
+  logic [JOB_LOOKUPS-1:0] remaining;
+  logic [JOB_LOOKUPS-1:0] pick;
+  logic [JOB_LOOKUPS-1:0] later;
+  logic issue;
+  logic issue_last;
+  bat_tag_lookup_t issue_lookup;
+  logic [SET_W-1:0] issue_set;
+  logic accept_s1;
+
+  always_comb begin
+    for (int index = 0; index < JOB_LOOKUPS; index++) begin
+      remaining[index] = job_head.lookup[index].valid && !issued_q[index];
+    end
+    pick = remaining & ~(remaining - JOB_LOOKUPS'(1));
+    later = remaining & ~pick;
+    issue_lookup = '0;
+    for (int index = 0; index < JOB_LOOKUPS; index++) begin
+      if (pick[index]) begin
+        issue_lookup = job_head.lookup[index];
+      end
+    end
+  end
+
+  // Tile x bits 1:0 follow from the class and tile y, so the set index takes
+  // x from bit 2. Tile y enters bit-reversed, which puts the next tile row
+  // half the sets away.
+  function automatic logic [SET_W-1:0] set_of(bat_tile_t tile);
+    logic [SET_W-1:0] row_spread;
+    for (int bit_index = 0; bit_index < SET_W; bit_index++) begin
+      row_spread[bit_index] = tile.ty[SET_W-1-bit_index];
+    end
+    return tile.tx[2+:SET_W] ^ row_spread;
+  endfunction
+
+  assign issue        = job_head_valid && accept_s1;
+  assign issue_last   = (later == '0);
+  assign job_head_pop = issue && issue_last;
+  assign issue_set    = set_of(issue_lookup.tile);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else if (issue) begin
+      issued_q <= issue_last ? '0 : (issued_q | pick);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: registers and tag read
+  // ===========================================================================
+  logic valid_s1;
+  logic last_s1;
+  logic mark_s1;
+  bat_tag_lookup_t lookup_s1;
+  logic [SET_W-1:0] set_s1;
+  logic done_s1;
+  bat_tile_t [WAYS-1:0] tag_row_s1;
+  logic [TAG_ROW_W-1:0] tag_ram_row;
+  logic tag_write;
+  bat_tile_t [WAYS-1:0] tag_write_row;
+
+  assign accept_s1 = !valid_s1 || done_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else if (accept_s1) begin
+      valid_s1 <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      last_s1   <= issue_last;
+      mark_s1   <= job_head.mark;
+      lookup_s1 <= issue_lookup;
+      set_s1    <= issue_set;
+    end
+  end
+
+  bat_ram_1r1w #(
+      .DEPTH (SETS),
+      .WIDTH (TAG_ROW_W),
+      .MASK_W(1)
+  ) u_tag_ram (
+      .clk    (clk),
+      .wr_en  (tag_write),
+      .wr_addr(set_s1),
+      .wr_mask(1'b1),
+      .wr_data(tag_write_row),
+      .rd_en  (issue),
+      .rd_addr(issue_set),
+      .rd_data(tag_ram_row)
+  );
+
+  // The lookup issued with an allocation read its set in the cycle of the write
+  logic forward_valid_q;
+  logic [SET_W-1:0] forward_set_q;
+  logic [WAY_W-1:0] forward_way_q;
+  bat_tile_t forward_tile_q;
+
+  always_comb begin
+    tag_row_s1 = tag_ram_row;
+    if (forward_valid_q && forward_set_q == set_s1) begin
+      tag_row_s1[forward_way_q] = forward_tile_q;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: hit, victim and wait
+  // ===========================================================================
+  logic [WAYS-1:0] set_valid;
+  logic [WAYS-1:0] set_pending;
+  logic [WAYS-1:0] set_mark;
+  count_t [WAYS-1:0] set_count;
+  logic [WAYS-1:0] hit_vector;
+  logic [WAYS-1:0] free_vector;
+  logic [WAYS-1:0] spare_vector;
+  logic [WAYS-1:0] victim_pool;
+  logic [WAY_W-1:0] rotate_q;
+  logic [WAY_W-1:0] hit_way;
+  logic [WAY_W-1:0] victim_way;
+  logic victim_found;
+  logic hit;
+  logic [REFS_W-1:0] refs;
+  logic count_room;
+  logic result_room;
+  logic miss_room;
+  logic [WAY_W-1:0] way_s1;
+  logic [LOCAL_W-1:0] local_slot_s1;
+  logic [SLOT_W-1:0] slot_s1;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      set_valid[way]   = line_valid_q[{set_s1, WAY_W'(way)}];
+      set_pending[way] = line_pending_q[{set_s1, WAY_W'(way)}];
+      set_mark[way]    = line_mark_q[{set_s1, WAY_W'(way)}];
+      set_count[way]   = line_count_q[{set_s1, WAY_W'(way)}];
+      hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);
+      free_vector[way] = (set_count[way] == '0) && !set_pending[way];
+    end
+    spare_vector = free_vector & (~set_valid | ~set_mark);
+    victim_pool  = (spare_vector != '0) ? spare_vector : free_vector;
+  end
+
+  // Victim search starts at the way after the last allocation
+  always_comb begin
+    victim_found = 1'b0;
+    victim_way   = '0;
+    for (int step = WAYS - 1; step >= 0; step--) begin
+      logic [WAY_W-1:0] way;
+      way = rotate_q + WAY_W'(step);
+      if (victim_pool[way]) begin
+        victim_found = 1'b1;
+        victim_way   = way;
+      end
+    end
+  end
+
+  always_comb begin
+    hit_way = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (hit_vector[way]) begin
+        hit_way = WAY_W'(way);
+      end
+    end
+  end
+
+  assign hit = (hit_vector != '0);
+  assign refs = REFS_W'(lookup_s1.chan_mask[0]) + REFS_W'(lookup_s1.chan_mask[1])
+      + REFS_W'(lookup_s1.chan_mask[2]);
+  assign count_room = ({1'b0, set_count[hit_way]} + (COUNT_W + 1)'(refs))
+      <= (COUNT_W + 1)'(COUNT_MAX);
+
+  logic result_push_ready;
+  logic miss_push_ready;
+
+  assign result_room = !last_s1 || result_push_ready;
+  assign miss_room   = miss_push_ready && window_open;
+
+  always_comb begin
+    if (!lookup_s1.valid) begin
+      done_s1 = valid_s1 && result_room;
+    end else if (hit) begin
+      done_s1 = valid_s1 && result_room && count_room;
+    end else begin
+      done_s1 = valid_s1 && result_room && miss_room && victim_found;
+    end
+  end
+
+  assign alloc = done_s1 && lookup_s1.valid && !hit;
+  assign way_s1 = hit ? hit_way : victim_way;
+  assign local_slot_s1 = {set_s1, way_s1};
+  assign slot_s1 = SLOT_W'(BANK * SLOTS) + SLOT_W'(local_slot_s1);
+  assign tag_write = alloc;
+
+  // The row in stage 1 is current, so the whole row is written back
+  always_comb begin
+    tag_write_row = tag_row_s1;
+    tag_write_row[victim_way] = lookup_s1.tile;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q <= '0;
+    end else if (alloc) begin
+      rotate_q <= victim_way + WAY_W'(1);
+    end
+  end
+
+  // The forward is kept with the lookup it serves, which can wait in stage 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_valid_q <= 1'b0;
+    end else if (issue) begin
+      forward_valid_q <= alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && alloc) begin
+      forward_set_q  <= set_s1;
+      forward_way_q  <= victim_way;
+      forward_tile_q <= lookup_s1.tile;
+    end
+  end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  bat_tag_result_t partial_q;
+  bat_tag_result_t result_next;
+
+  // The result queue is sized for flow and its occupancy has no use here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    result_next = partial_q;
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      if (lookup_s1.valid && lookup_s1.chan_mask[chan]) begin
+        result_next.slot[chan] = slot_s1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_s1) begin
+      partial_q <= result_next;
+    end
+  end
+
+  bat_fifo #(
+      .WIDTH(RESULT_W),
+      .DEPTH(RESULT_DEPTH)
+  ) u_result_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(done_s1 && last_s1),
+      .push_ready(result_push_ready),
+      .push_data (result_next),
+      .pop_valid (result_valid),
+      .pop_ready (result_ready),
+      .pop_data  (result),
+      .count     (result_count)
+  );
+
+  // ===========================================================================
+  // Misses
+  // ===========================================================================
+  bat_tag_bank_miss_t miss_push;
+  logic miss_fifo_valid;
+  logic [$clog2(MISS_DEPTH+1)-1:0] miss_count;
+
+  assign miss_push.tile = lookup_s1.tile;
+  assign miss_push.slot = slot_s1;
+  assign miss_push.miss_seq = alloc_seq;
+
+  bat_fifo #(
+      .WIDTH(MISS_REC_W),
+      .DEPTH(MISS_DEPTH)
+  ) u_miss_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(alloc),
+      .push_ready(miss_push_ready),
+      .push_data (miss_push),
+      .pop_valid (miss_fifo_valid),
+      .pop_ready (miss_ready),
+      .pop_data  (miss),
+      .count     (miss_count)
+  );
+
+  assign miss_valid = miss_fifo_valid;
+  assign idle = (job_count == '0) && !valid_s1 && (miss_count == '0);
+
+  // ===========================================================================
+  // Line state update
+  // ===========================================================================
+  // At most one lookup, three releases and one fill touch a bank's lines in a
+  // cycle. Each touched count is written with the sum of every change to it,
+  // so writes to the same line carry the same value.
+  logic lookup_take;
+  logic allocate;
+  logic fill_invalidate;
+  logic [NUM_CHANNELS-1:0][LOCAL_W-1:0] release_local;
+  count_t take_count;
+  count_t [NUM_CHANNELS-1:0] release_count;
+
+  assign lookup_take = done_s1 && lookup_s1.valid;
+  assign allocate = alloc;
+  assign fill_invalidate = fill_valid && fill_error;
+
+  function automatic count_t updated_count(logic [LOCAL_W-1:0] line, count_t current);
+    count_t value;
+    value = current;
+    if (lookup_take && local_slot_s1 == line) begin
+      value = value + COUNT_W'(refs);
+    end
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      if (release_lanes.valid[chan] && release_local[chan] == line) begin
+        value = value - COUNT_W'(1);
+      end
+    end
+    return value;
+  endfunction
+
+  always_comb begin
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      release_local[chan] = release_lanes.slot[chan][LOCAL_W-1:0];
+      release_count[chan] = updated_count(release_local[chan], line_count_q[release_local[chan]]);
+    end
+    take_count = updated_count(local_slot_s1, set_count[way_s1]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int line = 0; line < SLOTS; line++) begin
+        line_count_q[line] <= '0;
+      end
+    end else begin
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        if (release_lanes.valid[chan]) begin
+          line_count_q[release_local[chan]] <= release_count[chan];
+        end
+      end
+      if (lookup_take) begin
+        line_count_q[local_slot_s1] <= take_count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= '0;
+    end else begin
+      if (clear_valid) begin
+        line_valid_q <= '0;
+      end
+      if (fill_invalidate) begin
+        line_valid_q[fill_slot] <= 1'b0;
+      end
+      if (allocate) begin
+        line_valid_q[local_slot_s1] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_pending_q <= '0;
+    end else begin
+      if (fill_valid) begin
+        line_pending_q[fill_slot] <= 1'b0;
+      end
+      if (allocate) begin
+        line_pending_q[local_slot_s1] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_mark_q <= '0;
+    end else if (lookup_take) begin
+      // A lookup from the next band's upper rows clears the mark
+      line_mark_q[local_slot_s1] <= mark_s1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+// =============================================================================
+// bat_tag_pkg.sv: tag unit internal records
+// =============================================================================
+
+package bat_tag_pkg;
+
+  import bat_pkg::*;
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  // Only inside texels are looked up, and a buffer is at most 8,191 texels on a
+  // side, so tile coordinates fit 11 bits.
+  localparam int TILE_W = 11;
+  localparam int COUNT_W = 6;
+  localparam int COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam int JOB_LOOKUPS = NUM_CHANNELS;
+  localparam int CHAN_PAIRS = 3;  // channel pairs 01, 02, 12
+  localparam int TEXELS = 4;  // footprint texels 00, 10, 01, 11
+  localparam int BOTTOM_LINE = BAND_LINES - 1;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+  typedef struct packed {
+    logic [TILE_W-1:0] ty;
+    logic [TILE_W-1:0] tx;
+  } bat_tile_t;
+
+  // Request fields known before the lookups
+  typedef struct packed {
+    logic                              epoch;
+    logic                              frame_start;
+    logic                              last_of_band;
+    logic                              empty;
+    logic [1:0]                        pix_valid;
+    logic [BAND_W-1:0]                 band;
+    logic [1:0]                        line;
+    logic [XPAIR_W-1:0]                xpair;
+    bat_samp_t [1:0][NUM_CHANNELS-1:0] samp;
+  } bat_tag_head_t;
+
+  // Mapper output, one request with its lane tiles
+  typedef struct packed {
+    bat_tag_head_t                        head;
+    logic [NUM_LANES-1:0]                 lane_use;
+    bat_tile_t [NUM_LANES-1:0]            lane_tile;
+    logic [TAG_BANKS-1:0][CHAN_PAIRS-1:0] chan_equal;
+  } bat_tag_mapped_t;
+
+  // One tile lookup and the channels that take a reference
+  typedef struct packed {
+    logic                    valid;
+    bat_tile_t               tile;
+    logic [NUM_CHANNELS-1:0] chan_mask;
+  } bat_tag_lookup_t;
+
+  typedef struct packed {
+    logic                              mark;    // bottom row of a band
+    bat_tag_lookup_t [JOB_LOOKUPS-1:0] lookup;
+  } bat_tag_job_t;
+
+  typedef struct packed {logic [NUM_CHANNELS-1:0][SLOT_W-1:0] slot;} bat_tag_result_t;
+
+  // Request waiting for its bank results
+  typedef struct packed {
+    bat_tag_head_t        head;
+    logic [NUM_LANES-1:0] lane_use;
+    logic [NUM_LANES-1:0] new_run;
+    logic [NUM_LANES-1:0] release_lane;
+    logic [TAG_BANKS-1:0] job_mask;
+  } bat_tag_pending_t;
+
+  typedef struct packed {
+    bat_tile_t         tile;
+    logic [SLOT_W-1:0] slot;
+    logic [MISS_W-1:0] miss_seq;
+  } bat_tag_bank_miss_t;
+
+  // Release of one bank's lanes after a filter pop
+  typedef struct packed {
+    logic [NUM_CHANNELS-1:0]             valid;
+    logic [NUM_CHANNELS-1:0][SLOT_W-1:0] slot;
+  } bat_tag_release_t;
+
+endpackage
