@@ -55,6 +55,7 @@ module bat_filter
   localparam int SCALE_SHIFT = 10;  // g - g/1024 approximates g * 1023 / 1024
 
   typedef struct packed {
+    logic               epoch;
     logic               last_of_band;
     logic               empty;
     logic [1:0]         pix_valid;
@@ -199,6 +200,7 @@ module bat_filter
 
   always_ff @(posedge clk) begin
     if (fire_s0) begin
+      meta_s1.epoch        <= tag_filter_req.epoch;
       meta_s1.last_of_band <= tag_filter_req.last_of_band;
       meta_s1.empty        <= tag_filter_req.empty;
       meta_s1.pix_valid    <= tag_filter_req.pix_valid;
@@ -382,6 +384,7 @@ module bat_filter
   assign filter_rob_write_valid = valid_q[8];
 
   always_comb begin
+    filter_rob_write.epoch        = meta_s8.epoch;
     filter_rob_write.last_of_band = meta_s8.last_of_band;
     filter_rob_write.empty        = meta_s8.empty;
     filter_rob_write.pix_valid    = meta_s8.pix_valid;

@@ -219,6 +219,7 @@ package bat_pkg;
   } bat_pix_coord_t;
 
   typedef struct packed {
+    logic                 epoch;  // frame parity, flips at every frame start
     logic                 frame_start;  // first pair of a frame
     logic                 last_of_band;
     logic                 empty;  // marker with no pixel
@@ -248,6 +249,7 @@ package bat_pkg;
   } bat_lane_slot_t;
 
   typedef struct packed {
+    logic                                     epoch;
     logic                                     last_of_band;
     logic                                     empty;
     logic [1:0]                               pix_valid;
@@ -300,6 +302,7 @@ package bat_pkg;
   // Filter to reorder buffer
   // ===========================================================================
   typedef struct packed {
+    logic                     epoch;
     logic                     last_of_band;
     logic                     empty;
     logic [1:0]               pix_valid;

@@ -126,9 +126,23 @@ module bat_rob
   logic       [WORD_IDX_W-1:0]             write_word;
   logic       [  REGION_W-1:0]             write_region;
 
+  // Frame epoch
+  // A write from a frame cut short by an early vsync carries the old parity
+  // and is dropped, even when its band number owns a buffer again.
+  logic                                    epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= 1'b0;
+    end else if (seq_rob_frame_start) begin
+      epoch_q <= !epoch_q;
+    end
+  end
+
   assign write_buf = filter_rob_write.band[0];
   assign write_owned = (buf_state_q[write_buf] == BUF_CLAIMED)
-      && (buf_band_q[write_buf] == filter_rob_write.band);
+      && (buf_band_q[write_buf] == filter_rob_write.band)
+      && (filter_rob_write.epoch == epoch_q);
   assign write_word = WORD_IDX_W'(filter_rob_write.xpair >> PAIR_SHIFT);
   assign write_in_line = (write_word < WORD_IDX_W'(WORDS_PER_LINE));
   assign write_region = {write_buf, filter_rob_write.line};

@@ -113,6 +113,20 @@ module bat_walk
 
   assign stop_request = seq_walk_frame_start || seq_walk_early_vsync || abandon_hit;
 
+  // Frame epoch
+  // Every pair carries the parity of its frame, so that the reorder buffer
+  // drops the writes and markers of a frame cut short by an early vsync
+  // instead of taking them for the same band number of the next frame.
+  logic epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= 1'b0;
+    end else if (seq_walk_frame_start) begin
+      epoch_q <= !epoch_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_pending_q <= 1'b0;
@@ -518,7 +532,7 @@ module bat_walk
 
   assign issue_column_tag.first = (column_q == '0);
   assign issue_column_tag.last  = (column_q == blocks_q);
-  assign issue_column_tag.band  = front_band_q[BAND_W-1:0];
+  assign issue_column_tag.band  = {epoch_q, front_band_q[BAND_W-1:0]};
 
   bat_fifo #(
       .WIDTH($bits(bat_walk_column_tag_t)),

@@ -55,7 +55,7 @@ module bat_walk_interp
 
   // Block constants, [channel][axis] or [pixel][channel][axis]
   typedef struct packed {
-    logic [BAND_W-1:0]                              band;
+    logic [BAND_TAG_W-1:0]                          band;
     logic [BLOCK_W-1:0]                             block;
     logic                                           last;
     logic [NUM_CHANNELS-1:0]                        invalid;
@@ -71,7 +71,7 @@ module bat_walk_interp
     logic                    frame_start;
     logic                    last_of_band;
     logic                    empty;
-    logic [BAND_W-1:0]       band;
+    logic [BAND_TAG_W-1:0]   band;
     logic [1:0]              line;
     logic [XPAIR_W-1:0]      xpair;
     logic [NUM_CHANNELS-1:0] invalid;
@@ -180,7 +180,7 @@ module bat_walk_interp
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] step0_next_s3;
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_stride_s3;
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] step_stride_s3;
-  logic [SETUP_STAGES:1][BAND_W-1:0] setup_band_q;
+  logic [SETUP_STAGES:1][BAND_TAG_W-1:0] setup_band_q;
   logic [SETUP_STAGES:1][BLOCK_W-1:0] setup_block_q;
   logic [SETUP_STAGES:1] setup_last_q;
   logic [SETUP_STAGES:1][NUM_CHANNELS-1:0] setup_invalid_q;
@@ -326,7 +326,7 @@ module bat_walk_interp
   logic                                                 run_valid_q;
   logic  [             2:0]                             pair_column_q;
   logic  [             1:0]                             line_q;
-  logic  [      BAND_W-1:0]                             run_band_q;
+  logic  [  BAND_TAG_W-1:0]                             run_band_q;
   logic  [     BLOCK_W-1:0]                             run_block_q;
   logic                                                 run_last_q;
   logic  [NUM_CHANNELS-1:0]                             run_invalid_q;
@@ -419,7 +419,7 @@ module bat_walk_interp
     end
   end
 
-  logic [BAND_W-1:0] open_band_q;
+  logic [BAND_TAG_W-1:0] open_band_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,7 +627,8 @@ module bat_walk_interp
     out_pair.last_of_band = out_tag_q[OUT_STAGES].last_of_band;
     out_pair.empty        = out_tag_q[OUT_STAGES].empty;
     out_pair.pix_valid    = out_tag_q[OUT_STAGES].empty ? 2'b00 : 2'b11;
-    out_pair.band         = out_tag_q[OUT_STAGES].band;
+    out_pair.band         = out_tag_q[OUT_STAGES].band[BAND_W-1:0];
+    out_pair.epoch        = out_tag_q[OUT_STAGES].band[BAND_W];
     out_pair.line         = out_tag_q[OUT_STAGES].line;
     out_pair.xpair        = out_tag_q[OUT_STAGES].xpair;
     if (!out_tag_q[OUT_STAGES].empty) begin

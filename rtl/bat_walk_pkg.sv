@@ -14,21 +14,22 @@ package bat_walk_pkg;
   localparam int CELL_LOG2_MIN = 4;
   localparam int CELL_LOG2_W = 3;
   localparam int BAND_CNT_W = BAND_W + 2;  // band numbers past the frame end
+  localparam int BAND_TAG_W = BAND_W + 1;  // frame epoch above the band number
   localparam int COLUMN_W = XPOS_W - 4 + 1;  // corner column index, 0 .. width / 16
 
   // One corner column of a band, filled from the corner transform results
   typedef struct packed {
     logic                                            first;
     logic                                            last;
-    logic [BAND_W-1:0]                               band;
+    logic [BAND_TAG_W-1:0]                           band;
     bat_corner_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0] corner;
   } bat_walk_column_t;
 
   // Column bookkeeping, from issue to result assembly
   typedef struct packed {
-    logic              first;
-    logic              last;
-    logic [BAND_W-1:0] band;
+    logic                  first;
+    logic                  last;
+    logic [BAND_TAG_W-1:0] band;
   } bat_walk_column_tag_t;
 
   /* verilator lint_on UNUSEDPARAM */

@@ -64,7 +64,7 @@ if [ -f rtl/bat_top.sv ] && [ "${1:-}" != units ]; then
   for value in 64 256 512; do
     lint_one "bat_top.OUTSTANDING=$value" bat_top -f rtl/bat_top.f -GOUTSTANDING=$value
   done
-  for value in 256 512 1024 4096; do
+  for value in 256 512 1024 4096 8192; do
     lint_one "bat_top.CACHE_LINES=$value" bat_top -f rtl/bat_top.f -GCACHE_LINES=$value
   done
 

@@ -32,6 +32,7 @@ constexpr uint64_t kNever = ~uint64_t(0);
 
 BatLayout write_layout() {
   BatLayout layout;
+  layout.add("epoch", 1);
   layout.add("last_of_band", 1);
   layout.add("empty", 1);
   layout.add("pix_valid", 2);
@@ -111,6 +112,7 @@ struct FrameSetup {
 struct Write {
   uint64_t due;
   uint32_t frame;
+  bool epoch;
   bool last_of_band;
   bool empty;
   uint32_t pix_valid;
@@ -168,6 +170,7 @@ class RobTest {
     top_->filter_rob_write_valid = write != nullptr;
     if (!write) return;
     uint32_t* words = &top_->filter_rob_write[0];
+    bat_put(words, wr_.at("epoch").lsb, 1, write->epoch);
     bat_put(words, wr_.at("last_of_band").lsb, 1, write->last_of_band);
     bat_put(words, wr_.at("empty").lsb, 1, write->empty);
     bat_put(words, wr_.at("pix_valid").lsb, 2, write->pix_valid);
@@ -185,6 +188,7 @@ class RobTest {
     render_band_ = 0;
     render_active_ = false;
     render_frame_ = frame_;
+    render_epoch_ = epoch_;
   }
 
   void render_stop() {
@@ -192,6 +196,7 @@ class RobTest {
       Write marker{};
       marker.due = cycle_ + 1;
       marker.last_of_band = true;
+      marker.epoch = render_epoch_;
       marker.empty = true;
       marker.band = render_current_;
       delay_.push_back(marker);
@@ -242,6 +247,7 @@ class RobTest {
       write.due = cycle_ + 6 + rand(4);
       write.band = render_current_;
       write.frame = render_frame_;
+      write.epoch = render_epoch_;
       write.line = (item >> 16) & 3;
       write.xpair = item & 0xFFFF;
       write.pix_valid = item >> 30;
@@ -318,6 +324,8 @@ class RobTest {
   uint32_t render_band_ = 0;
   uint32_t render_current_ = 0;
   uint32_t render_frame_ = 0;
+  bool epoch_ = false;         // frame parity as the reorder buffer keeps it
+  bool render_epoch_ = false;
   uint32_t render_wait_ = 0;
   std::deque<uint32_t> render_queue_;
   std::deque<Write> delay_;
@@ -469,6 +477,7 @@ void RobTest::cycle(bool band_start_allowed) {
 
 void RobTest::do_reset() {
   top_->rst_n = 0;
+  epoch_ = false;
   clear_pulses();
   top_->filter_rob_write_valid = 0;
   top_->walk_rob_band_start = 0;
@@ -550,6 +559,7 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
   claimed_.clear();
   cfg_pending_ = true;
   render_enabled_ = false;
+  epoch_ = !epoch_;
   cycle(false);
 
   // The renderer waits for the old frame's writes to drain
