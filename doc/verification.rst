@@ -1,0 +1,307 @@
+.. =============================================================================
+.. verification.rst: Belfort-ATW top-level test plan
+.. =============================================================================
+
+==================================
+Belfort-ATW Top-Level Test Plan
+==================================
+
+1. Testbench
+============
+
+The top-level testbench drives ``bat_top`` from C++ through Verilator. Every
+register access goes through ``sw/bat_regs.h``. The bench holds the parts
+below, and all of them advance together on each clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Files
+     - Function
+   * - APB driver
+     - ``dv/top/bat_apb_driver.h``
+     - Blocking APB4 transfers with a wait-state limit
+   * - AXI memory
+     - ``dv/top/bat_axi_mem.*``
+     - Sparse byte memory, fixed or random latency, reordering across IDs,
+       in-order data within an ID, beat interleaving, random R gaps and
+       ARREADY stalls, error responses by address, byte and line counts
+   * - Display
+     - ``dv/top/bat_display.*``
+     - Vsync and line-start pulses from a programmed timing, tready at the
+       panel pixel rate with random stalls, framing checks, frame capture
+   * - Stimulus
+     - ``dv/top/bat_stimulus.*``
+     - Tiled eye buffers in every format, distortion meshes, case files
+   * - Bench and scoreboard
+     - ``dv/top/bat_bench.*``
+     - Clocking, reset, register programming, pose schedule, pixel and
+       counter comparison with the reference model, cycle watchdog
+   * - Reference model
+     - ``dv/model/``
+     - Fixed-point functions, frame renderer, double-precision geometry
+
+1.1 Checks Made on Every Run
+----------------------------
+
+The bench fails a run on any of the events below. Each prints an error line
+and the run ends with a FAIL line and a non-zero exit code.
+
+* A pixel of either stream differs from the reference model.
+* A line does not carry exactly ACTIVE_WIDTH / PIX_PER_CLK beats with
+  ``tlast`` on the last beat, ``tuser`` is missing from the first beat of a
+  frame or appears elsewhere, or a line starts less than three cycles after
+  its line-start pulse.
+* A stream beat changes or disappears before it is taken.
+* A burst crosses 4 KB, is not INCR of 64-byte beats or is misaligned, the AR
+  payload changes while it waits, or ARCACHE, ARPROT, ARLOCK or ARQOS differ
+  from their fixed values.
+* ``axi_arvalid``, ``axi_rready``, ``tvalid``, ``irq`` or ``apb_pready`` is
+  high while ``rst_n`` is low or in the three cycles after it rises.
+* An APB access returns PSLVERR or waits more than 256 cycles.
+* A design assertion fires, or the cycle watchdog expires. Assertions are
+  held off for the first clock edge after power-up only, because flops whose
+  synchronized reset powers up low in simulation clear at that edge.
+* A counter differs from its expected value (section 3).
+
+1.2 Test Inputs
+---------------
+
+``dv/tests/gen/bat_gen_cases.py`` writes ``dv/tests/cases/poses.txt`` (the
+render pose and 40 head poses within 15 degrees of it, with shifts up to
+2 cm) and ``dv/tests/cases/meshes.txt`` (an identity mesh and barrel meshes
+with and without chromatic aberration for cells of 16, 32 and 64 pixels).
+The bench produces the eye buffers from the run seed. The tile-edge pattern
+gives each 4x4 tile its own color with a small gradient inside, so every tile
+boundary is an edge. RGBA16F buffers also carry negative values, values
+above one, infinities, NaN and subnormals.
+
+2. Runs
+=======
+
+Every run uses the test binary ``top`` (``dv/top/top/test.f``) and the seed
+given in ``dv/tests.list``. Small panels are 128 x 64 active pixels, 84
+lines of 400 cycles, 8-line slices, 16-pixel cells unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Stimulus
+     - Checks
+   * - top_smoke
+     - 1
+     - Identity mesh and pose, one RGBA8 buffer per eye, latency 100
+     - Model equals the direct texel conversion, both streams bit-exact,
+       framing, counters
+   * - top_first_proof, top_first_proof_s2
+     - 1, 2
+     - Barrel mesh on eye 0, barrel with aberration on eye 1, buffer
+       154 x 77 at scale 1.2 and 1.0, 24 slices over 3 frames latched from
+       the pose set, latency 200
+     - Every pixel of 3 frames bit-exact, counters
+   * - top_edges
+     - 1
+     - Identity mesh on a 96 x 48 buffer shifted so that samples fall outside
+       on all four sides, on half-texel columns (eye 0) and half-texel rows
+       (eye 1) across tile edges, edge fade on eye 0, border colors
+     - Bit-exact, both outside and tile-edge samples present
+   * - top_multi_frame
+     - 1
+     - 4 frames with the same buffer and pose, so each frame ends on the
+       same tiles, latency 150, 32-pixel cells with aberration on eye 1
+     - Every frame bit-exact, last frame included, counters after 4 frames
+   * - top_reset
+     - 3
+     - Random latency 300 to 600 with reordering, reset asserted in the
+       first frame with reads outstanding, APB read of ID in the first cycle
+       after ``rst_n`` rises
+     - Ports quiet in reset, ID correct after wait states, CTRL and FRAMES
+       cleared, a whole frame bit-exact afterwards
+   * - top_mem_random, top_mem_random_s5
+     - 4, 5
+     - Latency 300 to 600, reordering, interleaving, 10% R gaps, 20%
+       ARREADY stalls, SLVERR on one tile of eye 0 and DECERR on one tile of
+       eye 1 on their first fill
+     - Frame 0 exact or border on the failed tile per channel, frame 1
+       bit-exact, FILL_ERRORS, FIRST_ERR_ADDR, IRQ_STATUS, ``irq`` and W1C
+   * - top_mesh_swap
+     - 9
+     - As top_first_proof, with a new mesh for eye 0 (32-pixel cells with
+       aberration) requested in the middle of frame 0
+     - Frame 0 on the old mesh and frames 1 and 2 on the new one, bit-exact
+   * - top_early_vsync
+     - 10
+     - As top_first_proof with one pose, vsync forced in the middle of frame 1
+     - Frame 0 and the two frames after the restart bit-exact,
+       FRAME_RESTARTS and TIMING_ERRORS equal 1, no underflow
+   * - top_pose_in_latch
+     - 11
+     - Eight due poses fill the queue before the first frame, and a ninth is
+       pushed with its APB access phase in the cycle of slice 0's latch
+     - Slice 0 uses the eighth pose and later slices the ninth, bit-exact,
+       POSE_DROPS 0, STALE_LATCHES 6, LATCHES 8
+   * - top_underflow
+     - 12
+     - As top_first_proof over 2 frames, with every read issued during
+       twelve lines of frame 0 held until the window ends
+     - Each line of frame 0 exact or black, black lines seen on both eyes and
+       equal to UNDERFLOW_LINES, none in the last 8 lines, ABANDONED_BANDS
+       even, UNDERFLOW0 and UNDERFLOW1 set, frame 1 bit-exact
+   * - top_format_srgb, top_format_10a2, top_format_16f
+     - 6, 7, 8
+     - As top_first_proof in RGBA8 sRGB, RGB10A2 and RGBA16F
+     - As top_first_proof
+   * - top_step_split
+     - 1
+     - Identity mesh at scale 2.5 (eye 0) and 4 (eye 1)
+     - Bit-exact, STEP_STALLS equal to the model's count
+   * - top_accuracy_c16, c32, c64
+     - none
+     - Default panel 2,880 x 2,880 at scale 1.2, barrel meshes with
+       aberration, every pose of the pose set on 128-line slices
+     - Model sample positions within 0.25 texel of the double-precision
+       reprojection
+   * - top_model_check
+     - none
+     - Model arithmetic alone
+     - Reciprocal, half, 10-bit and sRGB conversion, flat filter, identity
+       homography and corner projection against double precision
+
+3. Counters
+===========
+
+After the last checked frame the bench clears CTRL.ENABLE, waits for the
+next frame start and reads the counters. The expected values are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Expected
+   * - FRAMES
+     - Vsync pulses since reset
+   * - LATCHES
+     - Active frames times slices per frame
+   * - STALE_LATCHES, POSE_DROPS, SUB_DROPS, TIMING_ERRORS, FRAME_RESTARTS
+     - 0
+   * - LATCH_MAX
+     - Between 1 and 10,200 cycles
+   * - UNDERFLOW_LINES, ABANDONED_BANDS
+     - 0 per eye
+   * - STEP_STALLS
+     - The model's split pairs, summed over the active frames
+   * - LINES_SENT
+     - Active frames times ACTIVE_HEIGHT
+   * - FRAME_BYTES of frame 0
+     - At least the unique tile bytes of the model, at most 1.25 times them
+
+4. Geometric Accuracy
+=====================
+
+The double-precision path (``dv/model/bat_geom_ref.cpp``) interpolates the
+mesh directions at each pixel, applies the homography computed in double
+precision from the pose, divides, and compares the result with the model's
+sample position. The table below gives the result of ``make test
+TESTS="top_accuracy_c16 top_accuracy_c32 top_accuracy_c64"``, over about
+99.5 million channel samples per cell size. The last column counts only
+samples whose exact position lies inside the buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell
+     - Worst, all samples
+     - Mean
+     - Worst, samples inside the buffer
+   * - 16
+     - 0.374 texel
+     - 0.008 texel
+     - 0.061 texel
+   * - 32
+     - 0.248 texel
+     - 0.007 texel
+     - 0.053 texel
+   * - 64
+     - 0.358 texel
+     - 0.008 texel
+     - 0.063 texel
+
+The samples above 0.25 texel lie at the far panel corners, about 30% outside
+the buffer, where w is smallest. The runs for 16 and 64-pixel cells fail the
+0.25-texel target on them.
+
+5. Results
+==========
+
+The table below gives the outcome of ``make test`` on the top-level runs,
+with every checker of ``dv/checkers/`` bound. Run times are wall-clock on a
+shared, loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - top_smoke
+     - pass
+     - 129 s
+   * - top_first_proof, top_first_proof_s2
+     - pass
+     - 332 s, 309 s
+   * - top_edges
+     - pass
+     - 110 s
+   * - top_multi_frame
+     - pass
+     - 399 s
+   * - top_reset
+     - pass (57 reads outstanding at reset, 3 wait cycles on the first read)
+     - 137 s
+   * - top_mem_random, top_mem_random_s5
+     - pass (182 reads outstanding at most)
+     - 159 s, 183 s
+   * - top_step_split
+     - pass
+     - 85 s
+   * - top_mesh_swap
+     - pass
+     - 285 s
+   * - top_early_vsync
+     - pass
+     - 334 s
+   * - top_pose_in_latch
+     - pass
+     - 111 s
+   * - top_underflow
+     - pass (8 and 10 black lines, 2 bands abandoned per eye)
+     - 179 s
+   * - top_format_srgb, top_format_10a2, top_format_16f
+     - pass
+     - 325 s, 288 s, 322 s
+   * - top_model_check
+     - pass
+     - 0.3 s
+   * - top_accuracy_c32
+     - pass
+     - 12 s
+   * - top_accuracy_c16, top_accuracy_c64
+     - fail, section 4
+     - 12 s each
+
+LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
+FRAME_BYTES of the first frame equals the unique tile bytes on every run
+(overfetch 1.000), because the whole small buffer fits in the cache.
+Without the checkers top_smoke takes about 1 s.
+
+6. Not Covered Yet
+==================
+
+The following are not exercised by a top-level run: mesh errors, a late
+vsync, line starts during a line, pose queue overflow outside a latch,
+submission queue overflow and retirement, the throughput and late-latch
+targets at the default panel, and the parameter sweep.

@@ -1,0 +1,645 @@
+// =============================================================================
+// bat_top_tests.cpp: top-level test cases
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "bat_bench.h"
+#include "bat_geom_ref.h"
+#include "bat_regs.h"
+
+using namespace bat;
+
+namespace {
+
+// ===========================================================================
+// Small panel
+// ===========================================================================
+Scenario small_panel() {
+  Scenario sc;
+  sc.timing.active_width = 128;
+  sc.timing.active_height = 64;
+  sc.timing.first_active_line = 16;
+  sc.timing.frame_lines = 16 + 64 + 4;
+  sc.timing.line_cycles = 400;
+  sc.timing.pix_per_clk = BAT_PIX_PER_CLK;
+  sc.timing.rate_num = 90;
+  sc.timing.rate_den = 100;
+  sc.timing.stall_percent = 2;
+  sc.timing.stall_max = 8;
+  sc.slice_lines = 8;
+  sc.frame_lead = 2000;
+  sc.latch_lead = 2400;
+  sc.latch_lead0 = 4000;
+  sc.buffer_width = 128;
+  sc.buffer_height = 64;
+  sc.memory.latency_min = 100;
+  sc.memory.latency_max = 100;
+  sc.eye[0].seed = 11;
+  sc.eye[1].seed = 12;
+  sc.eye[0].border_color = (200u << 20) | (100u << 10) | 50u;
+  sc.eye[1].border_color = (20u << 20) | (700u << 10) | 1000u;
+  return sc;
+}
+
+Scenario warped_panel() {
+  Scenario sc = small_panel();
+  sc.buffer_width = 154;
+  sc.buffer_height = 77;
+  sc.eye[0].mesh = "barrel16";
+  sc.eye[1].mesh = "barrel16_ca";
+  sc.eye[0].source_scale = 1.2;
+  sc.eye[1].source_scale = 1.0;
+  sc.eye[0].seed = 21;
+  sc.eye[1].seed = 22;
+  sc.eye[1].pattern = Pattern::GRADIENT;
+  sc.pose_mode = PoseMode::POSE_SET;
+  sc.memory.latency_min = 200;
+  sc.memory.latency_max = 200;
+  return sc;
+}
+
+void start(Bench& bench, const Scenario& sc) {
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  bench.start_display();
+  bench.schedule_poses(sc.frames);
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+}
+
+void finish(Bench& bench, uint32_t frames, bool error_tiles) {
+  bench.compare_frames(0, frames, error_tiles);
+  bench.check_counters(frames);
+  bench.check_protocol();
+}
+
+// ===========================================================================
+// Tests
+// ===========================================================================
+void test_smoke(Bench& bench, Scenario sc) {
+  sc.frames = 1;
+  start(bench, sc);
+
+  // The identity warp must reproduce every texel, computed here without the model
+  if (sc.format != BAT_FMT_RGBA8_UNORM) bench.fail("smoke runs RGBA8 UNORM only");
+  FrameResult model = bench.model_frame(0);
+  uint32_t identity_errors = 0;
+  const FrameConfig config = bench.frame_config(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    for (uint32_t y = 0; y < sc.timing.active_height; ++y) {
+      for (uint32_t x = 0; x < sc.timing.active_width; ++x) {
+        uint64_t addr = FrameModel::tile_address(config.buffer, eye, x, y) + ((y & 3) * 4 + (x & 3)) * 4;
+        uint32_t want = 0;
+        for (int channel = 0; channel < 3; ++channel) {
+          uint32_t linear = bench.mem().read8(addr + channel) * 257u;
+          want |= ((linear - (linear >> 10) + 32) >> 6) << (20 - 10 * channel);
+        }
+        if (model.eye[eye].at(x, y) != want) ++identity_errors;
+      }
+    }
+  }
+  bench.check(identity_errors == 0,
+              std::to_string(identity_errors) + " model pixels differ from the identity warp");
+  bench.run_frames(sc.frames);
+  finish(bench, sc.frames, false);
+
+  // The registered frame start acts in the cycle after the pulse, so a read
+  // whose setup phase follows that cycle sees the snapshot
+  bench.check(bench.frame_bytes_latency() <= 3,
+              "FRAME_BYTES snapshot seen " + std::to_string(bench.frame_bytes_latency()) +
+                  " cycles after vsync");
+}
+
+void test_first_proof(Bench& bench, Scenario sc) {
+  sc.frames = 3;
+  start(bench, sc);
+  bench.run_frames(sc.frames);
+  finish(bench, sc.frames, false);
+}
+
+void test_edges(Bench& bench, Scenario sc) {
+  // Eye 0 samples half-texel columns on whole rows, eye 1 the reverse
+  sc.buffer_width = 96;
+  sc.buffer_height = 48;
+  sc.eye[0].shift_x = 0.5;
+  sc.eye[0].shift_y = 0.0;
+  sc.eye[1].shift_x = 0.0;
+  sc.eye[1].shift_y = 0.5;
+  sc.eye[0].fade_gain = 65536 / 4;
+  sc.eye[1].pattern = Pattern::RANDOM;
+  sc.frames = 1;
+  start(bench, sc);
+  bench.run_frames(sc.frames);
+  finish(bench, sc.frames, false);
+
+  // Both outside and tile-edge samples must have occurred
+  FrameResult model = bench.model_frame(0);
+  uint32_t outside = 0, edge = 0;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    for (const auto& sample : model.eye[eye].samples) {
+      int32_t x = sample.u >> 8, y = sample.v >> 8;
+      if (x < 0 || y < 0 || x + 1 >= int32_t(sc.buffer_width) || y + 1 >= int32_t(sc.buffer_height)) {
+        ++outside;
+      }
+      if (((x & 3) == 3 && (sample.u & 255) != 0) || ((sample.u & 1023) == 0)) ++edge;
+    }
+  }
+  std::printf("edges: %u outside samples, %u tile-edge samples\n", outside, edge);
+  bench.check(outside > 0 && edge > 0, "edge scenario did not produce outside and edge samples");
+}
+
+void test_multi_frame(Bench& bench, Scenario sc) {
+  sc.pose_mode = PoseMode::RENDER;
+  sc.eye[1].mesh = "barrel32_ca";
+  sc.memory.latency_min = 150;
+  sc.memory.latency_max = 150;
+  sc.frames = 4;
+  start(bench, sc);
+  bench.run_frames(sc.frames);
+  finish(bench, sc.frames, false);
+}
+
+void test_reset(Bench& bench, Scenario sc) {
+  sc.memory.latency_min = 300;
+  sc.memory.latency_max = 600;
+  sc.memory.reorder = true;
+  sc.frames = 2;
+  start(bench, sc);
+
+  // Reset in the middle of the first frame with reads outstanding
+  uint64_t limit = bench.cycle() + 3 * bench.frame_cycles();
+  while (bench.cycle() < limit) {
+    bench.service_poses();
+    bench.step();
+    if (bench.display().vsync_count() >= 1 &&
+        bench.display().display_line() >= sc.timing.first_active_line + 20 &&
+        bench.mem().outstanding() > 0) {
+      break;
+    }
+  }
+  std::printf("reset at cycle %llu with %u reads outstanding\n",
+              (unsigned long long)bench.cycle(), bench.mem().outstanding());
+  bench.check(bench.mem().outstanding() > 0, "no read outstanding when reset was asserted");
+  bench.assert_reset();
+  bench.steps(5);
+  bench.release_reset();
+
+  // Access in the first cycle after rst_n rises
+  uint32_t id = 0;
+  bool ok = bench.try_read(BAT_ID_OFFSET, id);
+  std::printf("first APB read after reset: %u wait cycles\n", bench.apb().last_wait_cycles());
+  bench.check(ok && id == BAT_ID_VALUE, "ID read in the first cycle after reset failed");
+  bench.check(bench.apb().last_wait_cycles() >= 1,
+              "APB access completed while the synchronized reset was asserted");
+  bench.check(bench.read_reg(BAT_CTRL_OFFSET) == 0, "CTRL not cleared by reset");
+  bench.check(bench.read_reg(BAT_FRAMES_OFFSET) == 0, "FRAMES not cleared by reset");
+
+  // A whole frame after reset, bit-exact
+  bench.display().clear_history();
+  bench.mem().clear_counts();
+  sc.frames = 1;
+  bench.build(sc);
+  bench.program();
+  bench.start_display();
+  bench.schedule_poses(sc.frames);
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+  bench.run_frames(sc.frames);
+  finish(bench, sc.frames, false);
+}
+
+void test_mem_random(Bench& bench, Scenario sc) {
+  sc.memory.latency_min = 300;
+  sc.memory.latency_max = 600;
+  sc.memory.reorder = true;
+  sc.memory.interleave = true;
+  sc.memory.rgap_percent = 10;
+  sc.memory.arstall_percent = 20;
+  sc.frames = 2;
+  start(bench, sc);
+
+  // One failing fill per eye, on a tile the first frame reads
+  FrameResult model = bench.model_frame(0);
+  uint64_t error_tile[NUM_EYES];
+  std::set<uint64_t> tiles;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const auto& read = model.eye[eye].tiles;
+    if (read.empty()) bench.fail("model frame reads no tile");
+    auto middle = read.begin();
+    std::advance(middle, read.size() / 2);
+    error_tile[eye] = *middle;
+    tiles.insert(*middle);
+    bench.mem().add_error(AxiErrorRange{*middle, 64, eye == 0 ? 2u : 3u, -1, 1});
+  }
+  bench.model().set_error_tiles(tiles);
+
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, 1, true);
+  bench.model().set_error_tiles({});
+  bench.compare_frames(1, 1, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+
+  // Error reporting
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    uint32_t errors = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_FILL_ERRORS_OFFSET));
+    bench.check(errors == 1, "eye " + std::to_string(eye) + " FILL_ERRORS is " +
+                                 std::to_string(errors) + ", expected 1");
+  }
+  uint64_t low = bench.read_reg(BAT_FIRST_ERR_ADDR_LO_OFFSET);
+  uint64_t high = bench.read_reg(BAT_FIRST_ERR_ADDR_HI_OFFSET);
+  uint64_t addr = (high & BAT_FIRST_ERR_ADDR_HI_ADDR_MASK) << 32 | low;
+  bench.check((high & BAT_FIRST_ERR_ADDR_HI_VALID_MASK) != 0, "FIRST_ERR_ADDR not valid");
+  bench.check(addr == error_tile[0] || addr == error_tile[1],
+              "FIRST_ERR_ADDR does not name a failed tile");
+  uint32_t status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
+  bench.check((status & BAT_IRQ_FILL_ERROR) != 0, "IRQ_STATUS.FILL_ERROR not set");
+  bench.check(bench.irq(), "irq low with FILL_ERROR enabled and set");
+  bench.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_ALL);
+  bench.steps(2);
+  bench.check((bench.read_reg(BAT_IRQ_STATUS_OFFSET) & BAT_IRQ_FILL_ERROR) == 0,
+              "FILL_ERROR not cleared by W1C");
+  bench.check(!bench.irq(), "irq still high after W1C of every bit");
+  std::printf("memory: %llu bursts, %u most outstanding\n",
+              (unsigned long long)bench.mem().bursts(), bench.mem().max_outstanding());
+}
+
+void test_mesh_swap(Bench& bench, Scenario sc) {
+  sc.frames = 3;
+  start(bench, sc);
+
+  // Request the swap in the middle of frame 0, so frame 1 is the first to use it
+  while (!(bench.display().vsync_count() == 1 &&
+           bench.display().display_line() >= sc.timing.first_active_line + 30)) {
+    bench.service_poses();
+    bench.step();
+  }
+  bench.swap_mesh(0, "barrel32_ca", 0x3000800000ull);
+  std::printf("mesh swap of eye 0 requested at display line %u of frame 0\n",
+              bench.display().display_line());
+  bench.run_frames(sc.frames);
+  finish(bench, sc.frames, false);
+  FrameConfig old_mesh = bench.frame_config(1);
+  old_mesh.eye[0] = bench.frame_config(0).eye[0];
+  bench.check(bench.model().render(old_mesh).eye[0].pixels != bench.model_frame(1).eye[0].pixels,
+              "the new mesh changes no pixel of frame 1");
+}
+
+void test_early_vsync(Bench& bench, Scenario sc) {
+  sc.pose_mode = PoseMode::RENDER;
+  sc.frames = 4;
+  start(bench, sc);
+
+  // Early vsync in the middle of frame 1
+  while (!(bench.display().vsync_count() == 2 &&
+           bench.display().display_line() >= sc.timing.first_active_line + 30)) {
+    bench.service_poses();
+    bench.step();
+  }
+  bench.display().expect_restart();
+  bench.display().force_vsync();
+  bench.step();
+  uint64_t restart = bench.cycle() - 1;
+  std::printf("early vsync at cycle %llu\n", (unsigned long long)restart);
+  bench.schedule_poses(3, restart);
+
+  // Frame 0, then two whole frames after the restart
+  bool stopped = false;
+  while (bench.display().frames(0).size() < 3 || bench.display().frames(1).size() < 3) {
+    bench.service_poses();
+    if (!stopped && bench.display().vsync_count() >= 4) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  while (bench.display().vsync_count() < 5) bench.step();
+  bench.steps(64);
+
+  bench.compare_frames(0, 3, false);
+  bench.check_protocol();
+  auto expect = [&](uint32_t addr, uint32_t want, const std::string& name) {
+    uint32_t got = bench.read_reg(addr);
+    bench.check(got == want, name + " is " + std::to_string(got) + ", expected " +
+                                 std::to_string(want));
+  };
+  expect(BAT_FRAME_RESTARTS_OFFSET, 1, "FRAME_RESTARTS");
+  expect(BAT_TIMING_ERRORS_OFFSET, 1, "TIMING_ERRORS");
+  expect(BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0,
+           "eye " + std::to_string(eye) + " UNDERFLOW_LINES");
+  }
+}
+
+void test_pose_in_latch(Bench& bench, Scenario sc, int offset) {
+  sc.frames = 1;
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  bench.start_display();
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+
+  // Fill the queue with eight due poses before the first frame
+  const auto& poses = bench.pose_set();
+  for (int i = 1; i <= 8; ++i) {
+    bench.stage_pose(poses[i], 0);
+    bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  }
+  bench.stage_pose(poses[9], 0);
+
+  // Push a ninth in the cycle of slice 0's latch: the access phase is that cycle
+  uint64_t latch = bench.first_vsync_cycle() +
+                   std::max<uint64_t>(9, uint64_t(sc.timing.first_active_line) *
+                                                 sc.timing.line_cycles -
+                                             sc.latch_lead0);
+  uint64_t setup = latch - 1 + offset;
+  if (bench.cycle() >= setup) bench.fail("setup overran the latch cycle");
+  while (bench.cycle() < setup) bench.step();
+  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  std::printf("latch expected in cycle %llu, push access in cycle %llu\n",
+              (unsigned long long)latch, (unsigned long long)(setup + 1));
+
+  // Slice 0 takes pose 8, slice 1 the pushed pose, the rest keep it
+  uint32_t slices = sc.timing.active_height / sc.slice_lines;
+  std::vector<bat_pose_t> frame(slices, poses[9]);
+  frame[0] = poses[8];
+  bench.set_frame_poses({frame});
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+  auto expect = [&](uint32_t addr, uint32_t want, const std::string& name) {
+    uint32_t got = bench.read_reg(addr);
+    bench.check(got == want, name + " is " + std::to_string(got) + ", expected " +
+                                 std::to_string(want));
+  };
+  expect(BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
+  expect(BAT_STALE_LATCHES_OFFSET, slices - 2, "STALE_LATCHES");
+  expect(BAT_LATCHES_OFFSET, slices, "LATCHES");
+}
+
+void test_underflow(Bench& bench, Scenario sc) {
+  sc.frames = 2;
+  start(bench, sc);
+
+  // Hold every read issued over twelve lines of frame 0 until the window ends
+  uint64_t from = bench.first_vsync_cycle() +
+                  uint64_t(sc.timing.first_active_line + 16) * sc.timing.line_cycles;
+  uint64_t to = from + 12ull * sc.timing.line_cycles;
+  bench.mem().set_stall(from, to);
+  bench.run_frames(sc.frames);
+
+  // Frame 0 lines are exact or black, frame 1 is exact
+  FrameResult model = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const Frame& seen = bench.display().frames(eye).at(0);
+    const EyeResult& want = model.eye[eye];
+    uint32_t black = 0, wrong = 0, last_black = 0;
+    for (uint32_t y = 0; y < want.height; ++y) {
+      bool exact = true, dark = true, model_dark = true;
+      for (uint32_t x = 0; x < want.width; ++x) {
+        exact = exact && seen.at(x, y) == want.at(x, y);
+        dark = dark && seen.at(x, y) == 0;
+        model_dark = model_dark && want.at(x, y) == 0;
+      }
+      if (dark && !model_dark) {
+        ++black;
+        last_black = y;
+      } else if (!exact) {
+        ++wrong;
+      }
+    }
+    std::printf("underflow eye %d: %u black lines, last at line %u\n", eye, black, last_black);
+    bench.check(wrong == 0, "eye " + std::to_string(eye) + ": " + std::to_string(wrong) +
+                                " lines neither exact nor black");
+    bench.check(black > 0, "eye " + std::to_string(eye) + ": the stall caused no underflow");
+    bench.check(last_black + 8 < want.height,
+                "eye " + std::to_string(eye) + ": black lines reach the end of the frame");
+    uint32_t counted = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET));
+    bench.check(counted == black, "eye " + std::to_string(eye) + " UNDERFLOW_LINES is " +
+                                      std::to_string(counted) + ", " + std::to_string(black) +
+                                      " black lines seen");
+    uint32_t abandoned = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET));
+    std::printf("underflow eye %d: ABANDONED_BANDS %u\n", eye, abandoned);
+    bench.check(abandoned % 2 == 0, "ABANDONED_BANDS is odd");
+  }
+  bench.check((bench.read_reg(BAT_IRQ_STATUS_OFFSET) & (BAT_IRQ_UNDERFLOW0 | BAT_IRQ_UNDERFLOW1)) ==
+                  (BAT_IRQ_UNDERFLOW0 | BAT_IRQ_UNDERFLOW1),
+              "UNDERFLOW0 and UNDERFLOW1 not both set");
+  bench.compare_frames(1, 1, false);
+  bench.check_protocol();
+}
+
+void test_step_split(Bench& bench, Scenario sc) {
+  sc.buffer_width = 512;
+  sc.buffer_height = 256;
+  sc.eye[0].source_scale = 2.5;
+  sc.eye[1].source_scale = 4.0;
+  sc.frames = 1;
+  start(bench, sc);
+  bench.run_frames(sc.frames);
+  finish(bench, sc.frames, false);
+  bench.check(bench.model_frame(0).eye[1].step_stalls > 0, "scale 4 produced no split pair");
+}
+
+// ===========================================================================
+// Geometric accuracy of the specified arithmetic, default panel
+// ===========================================================================
+void test_accuracy(Bench& bench, Scenario sc, uint32_t cell) {
+  sc.timing.active_width = 2880;
+  sc.timing.active_height = 2880;
+  sc.timing.first_active_line = 40;
+  sc.timing.frame_lines = 2940;
+  sc.timing.line_cycles = 1700;
+  sc.slice_lines = 128;
+  sc.buffer_width = 3456;
+  sc.buffer_height = 3456;
+  std::string mesh = cell == 64 ? "barrel64_ca" : cell == 32 ? "barrel32_ca" : "barrel16_ca";
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    sc.eye[eye].mesh = mesh;
+    sc.eye[eye].source_scale = 1.2;
+  }
+  sc.pose_mode = PoseMode::POSE_SET;
+  sc.write_buffers = false;
+  bench.build(sc);
+  uint32_t slices = (sc.timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  uint32_t frames = uint32_t((bench.pose_set().size() - 1 + slices - 1) / slices);
+  bench.schedule_poses(frames);
+  bench.model().set_samples_only(true);
+
+  const double limit = 0.25;
+  double worst = 0.0, weighted = 0.0;
+  uint64_t samples = 0, over = 0;
+  for (uint32_t frame = 0; frame < frames; ++frame) {
+    FrameConfig config = bench.frame_config(frame);
+    FrameResult result = bench.model().render(config);
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      AccuracyStats stats = check_accuracy(
+          config, eye, result.eye[eye], [&](uint64_t addr) { return bench.mem().read8(addr); },
+          limit);
+      std::printf("accuracy cell %u frame %u eye %d: %llu samples, worst %.4f texel at (%u, %u) "
+                  "channel %d, mean %.4f, %llu above %.2f; inside the buffer %llu samples, "
+                  "worst %.4f, %llu above\n",
+                  cell, frame, eye, (unsigned long long)stats.samples, stats.worst, stats.worst_x,
+                  stats.worst_y, stats.worst_channel, stats.mean,
+                  (unsigned long long)stats.over_limit, limit,
+                  (unsigned long long)stats.inside_samples, stats.inside_worst,
+                  (unsigned long long)stats.inside_over_limit);
+      worst = std::max(worst, stats.worst);
+      weighted += stats.mean * double(stats.samples);
+      samples += stats.samples;
+      over += stats.over_limit;
+    }
+  }
+  std::printf("accuracy cell %u: worst %.4f texel, mean %.4f texel over %llu samples\n", cell,
+              worst, samples ? weighted / double(samples) : 0.0, (unsigned long long)samples);
+  bench.check(samples > 0, "no valid sample");
+  bench.check(over == 0, std::to_string(over) + " samples above 0.25 texel");
+}
+
+// ===========================================================================
+// Model arithmetic against independent double-precision values
+// ===========================================================================
+void test_model_check(Bench& bench) {
+  // Reciprocal over every input
+  double worst = 0.0;
+  for (uint32_t wm = 1u << 23; wm < (1u << 24); ++wm) {
+    double exact = std::ldexp(1.0, 53) / wm;
+    worst = std::max(worst, std::fabs(double(bat_recip(wm)) - exact) / exact);
+  }
+  std::printf("reciprocal worst relative error %.3g\n", worst);
+  bench.check(worst < std::ldexp(1.0, -26), "reciprocal error above 2^-26");
+
+  // Half float conversion
+  uint32_t half_errors = 0;
+  for (uint32_t half = 0; half < 65536; ++half) {
+    uint32_t exponent = (half >> 10) & 31;
+    if (exponent == 31) continue;
+    double value = (exponent == 0 ? std::ldexp(double(half & 1023), -24)
+                                  : std::ldexp(1024.0 + (half & 1023), int(exponent) - 25));
+    if (half & 0x8000) value = 0.0;
+    double want = std::min(65535.0, value * 65536.0);
+    if (std::fabs(double(bat_half_to_linear(half)) - want) > 0.5 + 1e-9) ++half_errors;
+  }
+  bench.check(half_errors == 0, std::to_string(half_errors) + " half conversions off");
+  bench.check(bat_half_to_linear(0x7C00) == 65535 && bat_half_to_linear(0x7C01) == 0 &&
+                  bat_half_to_linear(0xBC00) == 0,
+              "half infinity, NaN or negative handling");
+
+  // 10-bit and sRGB expansion
+  for (uint32_t v = 0; v < 1024; ++v) {
+    double want = v * 65535.0 / 1023.0;
+    if (std::fabs(bat_unorm10_to_linear(v) - want) > 1.0) {
+      bench.check(false, "10-bit expansion of " + std::to_string(v));
+    }
+  }
+  bench.check(bat_srgb_to_linear(0) == 0 && bat_srgb_to_linear(255) == 65535, "sRGB endpoints");
+  for (uint32_t v = 1; v < 256; ++v) {
+    if (bat_srgb_to_linear(v) < bat_srgb_to_linear(v - 1)) bench.check(false, "sRGB not monotonic");
+  }
+
+  // Filter of a flat footprint returns the texel within 0.52 of an output step
+  for (uint32_t value = 0; value < 65536; ++value) {
+    uint32_t texels[4] = {value, value, value, value};
+    uint32_t out = bat_bilinear(texels, 77, 200, 256, 1, 0);
+    double want = value * 1023.0 / 65535.0;
+    bench.check(std::fabs(out - want) <= 0.52, "flat filter of " + std::to_string(value));
+  }
+
+  // Border components pass through unchanged
+  for (uint32_t border = 0; border < 1024; ++border) {
+    uint32_t texels[4] = {};
+    if (bat_bilinear(texels, 0, 0, 256, 0, border) != border) {
+      bench.check(false, "border component " + std::to_string(border) + " changed");
+    }
+  }
+
+  // Identity pose gives the source projection times the mesh matrix
+  bat_pose_t identity = {{1 << 30, 0, 0, 0}, {0, 0, 0}};
+  bat_eye_geom_t geom = {};
+  geom.src_fx = 100 << 16;
+  geom.src_fy = 90 << 16;
+  geom.src_cx = 50 << 16;
+  geom.src_cy = 40 << 16;
+  geom.kmesh[0] = 1 << 26;
+  geom.kmesh[4] = 1 << 26;
+  geom.kmesh[8] = 1 << 28;
+  int32_t h[9];
+  bat_homography(&identity, &identity, &geom, h, nullptr);
+  int32_t want[9] = {100 << 14, 0, 50 << 16, 0, 90 << 14, 40 << 16, 0, 0, 1 << 28};
+  for (int i = 0; i < 9; ++i) bench.check(h[i] == want[i], "identity homography entry " + std::to_string(i));
+
+  // Projection of a corner against floating point
+  int32_t u, v;
+  int valid = bat_corner_project(h, 16 * 1000, -16 * 3000, 1, &u, &v);
+  double exact_u = 100.0 * 1000.0 / 16384.0 + 50.0, exact_v = 90.0 * -3000.0 / 16384.0 + 40.0;
+  bench.check(valid && std::fabs(u / 4096.0 - exact_u) < 1.0 / 2048 &&
+                  std::fabs(v / 4096.0 - exact_v) < 1.0 / 2048,
+              "corner projection differs from floating point");
+}
+
+}  // namespace
+
+// ===========================================================================
+// Entry
+// ===========================================================================
+int main(int argc, char** argv) {
+  std::string test = "smoke";
+  uint64_t seed = 1;
+  int format = -1;
+  uint32_t cell = 64;
+  int push_offset = 0;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strncmp(argv[i], "+format=", 8) == 0) format = std::atoi(argv[i] + 8);
+    if (std::strncmp(argv[i], "+cell=", 6) == 0) cell = uint32_t(std::atoi(argv[i] + 6));
+    if (std::strncmp(argv[i], "+push_offset=", 13) == 0) push_offset = std::atoi(argv[i] + 13);
+  }
+
+  Bench bench(test, seed, argc, argv);
+  Scenario sc = test == "smoke" || test == "edges" || test == "step_split" ? small_panel()
+                                                                            : warped_panel();
+  if (format >= 0) sc.format = uint32_t(format);
+  sc.eye[0].seed += seed * 100;
+  sc.eye[1].seed += seed * 100;
+
+  if (test == "smoke") {
+    test_smoke(bench, sc);
+  } else if (test == "first_proof") {
+    test_first_proof(bench, sc);
+  } else if (test == "edges") {
+    test_edges(bench, sc);
+  } else if (test == "multi_frame") {
+    test_multi_frame(bench, sc);
+  } else if (test == "reset") {
+    test_reset(bench, sc);
+  } else if (test == "mem_random") {
+    test_mem_random(bench, sc);
+  } else if (test == "model_check") {
+    test_model_check(bench);
+  } else if (test == "accuracy") {
+    test_accuracy(bench, sc, cell);
+  } else if (test == "mesh_swap") {
+    test_mesh_swap(bench, sc);
+  } else if (test == "early_vsync") {
+    test_early_vsync(bench, sc);
+  } else if (test == "pose_in_latch") {
+    test_pose_in_latch(bench, sc, push_offset);
+  } else if (test == "underflow") {
+    test_underflow(bench, sc);
+  } else if (test == "step_split") {
+    test_step_split(bench, sc);
+  } else {
+    bench.fail("unknown test " + test);
+  }
+  bench.pass();
+  return 0;
+}
