@@ -227,26 +227,54 @@ miss number at its creation. The fill path marks completed misses in a
 bitmap, and a frontier advances over them in order. The filter pops a request
 only once the frontier has passed its number.
 
+A bank queues the lookups of each request and reads a set's eight tags from
+one RAM row in parallel, deciding hit or miss in the next cycle. The tag
+written by an allocation is forwarded to a lookup that read the same set in
+that cycle, and each reference count is written once per cycle with the
+lookup's increment and every release's decrement merged. Both rules come from
+counterexamples of the tag pipeline model. A count saturates the lookup at 63
+references, so the lookup waits. At most 1,024 misses (fewer in caches below
+1,024 lines) lie between the frontier and the newest miss, and a lookup that
+would allocate beyond that window waits.
+
 A fill that completes with an error is written as border color, and its line
 is marked invalid as it completes, so later lookups miss while the requests
 already queued still read it.
 
-When the first pair of a frame with a new buffer reaches the tag unit, every
-line valid flag is cleared. Lines with references or fills pending keep them,
+The first pair of a frame waits until the previous frame's lookups and miss
+addresses have left the banks. It then latches the buffer descriptor and,
+when the frame took a new buffer, clears every line valid flag. Lines with references or fills pending keep them,
 so they are not reallocated until released and filled. Tags hold tile
 coordinates only, so no generation number can wrap.
 
 5. Reorder Buffer
 =================
 
-The band store holds two bands of four lines by MAX_WIDTH pixels in one
-1R1W RAM. Writes carry their band number and are dropped unless that band
-owns the buffer, so a write of an abandoned band cannot land in the band that
-reuses its buffer. The abandoned band's queued requests still pass the tag
-unit and filter and return their references, but their writes are dropped.
+The band store holds two bands of four lines by MAX_WIDTH pixels in 1R1W
+RAMs, one per pixel position of a word, so that a pair write never needs a
+write mask. A word holds max(2, PIX_PER_CLK) pixels. Writes carry their band
+number and frame epoch and are dropped unless that band of the current frame
+owns the buffer. A write of an abandoned band therefore cannot land in the
+band that reuses its buffer, and a write of a frame cut short by an early
+vsync cannot land in the new frame's band of the same number. The abandoned
+band's queued requests still pass the tag unit and filter and return their
+references, but their writes are dropped.
 
-6. Cache Sizing
-===============
+With PIX_PER_CLK of 4 the pixel pipeline still runs at one pair per clock and
+the formatter sends two pairs per beat, so that build reaches half the
+stream's peak rate. The two texel-store bank groups of that build are not
+built.
+
+6. Texel Store
+==============
+
+Each eye's texel store has three channel slices of 16 banks. Bank i of a
+slice holds texel (x, y) of every line with i = 4 (y mod 4) + (x mod 4), and
+channel 0 is red. Every bank is a 1R1W RAM of CACHE_LINES entries of 16 bits,
+written by every fill and read once per pair.
+
+7. Cache Sizing
+================
 
 A 4-line band at scale 1.2 covers 4.8 source rows, and its bilinear footprint
 touches about 2.2 tile rows. The tile row shared with the next band is reused

@@ -868,8 +868,8 @@ queue is full in that cycle, the latch removes its entries first and the push
 uses the space freed. A pose is dropped only if the queue is still full after
 the latch.
 
-LATCH_LAST is the number of cycles from a slice's latch to the cycle in which
-the first beat of the slice's first line is taken on the left-eye stream.
+LATCH_LAST is the cycle in which the first beat of the slice's first line is
+taken on the left-eye stream, minus the latch cycle of section 8.3, plus one.
 
 8.5 Bands and Underflow
 -----------------------

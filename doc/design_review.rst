@@ -1,0 +1,192 @@
+.. =============================================================================
+.. design_review.rst: faults found in the plan and their coverage
+.. =============================================================================
+
+===========================
+Belfort-ATW Design Review
+===========================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan (rows R), and a second time later from the same
+material (rows S1 to S4). Row S5 was found while the units were integrated,
+and rows P1 and P2 are counterexamples of the tag pipeline model described in
+the protocol model document. Each row is a failing case worked through the
+plan, with its fix and the test or run that covers it. The runs are named as
+in ``dv/tests.list``. A run that fails is listed in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A lane run was closed only by the next lookup in that lane. At the end
+       of a frame that lookup never comes, so the last references leak until
+       a set hangs or the last band goes black.
+     - critical
+     - The mapper looks one pair ahead and puts the release in the run's last
+       request, and every run closes on the last pair of a band.
+     - tag_band_reuse, tag_small_band_reuse, top_multi_frame; idle reference check a_idle_counts_zero in bat_tag_chk
+   * - R2
+     - Misses numbered at AR issue. A miss that loses arbitration gets a
+       number after a request that depends on it, so the frontier passes the
+       request before its line is filled.
+     - critical
+     - Misses are numbered when their way is allocated and the number travels
+       through the tracker.
+     - tag_miss_stall, tag_small_miss_stall, axi_rd_os512_s1; filled-line check a_request_lines_filled in bat_tag_chk
+   * - R3
+     - Tag, count and valid state kept in RAM survives reset, so stuck
+       references hang a set and old data can hit.
+     - critical
+     - Line state is held in reset flops.
+     - tag_reset, tag_small_reset, walk_reset, mesh_reset, top_reset
+   * - R4
+     - A pair step of 3 texels or more puts two tiles into one lane of one
+       request, so one pixel reads the other's slot.
+     - critical
+     - A pair spanning more than 4 texels in any channel is split into two
+       single-pixel requests and counted as a step stall.
+     - tag_steps, tag_small_steps, top_step_split
+   * - R5
+     - Transforming at cell corners and interpolating divided coordinates
+       across 64-pixel cells gives 0.4 to 1.0 texel of error at 15 degrees.
+     - critical
+     - Mesh directions are interpolated to each 16x4 block corner and
+       projected there.
+     - top_accuracy_c16, top_accuracy_c32, top_accuracy_c64 (c16 and c64 fail, see the known issues)
+   * - R6
+     - Corner transforms fetched on demand leave the walker idle for most of
+       each block, about 59% of peak against 84.7% needed.
+     - critical
+     - The corner path runs at least two blocks ahead through a FIFO and
+       reuses the shared block edge.
+     - walk_throughput_c16, walk_throughput_c64, walk_throughput_shared; WALK_IDLE in perf_throughput
+   * - R7
+     - Chromatic aberration widens the carried tile rows, and a 2,048-line
+       cache gives about 1.86x overfetch at a 2-texel spread.
+     - critical
+     - The default cache is larger (see S3).
+     - perf_overfetch_s0, perf_overfetch_s2
+   * - R8
+     - At 4,096 pixels a tile row is 1,229 lines, and parity banking puts a
+       tile row into only two banks.
+     - major
+     - Banks by tile class (tile x + 2 tile y) mod 4 and a larger default
+       cache.
+     - Overfetch run at MAX_WIDTH 4,096, not yet run
+   * - R9
+     - A 15-degree pitch concentrates up to 1.6 times the average source area
+       into the top or bottom bands, above what 256 reads carry at 450 to 600
+       cycles.
+     - major
+     - OUTSTANDING defaults to 512, and the target is stated for the 32-bit
+       formats.
+     - perf_throughput, perf_throughput_pitch
+   * - R10
+     - A cold first band needs about 4,100 reads for both eyes, about 9,600
+       cycles at 256 in flight, against 9,200 cycles of lead.
+     - major
+     - Slice 0 has its own longer lead, and 512 reads in flight.
+     - perf_latch, with a new buffer every frame
+   * - R11
+     - A band abandoned at its last line leaves the next band one line from
+       its deadline, so the rest of the frame goes black.
+     - major
+     - The late band and the next one are abandoned together, and the walker
+       restarts two bands on with the freed buffer.
+     - rob_s1, walk_abandon, tag_abandon, top_underflow
+   * - R12
+     - An early vsync leaves both band buffers unsent and never freed, so every
+       later frame is black.
+     - critical
+     - An early vsync finishes the current line, drains, frees both buffers
+       and restarts band numbering.
+     - rob_s2, walk_early_vsync, top_early_vsync, top_early_vsync_midband
+   * - R13
+     - With a short back porch slice 0 latches before vsync, and the mesh ring
+       prefetches old rows across a swap.
+     - major
+     - FRAME_LEAD is checked and counted, and mesh rows are fetched only after
+       their frame start.
+     - seq_directed (short back porch), top_mesh_swap
+   * - R14
+     - An RGBA16F line with OKAY on one beat and SLVERR on the other was half
+       data and half border.
+     - minor
+     - An error on any beat makes the whole line border.
+     - axi_rd_os512_s1 and axi_rd_os512_s2, errors on each beat of a two-beat line
+   * - R15
+     - An RGBA16F tile at a 64-byte aligned base crosses 4 KB.
+     - minor
+     - RGBA16F base and pitch are aligned to 128 bytes, and a misaligned
+       submission is refused with PSLVERR.
+     - regs_directed
+   * - R16
+     - A pose push to a full queue in the latch cycle had no defined order.
+     - minor
+     - The latch acts first and the push uses the freed space.
+     - regs_directed, top_pose_in_latch
+   * - S1
+     - A stop in the middle of a band (early vsync or abandonment) never
+       produces the band's last pair, so up to twelve references stay set and
+       repeated stops pin every way of a set.
+     - critical
+     - Every mid-band stop sends one empty pair marked last of band, which
+       closes every open run.
+     - tag_abandon, tag_small_abandon, walk_abandon, walk_early_vsync
+   * - S2
+     - Buffers A and B submitted in one frame: B is taken, A stays pending and
+       is taken at the next vsync, so the display steps back a frame.
+     - major
+     - A frame start that takes a buffer retires every older pending entry and
+       reports each ID in the retire FIFO.
+     - regs_directed
+   * - S3
+     - A red-to-blue spread of 8 texels needs about 5,200 shared lines against
+       4,096 slots, so shared rows are read twice and the top bands at 15
+       degrees need more than the port's peak.
+     - major
+     - CACHE_LINES defaults to 8,192, which holds the shared rows up to a
+       spread of about 12 texels.
+     - perf_overfetch_s8 (fails, see the known issues)
+   * - S4
+     - A short generation number in the tag wraps, and lines of a buffer
+       submitted 256 buffers earlier hit again.
+     - major
+     - Tags hold no generation. Every line valid flag is cleared when a frame
+       takes a new buffer, and pending fills of the old buffer never become
+       valid.
+     - tag_walk_s1, tag_small_walk_s1, both with buffer changes between frames
+   * - S5
+     - An early vsync while the old frame's band 0 or 1 still has queued
+       requests. Band numbers restart at 0, so the old band's writes and its
+       closing marker are taken for the new frame's band 0.
+     - critical
+     - Every pixel pair carries the parity of its frame, and the reorder
+       buffer drops writes of another parity.
+     - top_early_vsync_midband
+   * - P1
+     - A lookup that hits a line in the same cycle as a release of that line
+       writes back its own increment, and the release is lost.
+     - critical
+     - Each count is written once per cycle with the increment and the
+       decrements merged.
+     - tag_small_walk_s1, tag_small_walk_s2; merged-update check in
+       bat_tag_bank_chk
+   * - P2
+     - Two lookups into an empty set on consecutive cycles. The second uses
+       the set as read before the first allocation, allocates the same way
+       again and issues a second miss.
+     - critical
+     - The tag written by an allocation is forwarded to the lookup that read
+       its set in the same cycle.
+     - tag_small_same_set
