@@ -35,8 +35,8 @@ module bat_ram_1r1w #(
   // ===========================================================================
   logic [WIDTH-1:0] mem[DEPTH];
 
-  for (genvar seg = 0; seg < MASK_W; seg++) begin : g_seg
-    always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin
+    for (int seg = 0; seg < MASK_W; seg++) begin
       if (wr_en && wr_mask[seg]) begin
         mem[wr_addr][seg*SEG_W+:SEG_W] <= wr_data[seg*SEG_W+:SEG_W];
       end
