@@ -20,7 +20,7 @@ VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert \
                    --x-assign unique --x-initial unique \
                    -CFLAGS -O2 --prefix Vtb -o Vtb $(WAIVERS)
 
-.PHONY: all lint test elab model mutants synth synth-unit pnr clean FORCE
+.PHONY: all lint test coverage elab model mutants synth synth-unit pnr clean FORCE
 
 all: lint test elab
 
@@ -49,6 +49,20 @@ build/%/Vtb: FORCE
 
 test:
 	python3 scripts/run_tests.py --jobs $(TEST_JOBS) $(if $(TESTS),--runs "$(TESTS)")
+
+# =============================================================================
+# Code coverage
+# =============================================================================
+coverage:
+	python3 scripts/coverage.py --jobs $(TEST_JOBS) $(if $(TESTS),--runs "$(TESTS)")
+
+# =============================================================================
+# Formal proofs, SymbiYosys at reduced sizes
+# =============================================================================
+# make formal: run every proof in formal/proofs.list into build/formal
+.PHONY: formal
+formal:
+	formal/run.sh
 
 # =============================================================================
 # Protocol models, outside CI

@@ -6,20 +6,26 @@ module bat_axi_tracker_chk
   import bat_pkg::*;
 #(
     parameter  int OUTSTANDING = 512,
+    parameter  int ENTRY_W     = 64,
+    parameter  int BEAT_CNT_W  = 4,
     localparam int INDEX_W     = $clog2(OUTSTANDING)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                alloc_ready,
-    input logic [ INDEX_W-1:0] alloc_index,
-    input logic                alloc_en,
-    input logic                beat_valid_s1,
-    input logic [AXI_ID_W-1:0] beat_id_s1,
-    input logic                beat_last_s1,
-    input logic [ INDEX_W-1:0] lookup_index_s1,
-    input logic                free_push_valid,
-    input logic                free_push_ready,
-    input logic [ INDEX_W-1:0] beat_index_s2
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  alloc_ready,
+    input logic [   INDEX_W-1:0] alloc_index,
+    input logic                  alloc_en,
+    input logic                  beat_valid_s1,
+    input logic [  AXI_ID_W-1:0] beat_id_s1,
+    input logic                  beat_last_s1,
+    input logic [   INDEX_W-1:0] lookup_index_s1,
+    input logic                  free_push_valid,
+    input logic                  free_push_ready,
+    input logic [   INDEX_W-1:0] beat_index_s2,
+    input logic [   ENTRY_W-1:0] alloc_entry,
+    input logic                  beat_valid_s2,
+    input logic [   ENTRY_W-1:0] beat_entry_s2,
+    input logic [BEAT_CNT_W-1:0] beat_number_s2
 );
 
   localparam int ID_COUNT = 1 << AXI_ID_W;
@@ -95,10 +101,46 @@ module bat_axi_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
     beat_valid_s1 && reads_of_beat_id != 0 |-> 32'(lookup_index_s1) == oldest_of_beat_id);
 
+  // ===========================================================================
+  // Properties shared with the formal proof
+  // ===========================================================================
+  // Each entry keeps the record written at its allocation and counts its
+  // beats, and every beat that lands in it returns both.
+  logic [OUTSTANDING-1:0][ENTRY_W-1:0] entry_record_q;
+  logic [OUTSTANDING-1:0][BEAT_CNT_W-1:0] entry_beats_q;
+
+  always_ff @(posedge clk) begin
+    if (alloc_en) begin
+      entry_record_q[alloc_index] <= alloc_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_beats_q <= '0;
+    end else if (beat_valid_s2) begin
+      entry_beats_q[beat_index_s2] <= free_push_valid ? '0 : entry_beats_q[beat_index_s2] + 1'b1;
+    end
+  end
+
+  a_beat_busy_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    beat_valid_s2 |-> busy_q[beat_index_s2]);
+
+  a_beat_entry_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    beat_valid_s2 |-> beat_entry_s2 == entry_record_q[beat_index_s2]);
+
+  a_beat_number :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    beat_valid_s2 |-> beat_number_s2 == entry_beats_q[beat_index_s2]);
+
 endmodule
 
 bind bat_axi_tracker bat_axi_tracker_chk #(
-    .OUTSTANDING(OUTSTANDING)
+    .OUTSTANDING(OUTSTANDING),
+    .ENTRY_W    (ENTRY_W),
+    .BEAT_CNT_W (BEAT_CNT_W)
 ) u_bat_axi_tracker_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -111,5 +153,9 @@ bind bat_axi_tracker bat_axi_tracker_chk #(
     .lookup_index_s1(lookup_index_s1),
     .free_push_valid(free_push_valid),
     .free_push_ready(free_push_ready),
-    .beat_index_s2  (beat_index_s2)
+    .beat_index_s2  (beat_index_s2),
+    .alloc_entry    (alloc_entry),
+    .beat_valid_s2  (beat_valid_s2),
+    .beat_entry_s2  (beat_entry_s2),
+    .beat_number_s2 (beat_number_s2)
 );

@@ -166,6 +166,41 @@ module bat_tag_bank_chk
   )]);
 
   // ===========================================================================
+  // Properties shared with the formal proof
+  // ===========================================================================
+  a_alloc_at_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> local_slot_s1 == victim_of(
+      local_slot_s1, victim_way
+  ));
+
+  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_release_room
+    a_release_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_lanes.valid[chan] |-> line_count_q[release_lanes.slot[chan][LOCAL_W-1:0]]
+        >= COUNT_W'(drops_on(
+        release_lanes, release_lanes.slot[chan][LOCAL_W-1:0]
+    )));
+  end
+
+  // A line is pending from its allocation until its fill
+  logic pending_last;
+  logic [SLOTS-1:0] pending_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_last <= 1'b0;
+    end else begin
+      pending_last <= 1'b1;
+      pending_expected <= (line_pending_q & ~(fill_valid ? (SLOTS'(1) << fill_slot) : '0))
+          | (alloc ? (SLOTS'(1) << local_slot_s1) : '0);
+    end
+  end
+
+  a_pending_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending_last |-> line_pending_q == pending_expected);
+
+  // ===========================================================================
   // Protocol model counterexamples met in this run
   // ===========================================================================
   int unsigned take_with_release;

@@ -1,0 +1,262 @@
+.. =============================================================================
+.. formal.rst: SymbiYosys proofs at reduced sizes
+.. =============================================================================
+
+==========================
+Belfort-ATW Formal Proofs
+==========================
+
+1. Method
+=========
+
+The proofs cover the invariants that random simulation reaches least often.
+These are line reuse in the tag banks, the miss frontier, the read tracker
+free list and the FIFO wrapper. Each unit is elaborated alone at a reduced
+size with Yosys ``read_slang`` and checked with SymbiYosys.
+
+A proof wrapper ``formal/bat_<unit>_formal.sv`` is bound into the unit. It
+holds the environment assumptions and one-expression immediate assertions,
+since the Yosys flow takes no implications or sequences. Every assertion has a
+concurrent counterpart in the unit's bound checker under ``dv/checkers/``, so
+the simulation tests check the same property at full size.
+
+The solver starts from an arbitrary state with reset asserted in the first
+step. Reset stays released afterwards, so a reset in the middle of operation
+is not explored. Where a wrapper follows one freely chosen line, entry, miss or
+push, the choice is held in a flop without reset, which the solver sets once.
+A proof holds for every such choice.
+
+Two kinds of result are reported. A proof marked proved holds for every
+reachable state. A bounded result holds for every trace up to the stated
+number of cycles from reset and says nothing beyond it.
+
+2. Running
+==========
+
+``make formal`` runs every task listed in ``formal/proofs.list`` from the
+repository root. Task ``<proof>_<task>`` writes its work folder and log under
+``build/formal/``. The target prints one line per task and the summary line
+``formal: N passed, N failed``, and it fails unless every task returns PASS.
+A time-out, an error or an undecided result counts as a failure. Each task
+stops at its time limit, which is 180 seconds for the tag bank, 120 seconds
+for the tracker proof and 60 seconds for the others, so a run ends within nine
+minutes even when every task runs out of time.
+
+3. Results
+==========
+
+The table below lists every task with its size, engine and result, as
+measured by ``make formal``. A complete run took between 40 seconds and three
+minutes, depending on the load of the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit and size
+     - Engine
+     - Result
+   * - ``bat_tag_bank_prove``
+     - ``bat_tag_bank``, SLOTS 16 (2 sets of 8 ways), job, result and miss
+       queues 2 deep
+     - abc pdr
+     - Proved
+   * - ``bat_tag_frontier_prove``
+     - ``bat_tag_frontier``, WINDOW 16
+     - smtbmc yices, k-induction of depth 4
+     - Proved
+   * - ``bat_axi_tracker_prove``
+     - ``bat_axi_tracker``, OUTSTANDING 4, ENTRY_W 1, BEAT_CNT_W 2
+     - abc pdr
+     - Proved
+   * - ``bat_axi_tracker_bmc``
+     - ``bat_axi_tracker``, OUTSTANDING 8, ENTRY_W 2
+     - abc bmc3
+     - Bounded, 14 cycles
+   * - ``bat_fifo_flops_prove``
+     - ``bat_fifo``, DEPTH 4, WIDTH 2, flop storage
+     - abc pdr
+     - Proved
+   * - ``bat_fifo_ram_bmc``
+     - ``bat_fifo``, DEPTH 17, WIDTH 1, RAM storage with prefetch
+     - abc bmc3
+     - Bounded, 14 cycles
+
+4. Properties
+=============
+
+4.1 Tag bank
+------------
+
+The bank proof follows one freely chosen line with a seven-bit shadow of its
+reference count and a copy of its pending flag. The properties are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+     - Checker counterpart
+   * - ``a_alloc_free_line``
+     - An allocated victim has a zero reference count
+     - ``a_alloc_free_line``
+   * - ``a_alloc_not_pending``
+     - An allocated victim has no fill in flight
+     - ``a_alloc_free_line``
+   * - ``a_alloc_at_victim``
+     - An allocation writes the line of the chosen victim way
+     - ``a_alloc_at_victim``
+   * - ``a_take_no_overflow``
+     - A lookup never takes references past the count maximum
+     - ``a_take_no_overflow``
+   * - ``a_watch_count``
+     - The line count equals the references taken minus those released, so
+       no update is lost when a lookup and up to three releases meet on one
+       line
+     - ``a_count_update``, ``a_release_update``
+   * - ``a_watch_count_range``
+     - That difference stays between zero and the count maximum, so the
+       count never wraps
+     - ``a_take_no_overflow``, ``a_release_no_underflow``
+   * - ``a_watch_pending``
+     - A line is pending from its allocation until a fill names it, and at no
+       other time
+     - ``a_pending_update``
+
+The environment assumes that a release returns a reference that the line
+holds, counting every release lane that names the line in that cycle, and that
+a fill names a pending line. The checker asserts both as
+``a_release_no_underflow`` and ``a_fill_pending``, so the tag unit tests check
+that the rest of ``bat_tag`` keeps them.
+
+4.2 Miss frontier
+-----------------
+
+The frontier proof keeps its own map of outstanding misses from allocations
+and fills alone, and it follows one freely chosen miss number from its
+allocation to its fill. The properties are listed below. The checker
+``bat_tag_frontier_chk`` holds each of them under the same name, except
+``a_open_miss_outstanding``. That one concerns the followed miss only, and the
+checker covers every miss through ``a_done_inside`` and
+``a_frontier_below_open_miss``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_window_bound``
+     - The newest miss number leads the frontier by at most WINDOW
+   * - ``a_alloc_fresh_index``
+     - A new miss never takes the bitmap place of a miss still outstanding
+   * - ``a_done_inside``
+     - Inside the window the completion map holds exactly the filled misses
+   * - ``a_clear_outside``
+     - Outside the window neither the completion map nor the outstanding map
+       has a bit set
+   * - ``a_open_miss_outstanding``
+     - The followed miss stays outstanding until its fill
+   * - ``a_frontier_below_open_miss``
+     - The frontier never reaches a miss whose fill has not arrived
+
+The environment assumes at most TAG_BANKS allocations in a cycle, allocations
+only while ``window_open`` is set and fills only of outstanding misses. The
+checker asserts these as ``a_alloc_count_range``, ``a_alloc_in_window`` and
+``a_fill_outstanding``.
+
+4.3 Read tracker
+----------------
+
+The tracker proof keeps a map of reads on the bus and a map of held entries.
+It also follows one freely chosen entry with the record written at its
+allocation and a count of its beats. The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+     - Checker counterpart
+   * - ``a_alloc_free_entry``
+     - An allocation never hands out a held entry
+     - ``a_alloc_free_entry``
+   * - ``a_release_held_entry``
+     - The free list never receives an entry that is already free, so no
+       entry is freed twice
+     - ``a_release_busy_entry``
+   * - ``a_free_list_room``
+     - A release always finds room in the free list
+     - ``a_free_list_room``
+   * - ``a_ready_while_free``
+     - Allocation is ready while any entry is free, so no entry leaks
+     - ``a_ready_while_free``
+   * - ``a_watch_held``
+     - A returning beat lands in a held entry
+     - ``a_beat_busy_entry``
+   * - ``a_watch_entry``
+     - A returning beat reads the record written when its read was issued
+     - ``a_beat_entry_record``
+   * - ``a_watch_beat_number``
+     - A returning beat carries its own beat number within the read
+     - ``a_beat_number``
+
+The environment assumes that a read is issued only while ``alloc_ready`` is
+set, and that a beat carries the ID of a read still on the bus. The last beat
+ends that read.
+
+4.4 FIFO
+--------
+
+The FIFO proof follows one freely chosen push through the queue. The
+properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+     - Checker counterpart
+   * - ``a_count_range``
+     - The count never exceeds DEPTH
+     - ``a_count_range``
+   * - ``a_ready_not_full``
+     - ``push_ready`` is set exactly when the FIFO is not full
+     - ``a_no_push_when_full``, ``a_ready_when_not_full``
+   * - ``a_valid_not_empty``
+     - ``pop_valid`` is set exactly when the FIFO is not empty
+     - ``a_no_pop_when_empty``, ``a_valid_when_not_empty``
+   * - ``a_count_step``
+     - The count moves by the accepted pushes minus the accepted pops
+     - ``a_count_step``
+   * - ``a_watch_in_queue``
+     - The followed push stays inside the occupied part of the queue
+     - ``a_shadow_count``
+   * - ``a_watch_order``
+     - The followed push leaves in order and with its own data
+     - ``a_pop_order``
+
+5. Limits of the reduced sizes
+==============================
+
+The reduced sizes keep the logic of each unit and shorten its arrays. The
+points below are not covered by the proofs and rest on simulation alone.
+
+1. The tag bank proof uses 2 sets of 8 ways instead of 512 sets per bank.
+   Set indexing, the four-bank split and the tag unit around the banks are
+   not part of it, and the fill and release inputs are assumed correct
+   rather than produced by ``bat_tag``.
+2. The frontier proof uses a 16-miss window in place of 1,024. The frontier
+   logic is the same, but the completion map has 2 words instead of 128.
+3. The tracker proofs stay at or below 256 entries, where the AXI ID is the
+   entry number. The shared-ID branch, in which two entries share an ID and a
+   head bit keeps their order, only elaborates at 512 entries and is not
+   proved. Same-ID order is therefore checked by simulation only.
+4. The proved tracker size of 4 entries and the bounded size of 8 both use
+   the flop free list. The RAM free list used at 64 entries and more is the
+   RAM branch of ``bat_fifo``, which has only a bounded result.
+5. The FIFO RAM branch is checked for 14 cycles at DEPTH 17. The bound is
+   shorter than the 17 pushes needed to fill it, so the full-FIFO behaviour
+   of the RAM branch is not reached. A bound of 20 cycles did not finish
+   within 150 seconds, and pdr did not finish within 400 seconds.
+6. ``bat_axi_rd`` around the tracker is not covered.

@@ -1,0 +1,134 @@
+// =============================================================================
+// bat_tag_frontier_chk.sv: miss window and frontier checks
+// =============================================================================
+
+module bat_tag_frontier_chk
+  import bat_pkg::*;
+#(
+    parameter  int WINDOW  = 1024,
+    localparam int ALLOC_W = $clog2(TAG_BANKS + 1),
+    localparam int INDEX_W = $clog2(WINDOW)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [ALLOC_W-1:0] alloc_count,
+    input logic               fill_valid,
+    input logic [INDEX_W-1:0] fill_index,
+    input logic [ MISS_W-1:0] newest_q,
+    input logic [ MISS_W-1:0] frontier_q,
+    input logic               window_open,
+    input logic [ WINDOW-1:0] done_q
+);
+
+  // Misses numbered after newest, one per allocating bank
+  function automatic logic [WINDOW-1:0] alloc_map_of(logic [INDEX_W-1:0] newest,
+                                                     logic [ALLOC_W-1:0] count);
+    logic [WINDOW-1:0] map;
+    map = '0;
+    for (int rank = 0; rank < TAG_BANKS; rank++) begin
+      if (ALLOC_W'(rank) < count) begin
+        map[newest+INDEX_W'(rank+1)] = 1'b1;
+      end
+    end
+    return map;
+  endfunction
+
+  // Places of the misses after start, up to and including start + span
+  function automatic logic [WINDOW-1:0] span_map_of(logic [INDEX_W-1:0] start,
+                                                    logic [MISS_W-1:0] span);
+    logic [ WINDOW-1:0] map;
+    logic [INDEX_W-1:0] offset;
+    for (int index = 0; index < WINDOW; index++) begin
+      offset = INDEX_W'(index) - start - INDEX_W'(1);
+      map[index] = MISS_W'(offset) < span;
+    end
+    return map;
+  endfunction
+
+  // ===========================================================================
+  // Outstanding misses
+  // ===========================================================================
+  logic [WINDOW-1:0] outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= (outstanding_q & ~(fill_valid ? (WINDOW'(1) << fill_index) : '0))
+          | alloc_map_of(newest_q[INDEX_W-1:0], alloc_count);
+    end
+  end
+
+  // ===========================================================================
+  // Inputs
+  // ===========================================================================
+  a_alloc_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_count != '0 |-> window_open);
+
+  a_alloc_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_count <= ALLOC_W'(TAG_BANKS));
+
+  a_fill_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> outstanding_q[fill_index]);
+
+  // ===========================================================================
+  // Window and completion map
+  // ===========================================================================
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) newest_q - frontier_q <= MISS_W'(WINDOW));
+
+  a_alloc_fresh_index :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_map_of(
+      newest_q[INDEX_W-1:0], alloc_count
+  ) & outstanding_q) == '0);
+
+  a_done_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_q & span_map_of(
+      frontier_q[INDEX_W-1:0], newest_q - frontier_q
+  )) == (~outstanding_q & span_map_of(
+      frontier_q[INDEX_W-1:0], newest_q - frontier_q
+  )));
+
+  a_clear_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) ((done_q | outstanding_q) & ~span_map_of(
+      frontier_q[INDEX_W-1:0], newest_q - frontier_q
+  )) == '0);
+
+  // The misses the frontier stepped over had all been filled
+  logic [MISS_W-1:0] frontier_last;
+  logic [WINDOW-1:0] outstanding_last;
+  logic step_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_on <= 1'b0;
+    end else begin
+      step_on <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    frontier_last    <= frontier_q;
+    outstanding_last <= outstanding_q;
+  end
+
+  a_frontier_below_open_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) step_on |-> (span_map_of(
+      frontier_last[INDEX_W-1:0], frontier_q - frontier_last
+  ) & outstanding_last) == '0);
+
+endmodule
+
+bind bat_tag_frontier bat_tag_frontier_chk #(
+    .WINDOW(WINDOW)
+) u_bat_tag_frontier_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_count(alloc_count),
+    .fill_valid (fill_valid),
+    .fill_index (fill_index),
+    .newest_q   (newest_q),
+    .frontier_q (frontier_q),
+    .window_open(window_open),
+    .done_q     (done_q)
+);

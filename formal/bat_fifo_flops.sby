@@ -1,0 +1,22 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 40
+timeout 60
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang --top bat_fifo -G WIDTH=2 -G DEPTH=4 bat_fifo.sv bat_ram_1r1w.sv bat_fifo_formal.sv
+prep -top bat_fifo
+
+[files]
+rtl/bat_fifo.sv
+rtl/bat_ram_1r1w.sv
+formal/bat_fifo_formal.sv

@@ -1,0 +1,25 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 20
+timeout 180
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang --top bat_tag_bank -G SLOTS=16 -G JOB_DEPTH=2 -G RESULT_DEPTH=2 -G MISS_DEPTH=2 bat_pkg.sv bat_tag_pkg.sv bat_ram_1r1w.sv bat_fifo.sv bat_tag_bank.sv bat_tag_bank_formal.sv
+prep -top bat_tag_bank
+
+[files]
+rtl/bat_pkg.sv
+rtl/bat_tag_pkg.sv
+rtl/bat_ram_1r1w.sv
+rtl/bat_fifo.sv
+rtl/bat_tag_bank.sv
+formal/bat_tag_bank_formal.sv
