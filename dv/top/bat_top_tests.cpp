@@ -338,6 +338,109 @@ void test_early_vsync(Bench& bench, Scenario sc) {
   }
 }
 
+// ===========================================================================
+// Early vsync while bands 0 and 1 are rendered
+// ===========================================================================
+// The cut lands in the blanking of frame 1, after its slice 0 latch and while
+// reads are in flight, so the band 0 and 1 fills of the old frame are still
+// queued when the new frame starts rendering into the same buffers.
+void test_early_vsync_midband(Bench& bench, Scenario sc, uint64_t seed) {
+  const PanelTiming& timing = sc.timing;
+  sc.pose_mode = PoseMode::POSE_SET;
+  sc.memory.latency_min = 600;
+  sc.memory.latency_max = 600;
+  sc.frames = 2;
+  start(bench, sc);
+  uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+
+  // Cut point in frame 1, drawn from the seed
+  while (bench.display().vsync_count() < 2) {
+    bench.service_poses();
+    bench.step();
+  }
+  uint64_t cut_vsync = bench.cycle() - 1;
+  uint64_t latch0 = cut_vsync + std::max<uint64_t>(9, uint64_t(timing.first_active_line) *
+                                                           timing.line_cycles -
+                                                       sc.latch_lead0);
+  uint64_t first_line = cut_vsync + uint64_t(timing.first_active_line) * timing.line_cycles;
+  uint64_t delay = 100 + (seed * 2654435761ull) % 900;
+  uint64_t last_cut = first_line - 100;
+  while (bench.cycle() < latch0 + delay ||
+         (bench.mem().outstanding() == 0 && bench.cycle() < last_cut)) {
+    bench.service_poses();
+    bench.step();
+  }
+  std::printf("early vsync %llu cycles after the slice 0 latch of frame 1, display line %u, "
+              "%u reads outstanding\n",
+              (unsigned long long)(bench.cycle() - latch0), bench.display().display_line(),
+              bench.mem().outstanding());
+  if (bench.mem().outstanding() == 0) bench.fail("no read outstanding before the first line");
+  if (bench.display().frames(0).size() != 1 || bench.display().frames(1).size() != 1) {
+    bench.fail("frame 0 not complete at the cut");
+  }
+  FrameConfig first_config = bench.frame_config(0);
+  FrameConfig cut_config = bench.frame_config(1);
+
+  // Restart, with the pose schedule started again at the new frame
+  bench.display().force_vsync();
+  bench.step();
+  uint64_t restart = bench.cycle() - 1;
+  bench.schedule_poses(2, restart);
+
+  // Two whole frames after the restart
+  bool stopped = false;
+  while (bench.display().frames(0).size() < 3 || bench.display().frames(1).size() < 3) {
+    bench.service_poses();
+    if (!stopped && bench.display().vsync_count() >= 4) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  while (bench.display().vsync_count() < 5) bench.step();
+  bench.steps(64);
+
+  // Old-frame data in bands 0 and 1 must show as a difference
+  FrameResult cut_model = bench.model().render(cut_config);
+  FrameResult new_model = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    uint32_t differing = 0;
+    for (uint32_t y = 0; y < 8 && y < timing.active_height; ++y) {
+      for (uint32_t x = 0; x < timing.active_width; ++x) {
+        if (cut_model.eye[eye].at(x, y) != new_model.eye[eye].at(x, y)) ++differing;
+      }
+    }
+    std::printf("eye %d: %u pixels of bands 0 and 1 differ between the cut and the new frame\n",
+                eye, differing);
+    bench.check(differing != 0, "eye " + std::to_string(eye) +
+                                    ": the cut frame and the new frame agree in bands 0 and 1");
+  }
+
+  // Displayed frames against the first frame and the two after the restart
+  bench.set_frame_poses(
+      {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
+  bench.compare_frames(0, 3, false);
+  bench.check_protocol();
+  auto expect = [&](uint32_t addr, uint32_t want, const std::string& name) {
+    uint32_t got = bench.read_reg(addr);
+    bench.check(got == want, name + " is " + std::to_string(got) + ", expected " +
+                                 std::to_string(want));
+  };
+  expect(BAT_FRAME_RESTARTS_OFFSET, 1, "FRAME_RESTARTS");
+  expect(BAT_TIMING_ERRORS_OFFSET, 1, "TIMING_ERRORS");
+  expect(BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect(BAT_LATCHES_OFFSET, 3 * slices + 1, "LATCHES");
+  expect(BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect(BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0, prefix + "UNDERFLOW_LINES");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0, prefix + "ABANDONED_BANDS");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), 3 * timing.active_height,
+           prefix + "LINES_SENT");
+  }
+}
+
 void test_pose_in_latch(Bench& bench, Scenario sc, int offset) {
   sc.frames = 1;
   bench.build(sc);
@@ -585,6 +688,373 @@ void test_model_check(Bench& bench) {
               "corner projection differs from floating point");
 }
 
+// ===========================================================================
+// Error, overflow and display timing cases
+// ===========================================================================
+void expect_reg(Bench& bench, uint32_t addr, uint32_t want, const std::string& name) {
+  uint32_t got = bench.read_reg(addr);
+  bench.check(got == want,
+              name + " is " + std::to_string(got) + ", expected " + std::to_string(want));
+}
+
+void expect_irq(Bench& bench, uint32_t bits, const std::string& name) {
+  uint32_t status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
+  bench.check((status & bits) == bits, "IRQ_STATUS." + name + " not set");
+  bench.check(bench.irq(), "irq low with " + name + " enabled and set");
+  bench.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_ALL);
+  bench.steps(2);
+  bench.check((bench.read_reg(BAT_IRQ_STATUS_OFFSET) & bits) == 0,
+              name + " not cleared by W1C");
+  bench.check(!bench.irq(), "irq still high after W1C of every bit");
+}
+
+void expect_clean_eyes(Bench& bench, uint32_t frames) {
+  const Scenario& sc = bench.scenario();
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0,
+               prefix + "UNDERFLOW_LINES");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+               frames * sc.timing.active_height, prefix + "LINES_SENT");
+  }
+}
+
+void test_mesh_error(Bench& bench, Scenario sc) {
+  sc.frames = 2;
+  start(bench, sc);
+
+  // One failing mesh beat per eye in frame 0, each row being one burst
+  const FrameConfig config = bench.frame_config(0);
+  const uint32_t error_row[NUM_EYES] = {2, 3};
+  const uint32_t error_beat[NUM_EYES] = {1, 0};
+  std::set<uint64_t> invalid;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const EyeConfig& ec = config.eye[eye];
+    uint32_t cell = 1u << ec.mesh_cell_log2;
+    uint32_t columns = (sc.timing.active_width + cell - 1) / cell + 1;
+    uint64_t beat_addr = ec.mesh_base + uint64_t(error_row[eye]) * ec.mesh_stride +
+                         64ull * error_beat[eye];
+    bench.mem().add_error(
+        AxiErrorRange{beat_addr, 64, eye == 0 ? 2u : 3u, int(error_beat[eye]), 1});
+    uint32_t first = 4 * error_beat[eye];
+    for (uint32_t column = first; column < std::min(columns, first + 4); ++column) {
+      invalid.insert(FrameModel::vertex_key(eye, error_row[eye], column));
+    }
+  }
+  FrameResult clean = bench.model_frame(0);
+  bench.model().set_invalid_vertices(invalid);
+  bench.run_frames(sc.frames);
+
+  // Frame 0 with the vertices invalid, frame 1 whole
+  FrameResult damaged = bench.model_frame(0);
+  bench.compare_frames(0, 1, false);
+  bench.model().set_invalid_vertices({});
+  bench.compare_frames(1, 1, false);
+  bench.check_protocol();
+
+  // Every channel of a pixel shares its vertices, so a damaged pixel is all border
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    uint32_t border = sc.eye[eye].border_color;
+    uint32_t changed = 0, not_border = 0;
+    for (size_t i = 0; i < clean.eye[eye].pixels.size(); ++i) {
+      if (clean.eye[eye].pixels[i] == damaged.eye[eye].pixels[i]) continue;
+      ++changed;
+      if (damaged.eye[eye].pixels[i] != border) ++not_border;
+    }
+    std::printf("mesh error eye %d: %u pixels take the border color\n", eye, changed);
+    bench.check(changed > 0, "eye " + std::to_string(eye) + ": the mesh error changes no pixel");
+    bench.check(not_border == 0, "eye " + std::to_string(eye) + ": " +
+                                     std::to_string(not_border) +
+                                     " damaged model pixels are not the border color");
+  }
+
+  bench.check(bench.mem().error_beats() == 2, "memory returned " +
+                                                  std::to_string(bench.mem().error_beats()) +
+                                                  " error beats, expected 2");
+  expect_reg(bench, BAT_MESH_ERRORS_OFFSET, 2, "MESH_ERRORS");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_FILL_ERRORS_OFFSET), 0,
+               "eye " + std::to_string(eye) + " FILL_ERRORS");
+  }
+  expect_clean_eyes(bench, sc.frames);
+  expect_irq(bench, BAT_IRQ_MESH_ERROR, "MESH_ERROR");
+}
+
+void test_line_overrun(Bench& bench, Scenario sc) {
+  sc.frames = 2;
+  start(bench, sc);
+
+  // Hold tready low from cycle 10 of active line 20 to cycle 50 of line 21
+  const uint32_t line = sc.timing.first_active_line + 20;
+  const uint32_t line_beats = sc.timing.active_width / BAT_PIX_PER_CLK;
+  while (!(bench.display().vsync_count() == 1 && bench.display().display_line() == line &&
+           bench.display().line_cycle() >= 10)) {
+    bench.service_poses();
+    bench.step();
+  }
+  std::printf("tready held low after beat %llu of line 20\n",
+              (unsigned long long)(bench.display().beats(0) % line_beats));
+  bench.check(bench.display().beats(0) % line_beats != 0,
+              "active line 20 of eye 0 was not in progress when tready fell");
+  PanelTiming held = sc.timing;
+  held.rate_num = 0;
+  held.stall_percent = 0;
+  bench.display().configure(held);
+  // Pose pushes step the clock themselves, so the probe takes the first cycle of line 21 seen
+  bool probed = false, pending_seen = false;
+  uint64_t release = bench.cycle() + sc.timing.line_cycles + 40;
+  while (bench.cycle() < release) {
+    bench.service_poses();
+    bench.step();
+    if (!probed && bench.display().display_line() == line + 1) {
+      probed = true;
+      std::printf("line 21 starts with eye 0 at beat %llu, eye 1 at beat %llu of line 20\n",
+                  (unsigned long long)(bench.display().beats(0) % line_beats),
+                  (unsigned long long)(bench.display().beats(1) % line_beats));
+      pending_seen = bench.display().beats(0) % line_beats != 0 &&
+                     bench.display().beats(1) % line_beats != 0;
+    }
+  }
+  bench.check(pending_seen, "line 20 was not still being sent at the next line start");
+  // Reconfiguring clears the frame in progress, so frame 0 is compared from line 21
+  bench.display().configure(sc.timing);
+  bench.run_frames(sc.frames);
+
+  FrameResult model = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const Frame& seen = bench.display().frames(eye).at(0);
+    uint32_t mismatches = 0;
+    for (uint32_t y = 21; y < sc.timing.active_height; ++y) {
+      for (uint32_t x = 0; x < sc.timing.active_width; ++x) {
+        if (seen.at(x, y) != model.eye[eye].at(x, y)) ++mismatches;
+      }
+    }
+    bench.check(mismatches == 0, std::to_string(mismatches) +
+                                     " pixel mismatches after the held line in frame 0 eye " +
+                                     std::to_string(eye));
+  }
+  bench.compare_frames(1, 1, false);
+  bench.check_protocol();
+
+  // One pulse during the line, seen by both eyes in one cycle
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 1, "TIMING_ERRORS");
+  expect_reg(bench, BAT_FRAME_RESTARTS_OFFSET, 0, "FRAME_RESTARTS");
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_clean_eyes(bench, sc.frames);
+  expect_irq(bench, BAT_IRQ_TIMING_ERROR, "TIMING_ERROR");
+}
+
+void test_pose_drop(Bench& bench, Scenario sc) {
+  sc.frames = 1;
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  bench.start_display();
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+
+  // The oldest pose is the only one due, and the ninth push drops it
+  const auto& poses = bench.pose_set();
+  const uint64_t never = 1ull << 50;
+  bench.stage_pose(poses[1], 0);
+  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  for (int i = 2; i <= 9; ++i) {
+    bench.stage_pose(poses[i], never);
+    bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  }
+  bench.check(bench.display().vsync_count() == 0, "pushes ran past the first vsync");
+  uint32_t status = bench.read_reg(BAT_STATUS_OFFSET);
+  uint32_t entries = (status & BAT_STATUS_POSE_ENTRIES_MASK) >> BAT_STATUS_POSE_ENTRIES_SHIFT;
+  bench.check(entries == 8, "pose queue holds " + std::to_string(entries) + " entries, expected 8");
+  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 1, "POSE_DROPS");
+
+  // Every latch is stale and keeps the identity pose of reset
+  const bat_pose_t identity = {{1 << 30, 0, 0, 0}, {0, 0, 0}};
+  uint32_t slices = sc.timing.active_height / sc.slice_lines;
+  bench.set_frame_poses({std::vector<bat_pose_t>(slices, identity)});
+  FrameConfig kept = bench.frame_config(0);
+  kept.slice_pose.assign(slices, poses[1]);
+  bench.check(bench.model().render(kept).eye[0].pixels != bench.model_frame(0).eye[0].pixels,
+              "the dropped pose changes no pixel");
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+
+  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 1, "POSE_DROPS");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, slices, "STALE_LATCHES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, slices, "LATCHES");
+  status = bench.read_reg(BAT_STATUS_OFFSET);
+  entries = (status & BAT_STATUS_POSE_ENTRIES_MASK) >> BAT_STATUS_POSE_ENTRIES_SHIFT;
+  bench.check(entries == 8, "pose queue holds " + std::to_string(entries) +
+                                " entries after the frame, expected 8");
+  expect_clean_eyes(bench, sc.frames);
+  expect_irq(bench, BAT_IRQ_POSE_DROP | BAT_IRQ_STALE_LATCH, "POSE_DROP and STALE_LATCH");
+
+  // A further push drops again
+  bench.stage_pose(poses[10], never);
+  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 2, "POSE_DROPS after a further push");
+}
+
+void test_sub_queue(Bench& bench, Scenario sc) {
+  sc.frames = 2;
+  start(bench, sc);
+  const uint32_t first_id = 0x1234;
+  auto pending = [&]() {
+    uint32_t status = bench.read_reg(BAT_STATUS_OFFSET);
+    return (status & BAT_STATUS_SUB_PENDING_MASK) >> BAT_STATUS_SUB_PENDING_SHIFT;
+  };
+  auto retire_waiting = [&]() {
+    uint32_t status = bench.read_reg(BAT_STATUS_OFFSET);
+    return (status & BAT_STATUS_RETIRE_WAITING_MASK) >> BAT_STATUS_RETIRE_WAITING_SHIFT;
+  };
+
+  // IDs 1 to 3 fill the queue, ID 4 drops the first submission
+  for (uint32_t id = 1; id <= 4; ++id) {
+    bench.write_reg(BAT_SUB_ID_OFFSET, id);
+    bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
+  }
+  bench.check(pending() == 4, "STATUS does not show four pending submissions");
+  bench.check(retire_waiting() == 1, "STATUS does not show one retired ID after the drop");
+  expect_reg(bench, BAT_SUB_DROPS_OFFSET, 1, "SUB_DROPS");
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, 0, "CURRENT_ID before the first frame");
+  uint32_t status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
+  bench.check((status & (BAT_IRQ_SUB_DROP | BAT_IRQ_SUB_RETIRE)) ==
+                  (BAT_IRQ_SUB_DROP | BAT_IRQ_SUB_RETIRE),
+              "IRQ_STATUS.SUB_DROP and SUB_RETIRE not both set");
+
+  // A misaligned base is refused and leaves the queue as it was
+  const uint32_t base0 = uint32_t(bench.frame_config(0).buffer.base[0]);
+  bench.write_reg(BAT_SUB_ID_OFFSET, 99);
+  bench.write_reg(BAT_SUB_BASE0_LO_OFFSET, base0 + 32);
+  bench.check(!bench.try_write(BAT_SUB_SUBMIT_OFFSET, 1), "misaligned submission accepted");
+  bench.write_reg(BAT_SUB_BASE0_LO_OFFSET, base0);
+  bench.check(pending() == 4, "misaligned submission changed the queue");
+  expect_reg(bench, BAT_SUB_DROPS_OFFSET, 1, "SUB_DROPS after the misaligned submission");
+  bench.check(bench.display().vsync_count() == 0, "submissions ran past the first vsync");
+
+  // Frame 0 takes ID 4 and retires 1 to 3; ID 5 is pending for frame 1
+  while (!(bench.display().vsync_count() == 1 &&
+           bench.display().display_line() >= sc.timing.first_active_line + 10)) {
+    bench.service_poses();
+    bench.step();
+  }
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | 4, "CURRENT_ID in frame 0");
+  bench.check(pending() == 0, "pending submissions left after frame 0 started");
+  bench.check(retire_waiting() == 4, "STATUS does not show four retired IDs in frame 0");
+  bench.write_reg(BAT_SUB_ID_OFFSET, 5);
+  bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
+  bench.check(pending() == 1, "ID 5 is not pending");
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+
+  // Retirement order, oldest first, then an empty FIFO reads zero
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | 5, "CURRENT_ID");
+  bench.check(retire_waiting() == 5, "STATUS does not show five retired IDs");
+  const uint32_t order[5] = {first_id, 1, 2, 3, 4};
+  for (uint32_t i = 0; i < 5; ++i) {
+    expect_reg(bench, BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | order[i],
+               "RETIRE_ID read " + std::to_string(i));
+  }
+  expect_reg(bench, BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID of the empty FIFO");
+  expect_reg(bench, BAT_SUB_DROPS_OFFSET, 1, "SUB_DROPS");
+  expect_reg(bench, BAT_RETIRE_LOST_OFFSET, 0, "RETIRE_LOST");
+  expect_clean_eyes(bench, sc.frames);
+  expect_irq(bench, BAT_IRQ_SUB_DROP, "SUB_DROP");
+}
+
+void test_late_vsync(Bench& bench, Scenario sc) {
+  sc.pose_mode = PoseMode::RENDER;
+  sc.frames = 2;
+  start(bench, sc);
+
+  // Thirty extra blanking lines before the vsync of frame 1
+  const uint32_t extra = 30;
+  const uint32_t after_last = sc.timing.first_active_line + sc.timing.active_height + 1;
+  while (!(bench.display().vsync_count() == 1 && bench.display().display_line() == after_last &&
+           bench.display().line_cycle() == 1)) {
+    bench.service_poses();
+    bench.step();
+  }
+  bench.check(bench.display().frames(0).size() == 1 && bench.display().frames(1).size() == 1,
+              "frame 0 not complete before the late vsync");
+  uint32_t restart_line = after_last - extra;
+  bench.display().set_start_line(restart_line);
+  uint64_t late_vsync = bench.cycle() + (sc.timing.line_cycles - 1) +
+                        uint64_t(sc.timing.frame_lines - restart_line - 1) * sc.timing.line_cycles;
+  bench.schedule_poses(sc.frames + 1, late_vsync);
+  std::printf("late vsync expected in cycle %llu, %u lines late\n",
+              (unsigned long long)late_vsync, extra);
+  bench.run_frames(sc.frames);
+
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, sc.timing.line_cycles, "LINE_PERIOD");
+}
+
+void test_fill_error_16f(Bench& bench, Scenario sc) {
+  sc.format = BAT_FMT_RGBA16F;
+  sc.frames = 2;
+  start(bench, sc);
+
+  // Per eye, one tile fails on its first beat and another on its second
+  FrameResult model = bench.model_frame(0);
+  std::vector<uint64_t> error_tiles;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::vector<uint64_t> read(model.eye[eye].tiles.begin(), model.eye[eye].tiles.end());
+    if (read.size() < 6) bench.fail("model frame reads too few tiles");
+    for (int beat = 0; beat < 2; ++beat) {
+      uint64_t tile = read[read.size() * (beat + 1) / 3];
+      bench.mem().add_error(AxiErrorRange{tile, 128, beat == 0 ? 2u : 3u, beat, 1});
+      error_tiles.push_back(tile);
+    }
+  }
+  bench.model().set_error_tiles(std::set<uint64_t>(error_tiles.begin(), error_tiles.end()));
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, 1, true);
+
+  // The request that missed on each failed tile reads the border color
+  for (size_t i = 0; i < error_tiles.size(); ++i) {
+    int eye = int(i / 2);
+    bench.model().set_error_tiles({error_tiles[i]});
+    EyeResult alt = bench.model_frame(0).eye[eye];
+    const Frame& seen = bench.display().frames(eye).at(0);
+    uint32_t border_pixels = 0;
+    for (size_t p = 0; p < alt.pixels.size(); ++p) {
+      if (alt.pixels_alt[p] != alt.pixels[p] && seen.pixels[p] == alt.pixels_alt[p]) {
+        ++border_pixels;
+      }
+    }
+    std::printf("fill error eye %d beat %zu: %u pixels read the border color\n", eye, i % 2,
+                border_pixels);
+    bench.check(border_pixels > 0, "eye " + std::to_string(eye) + ": the error on beat " +
+                                       std::to_string(i % 2) + " shows no border pixel");
+  }
+  bench.model().set_error_tiles({});
+  bench.compare_frames(1, 1, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+
+  bench.check(bench.mem().error_beats() == 4, "memory returned " +
+                                                  std::to_string(bench.mem().error_beats()) +
+                                                  " error beats, expected 4");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_FILL_ERRORS_OFFSET), 2,
+               "eye " + std::to_string(eye) + " FILL_ERRORS");
+  }
+  uint64_t low = bench.read_reg(BAT_FIRST_ERR_ADDR_LO_OFFSET);
+  uint64_t high = bench.read_reg(BAT_FIRST_ERR_ADDR_HI_OFFSET);
+  uint64_t addr = (high & BAT_FIRST_ERR_ADDR_HI_ADDR_MASK) << 32 | low;
+  bench.check((high & BAT_FIRST_ERR_ADDR_HI_VALID_MASK) != 0, "FIRST_ERR_ADDR not valid");
+  bench.check(std::find(error_tiles.begin(), error_tiles.end(), addr) != error_tiles.end(),
+              "FIRST_ERR_ADDR does not name a failed tile");
+  expect_reg(bench, BAT_MESH_ERRORS_OFFSET, 0, "MESH_ERRORS");
+  expect_irq(bench, BAT_IRQ_FILL_ERROR, "FILL_ERROR");
+}
+
 }  // namespace
 
 // ===========================================================================
@@ -631,12 +1101,26 @@ int main(int argc, char** argv) {
     test_mesh_swap(bench, sc);
   } else if (test == "early_vsync") {
     test_early_vsync(bench, sc);
+  } else if (test == "early_vsync_midband") {
+    test_early_vsync_midband(bench, sc, seed);
   } else if (test == "pose_in_latch") {
     test_pose_in_latch(bench, sc, push_offset);
   } else if (test == "underflow") {
     test_underflow(bench, sc);
   } else if (test == "step_split") {
     test_step_split(bench, sc);
+  } else if (test == "mesh_error") {
+    test_mesh_error(bench, sc);
+  } else if (test == "line_overrun") {
+    test_line_overrun(bench, sc);
+  } else if (test == "pose_drop") {
+    test_pose_drop(bench, sc);
+  } else if (test == "sub_queue") {
+    test_sub_queue(bench, sc);
+  } else if (test == "late_vsync") {
+    test_late_vsync(bench, sc);
+  } else if (test == "fill_error_16f") {
+    test_fill_error_16f(bench, sc);
   } else {
     bench.fail("unknown test " + test);
   }

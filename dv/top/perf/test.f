@@ -9,6 +9,7 @@ dv/checkers/bat_regs_chk.sv
 dv/checkers/bat_rob_chk.sv
 dv/checkers/bat_seq_chk.sv
 dv/checkers/bat_tag_bank_chk.sv
+dv/checkers/bat_tag_frontier_chk.sv
 dv/checkers/bat_tag_chk.sv
 dv/checkers/bat_texstore_chk.sv
 dv/checkers/bat_top_chk.sv

@@ -1,0 +1,247 @@
+.. =============================================================================
+.. results.rst: measured throughput, late-latch and overfetch figures
+.. =============================================================================
+
+=============================
+Belfort-ATW Measured Results
+=============================
+
+1. Measurement Setup
+====================
+
+The figures below were measured on ``bat_top`` built with the default values
+of its parameters (PIX_PER_CLK 2, MAX_WIDTH 2,880, OUTSTANDING 512,
+CACHE_LINES 8,192 and REQ_DEPTH 1,024) by the top-level test ``perf``
+(``dv/top/bat_perf_tests.cpp``). The panel keeps the horizontal timing of the
+default 3,000 by 2,940 panel, 3,000 pixels at 794 Mpixel/s on the 450 MHz
+clock, and is cut down in height to a window of 256 full-width active lines.
+The conditions common to every run are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Active area
+     - 2,880 pixels by 256 lines, display lines 8 to 263 of 268 per frame
+   * - Line period
+     - 1,700 cycles, the display takes one beat in every cycle of a line
+   * - Cache
+     - CACHE_LINES 8,192 per eye
+   * - Checkers
+     - Every checker of the top-level test is bound
+   * - Slices
+     - SLICE_LINES 32, so 8 slices per frame
+   * - Latch leads
+     - LATCH_LEAD 9,200 cycles, LATCH_LEAD0 10,000 cycles, FRAME_LEAD 8,000
+   * - Eye buffers
+     - 3,456 by 3,456 texels of RGBA8 UNORM per eye, tiled 4 by 4
+   * - Mesh
+     - Rectilinear, 16-pixel cells, scale 1.2 texels per pixel, for panel
+       lines 1,312 to 1,567 (the window centred on a 2,880-line panel) unless
+       a run names the top window
+   * - Pose
+     - Render pose is the identity, every slice latches a 15-degree roll
+       unless a run names another delta
+   * - Memory
+     - Latency drawn per burst between 300 and 600 cycles, uniform, data
+       returned out of order across IDs
+
+A roll of 15 degrees makes each 2,880-pixel line cross about 890 source rows,
+so a band touches new tiles along its whole width. Every run also compares
+both video streams pixel by pixel with the reference model, classifying each
+line as exact, black or wrong, and fails on any wrong line, framing or AXI
+protocol error. A black line where the model gives an image is an underflow
+line as seen by the display.
+
+2. Throughput
+=============
+
+The requirement is zero underflow lines on the default panel. The run
+``perf_throughput`` renders three frames of the centred window from the same
+buffer with the 15-degree roll. The run ``perf_throughput_pitch`` renders one
+frame of the window at the top of the panel with a pitch of -15 degrees and no
+roll. With that sign the source footprint of the top lines is compressed to
+about 212 source rows and 38,894 tiles per eye, against 67,424 tiles for the
+rolled centre window. A single run of the same build with a pitch of +15
+degrees, outside the test list, sampled no texel of the buffer. The results
+per eye are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Roll, eye 0
+     - Roll, eye 1
+     - Pitch, eye 0
+     - Pitch, eye 1
+   * - Active lines sent (LINES_SENT)
+     - 768
+     - 768
+     - 256
+     - 256
+   * - UNDERFLOW_LINES
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Black lines seen by the display
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ABANDONED_BANDS
+     - 0
+     - 0
+     - 0
+     - 0
+   * - TAG_STALLS
+     - 0
+     - 0
+     - 0
+     - 0
+   * - STEP_STALLS
+     - 0
+     - 0
+     - 0
+     - 0
+   * - WALK_IDLE
+     - 25,275
+     - 25,464
+     - 8,425
+     - 8,488
+
+The roll columns were measured by ``make test TESTS=perf_throughput`` and the
+pitch columns by ``make test TESTS=perf_throughput_pitch``. The target is met
+in both runs, and every line of every frame is exact.
+
+3. Late Latch
+=============
+
+The requirement is at most 10,200 cycles from a slice's latch to the first
+pixel of the slice. The run ``perf_latch`` submits a new buffer before every
+frame, so each frame starts with a cleared cache, and ramps the roll from 13.5
+to 15 degrees across the slices. The measured figure takes the latch cycle
+from the latch rule (Interface Specification, section 8.3) and the first beat
+of the slice's first left-eye line from the display. LATCH_LAST is read after
+every slice's first line has started. The results over 24 slices are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Slice 0
+     - Slices 1 to 7
+     - Measured by
+   * - Latch to first beat, measured
+     - 10,007
+     - 9,207
+     - ``make test TESTS=perf_latch``
+   * - LATCH_LAST
+     - 10,008
+     - 9,208
+     - ``make test TESTS=perf_latch``
+   * - LATCH_MAX at the end of the run
+     - 10,008
+     - 10,008
+     - ``make test TESTS=perf_latch``
+
+The target is met, with 192 cycles to spare on slice 0. The first beat of a
+line is taken seven cycles after its line-start pulse. LATCH_LAST reads one
+cycle more than the measured distance on every slice, which is consistent
+with counting the latch cycle itself. The run accepts a difference of zero or
+one cycle, because the specification does not say which of the two cycles is
+counted.
+
+4. Overfetch
+============
+
+The requirement is at most 1.25 times the unique 64-byte lines touched. The
+overfetch runs render one frame after reset, so the frame starts with a
+cleared cache, and compare FRAME_BYTES with 64 bytes times the unique tiles
+that the reference model reads for the frame. Chromatic spread is applied as a
+vertical offset of the red and blue directions, half the spread each way from
+green. The ratios are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Eye 0
+     - Eye 1
+     - Measured by
+   * - No spread
+     - 1.095
+     - 1.094
+     - ``make test TESTS=perf_overfetch_s0``
+   * - Spread of 2 texels
+     - 1.080
+     - 1.079
+     - ``make test TESTS=perf_overfetch_s2``
+   * - Spread of 8 texels
+     - 1.352
+     - 1.346
+     - ``make test TESTS=perf_overfetch_s8``
+   * - No spread, roll ramped from 13.5 to 15 degrees across the slices
+     - 1.129
+     - 1.127
+     - ``make test TESTS=perf_overfetch_ramp``
+
+The target is met without spread, with a spread of 2 texels and with the pose
+changing from one slice to the next. It is missed with a spread of 8 texels,
+where the run records about 1,750 TAG_STALLS per eye. The run stays in the
+test list as a known issue. The cold frames of ``perf_latch`` give 1.125 to
+1.128.
+
+5. Overfetch with a 4,096-Line Cache
+====================================
+
+The same four cases were run on a build with CACHE_LINES 4,096, the previous
+default, through ``dv/top/perf4096/test.f``. These figures are reported for
+comparison and are not a target of the default build. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Eye 0
+     - Eye 1
+     - Measured by
+   * - No spread
+     - 1.177
+     - 1.177
+     - ``make test TESTS=perf4096_overfetch_s0``
+   * - Spread of 2 texels
+     - 1.169
+     - 1.166
+     - ``make test TESTS=perf4096_overfetch_s2``
+   * - Spread of 8 texels
+     - 1.836
+     - 1.834
+     - ``make test TESTS=perf4096_overfetch_s8``
+   * - No spread, roll ramped from 13.5 to 15 degrees across the slices
+     - 1.257
+     - 1.254
+     - ``make test TESTS=perf4096_overfetch_ramp``
+
+At 4,096 lines the ratio exceeds 1.25 with a spread of 8 texels and with the
+ramped roll, so both of those runs fail their check.
+
+6. Simulation Limits
+====================
+
+The ``perf`` test binds every checker of the top-level test. On a shared and
+heavily loaded machine the runs of sections 2 to 5 simulated 1,470 to 5,510
+cycles per second. A one-frame run of 462,842 cycles took 84 to 320 seconds
+and a three-frame run of 1,374,042 cycles about 430 seconds, against the
+900-second limit of a single run. The same runs simulate faster on an idle
+machine, but no rate on an idle machine was measured with every checker bound.
+
+7. Not Measured
+===============
+
+The test list holds no run with yaw deltas, with pitch and roll combined, with
+formats other than RGBA8 UNORM, with the other parameter values of the sweep,
+or with ARREADY stalls and R gaps in the memory model. The figures above
+therefore say nothing about those cases.
