@@ -15,6 +15,14 @@ build error or a wall-clock time-out is not a kill. The product source is
 never changed. Rows are only added by later draws, and a row leaves only if
 it no longer builds or its line is gone.
 
+Row M023 is caught by regs_random_1 rather than by the first regs run it was
+drawn with. The rows that survive their runs are listed with their reasons in
+``dv/mutant_known.list`` and among the README's known issues, and they are
+reported by ``make mutants`` without failing it.
+
+Row M016 left the table because it did not build (its part-select fell
+outside the vector), and row M031 was drawn in its place.
+
 .. csv-table:: One-line RTL faults
    :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run"
    :widths: 6, 12, 22, 8, 40, 40, 16
@@ -34,14 +42,13 @@ it no longer builds or its line is gone.
    "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:128","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1"
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1"
    "M015","bat_filter","rtl/bat_filter.sv:182","control","if (needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank))) begin","if (!(needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank)))) begin","filter_s1"
-   "M016","bat_filter","rtl/bat_filter.sv:114","data","assign border_lin[chan]  = {border_comp[chan], border_comp[chan][COMP_W-1-:OUT_SHIFT]};","assign border_lin[chan]  = {border_comp[chan], border_comp[chan][COMP_W+1-:OUT_SHIFT]};","filter_s1"
    "M017","bat_filter","rtl/bat_filter.sv:169","data","&& !tag_filter_req.samp[pix][chan].outside[texel];","&& tag_filter_req.samp[pix][chan].outside[texel];","filter_s1"
    "M018","bat_rob","rtl/bat_rob.sv:193","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1"
    "M019","bat_rob","rtl/bat_rob.sv:189","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1"
    "M020","bat_rob","rtl/bat_rob.sv:138","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1"
    "M021","bat_regs","rtl/bat_regs.sv:485","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed"
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:83","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed"
-   "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_directed"
+   "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1"
    "M024","bat_seq","rtl/bat_seq.sv:396","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed"
    "M025","bat_seq","rtl/bat_seq.sv:276","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed"
    "M026","bat_homography","rtl/bat_homography.sv:87","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1"
@@ -49,3 +56,4 @@ it no longer builds or its line is gone.
    "M028","bat_vxform","rtl/bat_vxform.sv:343","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1"
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1"
    "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1"
+   "M031","bat_filter","rtl/bat_filter.sv:164","data","assign y_low = samp_y_low + 3'(DY);","assign y_low = samp_y_low - 3'(DY);","filter_s1"

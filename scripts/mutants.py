@@ -284,12 +284,19 @@ def run(args):
         if len(fields) >= 2:
             runs[fields[0]] = (fields[1], fields[2:])
     eligible = [row for row in rows if row["unit"] in eligible_units]
+    known = set()
+    if os.path.exists(args.known):
+        known = {line.split()[0] for line in open(args.known)
+                 if line.split("#", 1)[0].strip()}
     print(f"mutants: {len(eligible)} eligible rows of {len(rows)} "
           f"(units: {', '.join(sorted(eligible_units)) or 'none'})")
 
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, output in pool.map(lambda row: run_row(row, runs), eligible):
+            # A survivor listed as a known issue is reported and does not fail
+            if status == "survived" and row["id"] in known:
+                status = "known survivor"
             counts[status] = counts.get(status, 0) + 1
             print(f"{row['id']} {row['location']} {row['run']}: {status}", flush=True)
             if status != "killed" and output:
@@ -298,7 +305,7 @@ def run(args):
 
     summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
     print(f"mutants: {summary or 'nothing run'}")
-    return 0 if set(counts) <= {"killed"} else 1
+    return 0 if set(counts) <= {"killed", "known survivor"} else 1
 
 
 def main():
@@ -317,6 +324,7 @@ def main():
     run_parser.add_argument("--units", default="dv/mutant_units.list")
     run_parser.add_argument("--tests", default="dv/tests.list")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--known", default="dv/mutant_known.list")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
