@@ -407,7 +407,7 @@ module bat_tag_bank
       value = value + COUNT_W'(refs);
     end
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (release_lanes.valid[chan] && release_local[chan] == line) begin
+      if (release_lanes.valid[chan] && release_lanes.slot[chan][LOCAL_W-1:0] == line) begin
         value = value - COUNT_W'(1);
       end
     end
