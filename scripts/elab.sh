@@ -12,6 +12,12 @@ command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
 failures=0
 checks=0
 
+# RAM macros are black boxes, their models give only the port lists
+MACRO_ARGS="-f dv/macros/macros.f"
+for model in dv/macros/fake*.sv; do
+  MACRO_ARGS="$MACRO_ARGS --blackboxed-module $(basename "$model" .sv)"
+done
+
 # Read, process, flatten, then the structural checks
 elab_one() {
   local top=$1
@@ -19,7 +25,7 @@ elab_one() {
   local log="$LOG_DIR/$top.log"
   checks=$((checks + 1))
   yosys -l "$log" -q -p "
-    read_slang $* -y rtl --libext .sv --top $top
+    read_slang $* $MACRO_ARGS -y rtl --libext .sv --top $top
     hierarchy -check -top $top
     proc
     flatten

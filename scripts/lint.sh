@@ -19,10 +19,14 @@ checks=0
 mapfile -t SLANG_WAIVERS < <(sed -n 's|^// slang \(-Wno-[a-z-]*\)$|\1|p' "$WAIVERS")
 SLANG_FLAGS=(-Werror -Wunassigned-variable -Wundriven-port "${SLANG_WAIVERS[@]}")
 
+# RAM macros resolve to their simulation models
+MACROS=(-f dv/macros/macros.f)
+
 # One build through both tools, the verdict goes to a result file
 lint_one_job() {
   local label=$1 top=$2
   shift 2
+  set -- "$@" "${MACROS[@]}"
   local log="$LOG_DIR/$label"
   if ! verilator --lint-only -Wall "$WAIVERS" --top-module "$top" "$@" >"$log.verilator" 2>&1; then
     {

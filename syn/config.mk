@@ -38,6 +38,13 @@ export ADDER_MAP_FILE :=
 # =============================================================================
 # Macros
 # =============================================================================
+BAT_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+              fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+              fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(macro).lib)
+
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 

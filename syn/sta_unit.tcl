@@ -15,6 +15,7 @@ set netlist   $pnr_work/$unit/results/asap7/$unit/base/1_2_yosys.v
 foreach lib [lsort [glob $flow_home/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]] {
   read_liberty $lib
 }
+foreach lib [lsort [glob $flow_home/platforms/asap7/lib/NLDM/fake{ram7,regfile}_*.lib]] { read_liberty $lib }
 read_verilog $netlist
 link_design $unit
 read_sdc syn/constraint.sdc

@@ -1,4 +1,5 @@
 -f rtl/bat_top.f
+-f dv/macros/macros.f
 dv/checkers/bat_fifo_chk.sv
 dv/checkers/bat_axi_rd_chk.sv
 dv/checkers/bat_axi_tracker_chk.sv

@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_srgb_table.sv
 rtl/bat_unpack.sv
 rtl/bat_axi_tracker.sv

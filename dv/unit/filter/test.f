@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_filter.sv
 dv/checkers/bat_filter_chk.sv
 --top-module bat_filter

@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_hom_seq_pkg.sv
 rtl/bat_homography.sv
 dv/checkers/bat_hom_chk.sv

@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_pose_queue.sv
 rtl/bat_sub_queue.sv
 rtl/bat_counters.sv

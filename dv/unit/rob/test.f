@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_rob.sv
 dv/checkers/bat_rob_chk.sv
 --top-module bat_rob

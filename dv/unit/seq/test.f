@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_seq.sv
 dv/checkers/bat_fifo_chk.sv
 dv/checkers/bat_seq_chk.sv

@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_tag_pkg.sv
 rtl/bat_tag_map.sv
 rtl/bat_tag_bank.sv

@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_texstore.sv
 dv/checkers/bat_texstore_chk.sv
 dv/unit/texstore/bat_texstore_tb.sv

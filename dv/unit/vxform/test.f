@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_recip_seed.sv
 rtl/bat_recip.sv
 rtl/bat_vxform.sv

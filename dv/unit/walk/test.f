@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_walk_pkg.sv
 rtl/bat_mesh.sv
 rtl/bat_walk_corner.sv

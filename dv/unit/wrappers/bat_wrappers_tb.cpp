@@ -212,6 +212,102 @@ std::string hex128(u128 value) {
   return text;
 }
 
+// =============================================================================
+// Macro RAM models
+// =============================================================================
+// Word-level models up to 128 bits. A read returns the word before a write
+// on the same edge. With a held output the word stays until the next read,
+// otherwise it is checked only in the cycle after the read.
+struct SinglePortModel {
+  const char* name;
+  int width;
+  bool held;
+  std::vector<u128> mem;
+  std::vector<bool> known;
+  u128 expected = 0;
+  bool expected_known = false;
+  bool read_last = false;
+  uint64_t checks = 0;
+
+  SinglePortModel(const char* model_name, unsigned depth, int model_width, bool model_held)
+      : name(model_name), width(model_width), held(model_held), mem(depth, 0), known(depth, false) {}
+
+  u128 mask() const { return (static_cast<u128>(1) << width) - 1; }
+
+  void edge(bool en, bool wr_en, unsigned addr, u128 data) {
+    read_last = en;
+    if (!en) return;
+    expected = mem[addr];
+    expected_known = known[addr];
+    if (wr_en) {
+      mem[addr] = data & mask();
+      known[addr] = true;
+    }
+  }
+
+  void check(u128 seen) {
+    if (!expected_known || (!held && !read_last)) return;
+    ++checks;
+    if (seen != expected) {
+      fail(std::string(name) + " read " + hex128(seen) + " expected " + hex128(expected));
+    }
+  }
+};
+
+struct TwoPortModel {
+  const char* name;
+  int width;
+  int segments;
+  std::vector<u128> mem;
+  std::vector<u128> known;
+  u128 expected = 0;
+  u128 expected_known = 0;
+  uint64_t checks = 0;
+  uint64_t collisions = 0;
+
+  TwoPortModel(const char* model_name, unsigned depth, int model_width, int model_segments)
+      : name(model_name), width(model_width), segments(model_segments), mem(depth, 0),
+        known(depth, 0) {}
+
+  void edge(bool wr_en, unsigned wr_addr, unsigned wr_mask, u128 data, bool rd_en,
+            unsigned rd_addr) {
+    if (rd_en) {
+      expected = mem[rd_addr];
+      expected_known = known[rd_addr];
+      if (wr_en && wr_addr == rd_addr && wr_mask) ++collisions;
+    }
+    if (!wr_en) return;
+    int segment_width = width / segments;
+    for (int segment = 0; segment < segments; ++segment) {
+      if (!((wr_mask >> segment) & 1)) continue;
+      u128 field = ((static_cast<u128>(1) << segment_width) - 1) << (segment * segment_width);
+      mem[wr_addr] = (mem[wr_addr] & ~field) | (data & field);
+      known[wr_addr] |= field;
+    }
+  }
+
+  void check(u128 seen) {
+    if (!expected_known) return;
+    ++checks;
+    if ((seen & expected_known) != (expected & expected_known)) {
+      fail(std::string(name) + " read " + hex128(seen) + " expected " + hex128(expected));
+    }
+  }
+};
+
+u128 random128(int width) {
+  u128 value = (static_cast<u128>(rng()) << 64) | rng();
+  return value & ((static_cast<u128>(1) << width) - 1);
+}
+
+void put128(uint64_t& port, u128 value) { port = static_cast<uint64_t>(value); }
+template <std::size_t N>
+void put128(VlWide<N>& port, u128 value) {
+  for (std::size_t index = 0; index < N; ++index) {
+    port[index] = static_cast<uint32_t>(value >> (32 * index));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -267,6 +363,14 @@ int main(int argc, char** argv) {
   uint32_t r1_expected = 0;
   bool r1_expected_known = false;
 
+  // RAMs on macros
+  SinglePortModel m1_model{"macro ram_1rw 600x40", 600, 40, true};
+  SinglePortModel m2_model{"macro ram_1rw 300x70", 300, 70, false};
+  TwoPortModel m3_model{"macro ram_1r1w 100x72", 100, 72, 3};
+  u128 m1_data = 0;
+  u128 m2_data = 0;
+  u128 m3_data = 0;
+
   // Reset synchronizer
   unsigned sync_edges = 0;
   unsigned async_low_cycles = 0;
@@ -309,6 +413,27 @@ int main(int argc, char** argv) {
     top->r1_addr = static_cast<CData>(below(r1_depth));
     top->r1_wr_data = static_cast<IData>(rng() & 0xfffff);
 
+    // Runs of one address make read-after-write cases common
+    top->m1_en = chance(0.7);
+    top->m1_wr_en = chance(0.4);
+    top->m1_addr = chance(0.2) ? top->m1_addr : static_cast<SData>(below(600));
+    m1_data = random128(40);
+    top->m1_wr_data = static_cast<uint64_t>(m1_data);
+
+    top->m2_en = chance(0.7);
+    top->m2_wr_en = chance(0.4);
+    top->m2_addr = chance(0.2) ? top->m2_addr : static_cast<SData>(below(300));
+    m2_data = random128(70);
+    put128(top->m2_wr_data, m2_data);
+
+    top->m3_wr_en = chance(0.5);
+    top->m3_wr_addr = static_cast<CData>(below(100));
+    top->m3_wr_mask = static_cast<CData>(below(8));
+    m3_data = random128(72);
+    put128(top->m3_wr_data, m3_data);
+    top->m3_rd_en = chance(0.6);
+    top->m3_rd_addr = chance(0.25) ? top->m3_wr_addr : static_cast<CData>(below(100));
+
     if (async_low_cycles > 0) {
       --async_low_cycles;
     } else if (chance(0.01)) {
@@ -334,6 +459,7 @@ int main(int argc, char** argv) {
     if (!async_high) sync_edges = 0;
     if (top->rs_rst_n_sync != (async_high && sync_edges >= 3)) fail("reset sync output before edge");
 
+
     // RAM models take the edge
     if (top->r2_rd_en) {
       r2_expected = r2_mem[top->r2_rd_addr];
@@ -358,6 +484,11 @@ int main(int argc, char** argv) {
       }
     }
 
+    m1_model.edge(top->m1_en, top->m1_wr_en, top->m1_addr, m1_data);
+    m2_model.edge(top->m2_en, top->m2_wr_en, top->m2_addr, m2_data);
+    m3_model.edge(top->m3_wr_en, top->m3_wr_addr, top->m3_wr_mask, m3_data, top->m3_rd_en,
+                  top->m3_rd_addr);
+
     if (top->mul_en) {
       for (auto& mul : muls) mul.step(top->mul_a, top->mul_b);
     }
@@ -377,6 +508,9 @@ int main(int argc, char** argv) {
       fail(text);
     }
     if (r1_expected_known && top->r1_rd_data != r1_expected) fail("ram_1rw read mismatch");
+    m1_model.check(top->m1_rd_data);
+    m2_model.check(get128(top->m2_rd_data));
+    m3_model.check(get128(top->m3_rd_data));
 
     u128 seen[8] = {top->mul0_product, get128(top->mul1_product), get128(top->mul2_product),
                     top->mul3_product, top->mul4_product, top->mul5_product,
@@ -428,9 +562,17 @@ int main(int argc, char** argv) {
   need(fifo_mid.full_refused > 0, "40-entry FIFO full with push and pop");
   need(fifo_big.full_seen > 0, "1024-entry FIFO full");
   need(collisions > 0, "RAM read of the address being written");
+  need(m1_model.checks > 1000, "macro single-port RAM reads with held output");
+  need(m2_model.checks > 1000, "macro single-port RAM reads");
+  need(m3_model.checks > 1000 && m3_model.collisions > 0,
+       "register-file RAM reads and reads of the address being written");
   need(sync_releases > 10, "reset synchronizer releases");
   need(resets > 0 || cycles < 20000, "FIFO reset in mid-traffic");
 
+  std::printf("wrappers: macro RAM checks %llu/%llu/%llu\n",
+              static_cast<unsigned long long>(m1_model.checks),
+              static_cast<unsigned long long>(m2_model.checks),
+              static_cast<unsigned long long>(m3_model.checks));
   std::printf("wrappers: seed %llu, %llu cycles, pops %llu/%llu/%llu, %llu resets\n",
               static_cast<unsigned long long>(seed), static_cast<unsigned long long>(cycle),
               static_cast<unsigned long long>(fifo_small.pops),

@@ -22,6 +22,29 @@ module bat_wrappers_tb (
     input  logic [19:0] r1_wr_data,
     output logic [19:0] r1_rd_data,
 
+    // Single-port RAM on macros, 600 x 40 with held output
+    input  logic        m1_en,
+    input  logic        m1_wr_en,
+    input  logic [ 9:0] m1_addr,
+    input  logic [39:0] m1_wr_data,
+    output logic [39:0] m1_rd_data,
+
+    // Single-port RAM on macros, 300 x 70 without held output
+    input  logic        m2_en,
+    input  logic        m2_wr_en,
+    input  logic [ 8:0] m2_addr,
+    input  logic [69:0] m2_wr_data,
+    output logic [69:0] m2_rd_data,
+
+    // One-read one-write RAM on register files, 100 x 72
+    input  logic        m3_wr_en,
+    input  logic [ 6:0] m3_wr_addr,
+    input  logic [ 2:0] m3_wr_mask,
+    input  logic [71:0] m3_wr_data,
+    input  logic        m3_rd_en,
+    input  logic [ 6:0] m3_rd_addr,
+    output logic [71:0] m3_rd_data,
+
     // Flop FIFO, 5 x 8
     input  logic       fs_push_valid,
     output logic       fs_push_ready,
@@ -95,6 +118,46 @@ module bat_wrappers_tb (
       .addr   (r1_addr),
       .wr_data(r1_wr_data),
       .rd_data(r1_rd_data)
+  );
+
+  bat_ram_1rw #(
+      .DEPTH(600),
+      .WIDTH(40)
+  ) u_macro_1rw_hold (
+      .clk    (clk),
+      .en     (m1_en),
+      .wr_en  (m1_wr_en),
+      .addr   (m1_addr),
+      .wr_data(m1_wr_data),
+      .rd_data(m1_rd_data)
+  );
+
+  bat_ram_1rw #(
+      .DEPTH    (300),
+      .WIDTH    (70),
+      .READ_HOLD(1'b0)
+  ) u_macro_1rw (
+      .clk    (clk),
+      .en     (m2_en),
+      .wr_en  (m2_wr_en),
+      .addr   (m2_addr),
+      .wr_data(m2_wr_data),
+      .rd_data(m2_rd_data)
+  );
+
+  bat_ram_1r1w #(
+      .DEPTH (100),
+      .WIDTH (72),
+      .MASK_W(3)
+  ) u_macro_1r1w (
+      .clk    (clk),
+      .wr_en  (m3_wr_en),
+      .wr_addr(m3_wr_addr),
+      .wr_mask(m3_wr_mask),
+      .wr_data(m3_wr_data),
+      .rd_en  (m3_rd_en),
+      .rd_addr(m3_rd_addr),
+      .rd_data(m3_rd_data)
   );
 
   // ===========================================================================

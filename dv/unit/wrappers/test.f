@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 dv/checkers/bat_fifo_chk.sv
 dv/unit/wrappers/bat_wrappers_tb.sv
 --top-module bat_wrappers_tb
