@@ -78,7 +78,7 @@ minutes, depending on the load of the machine.
      - abc pdr
      - Proved
    * - ``bat_fifo_ram_bmc``
-     - ``bat_fifo``, DEPTH 17, WIDTH 1, RAM storage with prefetch
+     - ``bat_fifo``, DEPTH 17, WIDTH 1, two one-port banks with prefetch
      - abc bmc3
      - Bounded, 14 cycles
 

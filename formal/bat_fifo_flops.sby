@@ -13,10 +13,13 @@ prove: abc pdr
 bmc: smtbmc yices
 
 [script]
-read_slang --top bat_fifo -G WIDTH=2 -G DEPTH=4 bat_fifo.sv bat_ram_1r1w.sv bat_fifo_formal.sv
+read_slang --top bat_fifo -G WIDTH=2 -G DEPTH=4 bat_ram_pkg.sv bat_ram_sp_tile.sv bat_ram_1rw.sv bat_fifo_banks.sv bat_fifo.sv bat_fifo_formal.sv
 prep -top bat_fifo
 
 [files]
+rtl/bat_ram_pkg.sv
+rtl/bat_ram_sp_tile.sv
+rtl/bat_ram_1rw.sv
+rtl/bat_fifo_banks.sv
 rtl/bat_fifo.sv
-rtl/bat_ram_1r1w.sv
 formal/bat_fifo_formal.sv

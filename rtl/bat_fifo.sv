@@ -51,7 +51,8 @@ module bat_fifo #(
     // =========================================================================
     // Flop storage
     // =========================================================================
-    logic [WIDTH-1:0] store_q  [DEPTH];
+    // One register per entry, so synthesis never turns the array into a memory
+    logic [DEPTH-1:0][WIDTH-1:0] store_q;
     logic [PTR_W-1:0] wr_ptr_q;
     logic [PTR_W-1:0] rd_ptr_q;
 
@@ -71,9 +72,11 @@ module bat_fifo #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (push_fire) begin
-        store_q[wr_ptr_q] <= push_data;
+    for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+      always_ff @(posedge clk) begin
+        if (push_fire && wr_ptr_q == PTR_W'(entry)) begin
+          store_q[entry] <= push_data;
+        end
       end
     end
 
@@ -83,16 +86,19 @@ module bat_fifo #(
   end else begin : g_ram
 
     // =========================================================================
-    // RAM storage with a two-entry prefetch buffer
+    // Two one-port RAM banks with a two-entry prefetch buffer
     // =========================================================================
     // A push bypasses the RAM while the RAM holds nothing, and a read is issued
     // whenever the prefetch buffer and the read in flight leave room after this
     // cycle's pop. This keeps one push and one pop per cycle with pop_valid set
     // exactly when the FIFO is not empty.
     localparam int PREFETCH_DEPTH = 2;
+    localparam int BANK_DEPTH = (DEPTH + 1) / 2;
+    localparam int RING = 2 * BANK_DEPTH;
+    localparam int RING_W = $clog2(RING);
 
-    logic [PTR_W-1:0] wr_ptr_q;
-    logic [PTR_W-1:0] rd_ptr_q;
+    logic [RING_W-1:0] wr_ptr_q;
+    logic [RING_W-1:0] rd_ptr_q;
     logic [COUNT_W-1:0] ram_count_q;
     logic ram_empty;
     logic ram_write;
@@ -117,12 +123,12 @@ module bat_fifo #(
     assign ram_write = push_fire && !bypass;
     assign ram_read = !ram_empty && (prefetch_space < 2'(PREFETCH_DEPTH));
 
-    // RAM pointers
+    // RAM pointers, the ring has an even size so banks alternate across the wrap
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wr_ptr_q <= '0;
       end else if (ram_write) begin
-        wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == RING_W'(RING - 1)) ? '0 : wr_ptr_q + 1'b1;
       end
     end
 
@@ -130,10 +136,11 @@ module bat_fifo #(
       if (!rst_n) begin
         rd_ptr_q <= '0;
       end else if (ram_read) begin
-        rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == RING_W'(RING - 1)) ? '0 : rd_ptr_q + 1'b1;
       end
     end
 
+    // The staged word counts as held by the RAM
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ram_count_q <= '0;
@@ -150,19 +157,18 @@ module bat_fifo #(
       end
     end
 
-    bat_ram_1r1w #(
-        .DEPTH (DEPTH),
-        .WIDTH (WIDTH),
-        .MASK_W(1)
-    ) u_ram (
-        .clk    (clk),
-        .wr_en  (ram_write),
-        .wr_addr(wr_ptr_q),
-        .wr_mask(1'b1),
-        .wr_data(push_data),
-        .rd_en  (ram_read),
-        .rd_addr(rd_ptr_q),
-        .rd_data(ram_rd_data)
+    bat_fifo_banks #(
+        .WIDTH     (WIDTH),
+        .BANK_DEPTH(BANK_DEPTH)
+    ) u_banks (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .write_en  (ram_write),
+        .write_ptr (wr_ptr_q),
+        .write_data(push_data),
+        .read_en   (ram_read),
+        .read_ptr  (rd_ptr_q),
+        .read_data (ram_rd_data)
     );
 
     // Prefetch buffer, the returning read lands ahead of a bypassed push

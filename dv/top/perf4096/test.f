@@ -1,6 +1,7 @@
 -f rtl/bat_top.f
 -f dv/macros/macros.f
 dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_fifo_banks_chk.sv
 dv/checkers/bat_axi_rd_chk.sv
 dv/checkers/bat_axi_tracker_chk.sv
 dv/checkers/bat_filter_chk.sv

@@ -8,6 +8,7 @@ rtl/bat_tag_miss.sv
 rtl/bat_tag_queue.sv
 rtl/bat_tag.sv
 dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_fifo_banks_chk.sv
 dv/checkers/bat_tag_bank_chk.sv
 dv/checkers/bat_tag_frontier_chk.sv
 dv/checkers/bat_tag_chk.sv

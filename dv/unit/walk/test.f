@@ -6,6 +6,7 @@ rtl/bat_walk_corner.sv
 rtl/bat_walk_interp.sv
 rtl/bat_walk.sv
 dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_fifo_banks_chk.sv
 dv/checkers/bat_mesh_chk.sv
 dv/checkers/bat_walk_chk.sv
 dv/unit/walk/bat_walk_tb.sv

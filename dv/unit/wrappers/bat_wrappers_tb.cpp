@@ -336,12 +336,17 @@ int main(int argc, char** argv) {
                                 top->fm_push_valid, top->fm_push_ready, top->fm_push_data,
                                 top->fm_pop_valid, top->fm_pop_ready, top->fm_pop_data,
                                 [&] { return static_cast<unsigned>(top->fm_count); }};
+  FifoModel<VlWide<3>> fifo_odd{"fifo 37x72", 72, 37,
+                                top->fo_push_valid, top->fo_push_ready, top->fo_push_data,
+                                top->fo_pop_valid, top->fo_pop_ready, top->fo_pop_data,
+                                [&] { return static_cast<unsigned>(top->fo_count); }};
   FifoModel<VlWide<10>> fifo_big{"fifo 1024x300", 300, 1024,
                                  top->fb_push_valid, top->fb_push_ready, top->fb_push_data,
                                  top->fb_pop_valid, top->fb_pop_ready, top->fb_pop_data,
                                  [&] { return static_cast<unsigned>(top->fb_count); }};
   fifo_small.start();
   fifo_mid.start();
+  fifo_odd.start();
   fifo_big.start();
 
   MulModel muls[8] = {{16, 16, true, true},  {34, 34, true, true},  {34, 34, false, false},
@@ -379,6 +384,7 @@ int main(int argc, char** argv) {
   unsigned reset_cycles = 4;
   uint64_t resets = 0;
   uint64_t collisions = 0;
+  uint64_t bank_conflicts = 0;
 
   // ===========================================================================
   // Cycle loop
@@ -399,6 +405,7 @@ int main(int argc, char** argv) {
     // Stimulus
     fifo_small.drive(in_reset);
     fifo_mid.drive(in_reset);
+    fifo_odd.drive(in_reset);
     fifo_big.drive(in_reset);
 
     top->r2_wr_en = chance(0.5);
@@ -453,12 +460,14 @@ int main(int argc, char** argv) {
     if (!in_reset) {
       fifo_small.check_and_step();
       fifo_mid.check_and_step();
+      fifo_odd.check_and_step();
       fifo_big.check_and_step();
     }
 
     if (!async_high) sync_edges = 0;
     if (top->rs_rst_n_sync != (async_high && sync_edges >= 3)) fail("reset sync output before edge");
 
+    if (!in_reset && top->fb_stage_load) ++bank_conflicts;
 
     // RAM models take the edge
     if (top->r2_rd_en) {
@@ -546,6 +555,7 @@ int main(int argc, char** argv) {
       ++resets;
       fifo_small.reset();
       fifo_mid.reset();
+      fifo_odd.reset();
       fifo_big.reset();
     }
   }
@@ -560,8 +570,10 @@ int main(int argc, char** argv) {
   };
   need(fifo_small.full_refused > 0, "small FIFO full with push and pop");
   need(fifo_mid.full_refused > 0, "40-entry FIFO full with push and pop");
+  need(fifo_odd.full_refused > 0 && fifo_odd.pops > 1000, "37-entry FIFO full, and wrapping");
   need(fifo_big.full_seen > 0, "1024-entry FIFO full");
   need(collisions > 0, "RAM read of the address being written");
+  need(bank_conflicts > 100, "1024-entry FIFO push and RAM read on one bank");
   need(m1_model.checks > 1000, "macro single-port RAM reads with held output");
   need(m2_model.checks > 1000, "macro single-port RAM reads");
   need(m3_model.checks > 1000 && m3_model.collisions > 0,
@@ -569,7 +581,8 @@ int main(int argc, char** argv) {
   need(sync_releases > 10, "reset synchronizer releases");
   need(resets > 0 || cycles < 20000, "FIFO reset in mid-traffic");
 
-  std::printf("wrappers: macro RAM checks %llu/%llu/%llu\n",
+  std::printf("wrappers: %llu FIFO bank conflicts, macro RAM checks %llu/%llu/%llu\n",
+              static_cast<unsigned long long>(bank_conflicts),
               static_cast<unsigned long long>(m1_model.checks),
               static_cast<unsigned long long>(m2_model.checks),
               static_cast<unsigned long long>(m3_model.checks));

@@ -63,6 +63,15 @@ module bat_wrappers_tb (
     output logic [71:0] fm_pop_data,
     output logic [ 5:0] fm_count,
 
+    // RAM FIFO of odd depth, 37 x 72
+    input  logic        fo_push_valid,
+    output logic        fo_push_ready,
+    input  logic [71:0] fo_push_data,
+    output logic        fo_pop_valid,
+    input  logic        fo_pop_ready,
+    output logic [71:0] fo_pop_data,
+    output logic [ 5:0] fo_count,
+
     // RAM FIFO, 1024 x 300
     input  logic         fb_push_valid,
     output logic         fb_push_ready,
@@ -71,6 +80,7 @@ module bat_wrappers_tb (
     input  logic         fb_pop_ready,
     output logic [299:0] fb_pop_data,
     output logic [ 10:0] fb_count,
+    output logic         fb_stage_load,
 
     // Reset synchronizer
     input  logic rs_rst_n_async,
@@ -194,6 +204,21 @@ module bat_wrappers_tb (
   );
 
   bat_fifo #(
+      .WIDTH(72),
+      .DEPTH(37)
+  ) u_fifo_odd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fo_push_valid),
+      .push_ready(fo_push_ready),
+      .push_data (fo_push_data),
+      .pop_valid (fo_pop_valid),
+      .pop_ready (fo_pop_ready),
+      .pop_data  (fo_pop_data),
+      .count     (fo_count)
+  );
+
+  bat_fifo #(
       .WIDTH(300),
       .DEPTH(1024)
   ) u_fifo_big (
@@ -207,6 +232,9 @@ module bat_wrappers_tb (
       .pop_data  (fb_pop_data),
       .count     (fb_count)
   );
+
+  // Bank conflicts of the large FIFO, for the test's coverage count
+  assign fb_stage_load = u_fifo_big.g_ram.u_banks.stage_load;
 
   // ===========================================================================
   // Reset synchronizer
