@@ -63,10 +63,8 @@ module bat_rob
   localparam int WORD_W = WORD_PIX * PIXEL_W;
   localparam int BEAT_W = PIX_PER_CLK * PIXEL_W;
   localparam int WORDS_PER_LINE = MAX_WIDTH / WORD_PIX;
-  localparam int REGIONS = BUFFERS * BAND_LINES;
-  localparam int DEPTH = REGIONS * WORDS_PER_LINE;
-  localparam int ADDR_W = $clog2(DEPTH);
-  localparam int REGION_W = $clog2(REGIONS);
+  localparam int BUFFER_DEPTH = BAND_LINES * WORDS_PER_LINE;
+  localparam int ADDR_W = $clog2(BUFFER_DEPTH);
   localparam int WORD_IDX_W = XPAIR_W;
   localparam int PIX_SHIFT = $clog2(PIX_PER_CLK);
   localparam int BEAT_SEL_W = (BEATS_PER_WORD > 1) ? $clog2(BEATS_PER_WORD) : 1;
@@ -83,17 +81,17 @@ module bat_rob
     $fatal(1, "bat_rob: MAX_WIDTH must be a multiple of the word size");
   end
 
-  typedef logic [REGIONS-1:0][ADDR_W-1:0] base_table_t;
+  typedef logic [BAND_LINES-1:0][ADDR_W-1:0] base_table_t;
 
-  function automatic base_table_t region_bases();
+  function automatic base_table_t line_bases();
     base_table_t table_value;
-    for (int region = 0; region < REGIONS; region++) begin
-      table_value[region] = ADDR_W'(region * WORDS_PER_LINE);
+    for (int line = 0; line < BAND_LINES; line++) begin
+      table_value[line] = ADDR_W'(line * WORDS_PER_LINE);
     end
     return table_value;
   endfunction
 
-  localparam base_table_t REGION_BASE = region_bases();
+  localparam base_table_t LINE_BASE = line_bases();
 
   // ===========================================================================
   // Buffer ownership
@@ -124,7 +122,6 @@ module bat_rob
   logic       [  WORD_PIX-1:0]             ram_wr_mask;
   logic       [    WORD_W-1:0]             ram_wr_data;
   logic       [WORD_IDX_W-1:0]             write_word;
-  logic       [  REGION_W-1:0]             write_region;
 
   // Frame epoch
   // A write from a frame cut short by an early vsync carries the old parity
@@ -145,8 +142,7 @@ module bat_rob
       && (filter_rob_write.epoch == epoch_q);
   assign write_word = WORD_IDX_W'(filter_rob_write.xpair >> PAIR_SHIFT);
   assign write_in_line = (write_word < WORD_IDX_W'(WORDS_PER_LINE));
-  assign write_region = {write_buf, filter_rob_write.line};
-  assign ram_wr_addr = REGION_BASE[write_region] + ADDR_W'(write_word);
+  assign ram_wr_addr = LINE_BASE[filter_rob_write.line] + ADDR_W'(write_word);
   assign ram_wr_en = filter_rob_write_valid && write_owned && write_in_line
       && !filter_rob_write.empty && (filter_rob_write.pix_valid != '0);
   assign ram_wr_data = {PAIRS_PER_WORD{filter_rob_write.pixel}};
@@ -298,7 +294,7 @@ module bat_rob
     end else if (pending_take) begin
       gen_beat_q     <= '0;
       gen_beat_sel_q <= '0;
-      gen_addr_q     <= REGION_BASE[{start_buf, pending_line_q[1:0]}];
+      gen_addr_q     <= LINE_BASE[pending_line_q[1:0]];
     end else if (gen_issue) begin
       gen_beat_q     <= gen_beat_q + 1'b1;
       gen_beat_sel_q <= (BEATS_PER_WORD > 1) ? gen_beat_sel_q + 1'b1 : '0;
@@ -367,25 +363,49 @@ module bat_rob
   // ===========================================================================
   // Band store
   // ===========================================================================
-  logic [WORD_W-1:0] ram_rd_data;
+  // Each band buffer has its own one-port RAMs. The filter writes only a
+  // claimed buffer and the formatter reads only a complete one, so they never
+  // meet on one buffer. Should a claim of a busy buffer make them meet, the
+  // read keeps the port and the write is dropped.
+  logic [BUFFERS-1:0][WORD_W-1:0] buf_rd_data;
+  logic                           read_buf_q;
+  logic [ WORD_W-1:0]             ram_rd_data;
 
-  // One RAM per pixel column, so a single-pixel write needs no write mask
-  for (genvar column = 0; column < WORD_PIX; column++) begin : g_column
-    bat_ram_1r1w #(
-        .DEPTH (DEPTH),
-        .WIDTH (PIXEL_W),
-        .MASK_W(1)
-    ) u_band_store (
-        .clk    (clk),
-        .wr_en  (ram_wr_en && ram_wr_mask[column]),
-        .wr_addr(ram_wr_addr),
-        .wr_mask(1'b1),
-        .wr_data(ram_wr_data[column*PIXEL_W+:PIXEL_W]),
-        .rd_en  (gen_read),
-        .rd_addr(gen_addr_q),
-        .rd_data(ram_rd_data[column*PIXEL_W+:PIXEL_W])
-    );
+  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_buffer
+    logic buffer_read;
+    logic buffer_write;
+
+    assign buffer_read  = gen_read && (gen_buf_q == 1'(buffer));
+    assign buffer_write = ram_wr_en && (write_buf == 1'(buffer));
+
+    // One RAM per pixel column, so a single-pixel write needs no write mask
+    for (genvar column = 0; column < WORD_PIX; column++) begin : g_column
+      logic column_write;
+
+      assign column_write = buffer_write && ram_wr_mask[column] && !buffer_read;
+
+      bat_ram_1rw #(
+          .DEPTH    (BUFFER_DEPTH),
+          .WIDTH    (PIXEL_W),
+          .READ_HOLD(1'b0)
+      ) u_band_store (
+          .clk    (clk),
+          .en     (buffer_read || column_write),
+          .wr_en  (column_write),
+          .addr   (buffer_read ? gen_addr_q : ram_wr_addr),
+          .wr_data(ram_wr_data[column*PIXEL_W+:PIXEL_W]),
+          .rd_data(buf_rd_data[buffer][column*PIXEL_W+:PIXEL_W])
+      );
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (gen_read) begin
+      read_buf_q <= gen_buf_q;
+    end
+  end
+
+  assign ram_rd_data = buf_rd_data[read_buf_q];
 
   // ===========================================================================
   // Stage 1: beat assembly

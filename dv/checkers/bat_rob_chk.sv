@@ -29,7 +29,10 @@ module bat_rob_chk
     input logic            gen_black_q,
     input logic            gen_buf_q,
     input logic [1:0][1:0] buf_state_q,
-    input logic [1:0]      buf_free_deferred_q
+    input logic [1:0]      buf_free_deferred_q,
+    input logic            gen_read,
+    input logic            ram_wr_en,
+    input logic            write_buf
 );
 
   localparam logic [1:0] BUF_COMPLETE = 2'd2;
@@ -89,6 +92,32 @@ module bat_rob_chk
       buf_free_deferred_q[index] |-> gen_active_q && !gen_black_q && gen_buf_q == 1'(index));
   end
 
+  // ===========================================================================
+  // Band store ports
+  // ===========================================================================
+  // A filter write and a formatter read never use one buffer in a cycle
+  a_band_store_no_meet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gen_read && ram_wr_en |-> write_buf != gen_buf_q);
+
+  // Cycles with a write and a read on the two buffers, counted for the test
+  longint unsigned overlap_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && gen_read && ram_wr_en) begin
+      overlap_count <= overlap_count + 1;
+    end
+  end
+
+  final begin
+    if ($test$plusargs("need_band_overlap") && overlap_count == 0) begin
+      $error("bat_rob_chk: no cycle wrote one band buffer while reading the other");
+    end else if ($test$plusargs("need_band_overlap")) begin
+      $display("bat_rob_chk: %0d cycles wrote one band buffer while reading the other",
+               overlap_count);
+    end
+  end
+
   a_abandon_counts_two :
   assert property (@(posedge clk) disable iff (!rst_n)
     rob_walk_abandon |-> rob_regs_band_abandoned ##1 rob_regs_band_abandoned);
@@ -116,5 +145,8 @@ bind bat_rob bat_rob_chk #(
     .gen_black_q            (gen_black_q),
     .gen_buf_q              (gen_buf_q),
     .buf_state_q            (buf_state_q),
-    .buf_free_deferred_q    (buf_free_deferred_q)
+    .buf_free_deferred_q    (buf_free_deferred_q),
+    .gen_read               (gen_read),
+    .ram_wr_en              (ram_wr_en),
+    .write_buf              (write_buf)
 );

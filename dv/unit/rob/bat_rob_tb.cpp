@@ -141,6 +141,7 @@ class RobTest {
   }
 
   int run(int frames);
+  void args(int argc, char** argv) { context_->commandArgs(argc, argv); }
 
  private:
   static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
@@ -675,6 +676,7 @@ int RobTest::run(int frames) {
       case 7: setup.early_after = int(setup.height / 2); break;
       case 8: setup.burst = true; break;
       case 9: setup.early_after = 1; break;
+      case 10: setup.early_after = int(setup.height / 2); setup.ready_pct = 10; break;  // line stalled
       default:
         setup.ready_pct = 50 + rand(51);
         setup.render_pct = chance(70) ? 100 : 10 + rand(60);
@@ -699,6 +701,10 @@ int RobTest::run(int frames) {
   if (data_lines_ == 0 || black_lines_ == 0 || abandons_ == 0 || dropped_lines_ == 0) {
     fail("a line kind or event was never exercised");
   }
+
+  // The checker's end-of-run counts, a missed required case is an error
+  top_->final();
+  if (context_->gotError()) fail("checker reported an error at the end of the run");
   return errors_ == 0 ? 0 : 1;
 }
 
@@ -714,6 +720,7 @@ int main(int argc, char** argv) {
   if (arg && *arg) frames = std::atoi(arg + 8);
 
   auto test = std::make_unique<RobTest>(seed);
+  test->args(argc, argv);
   int result = test->run(frames);
   std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
   return result;
