@@ -376,40 +376,46 @@ module bat_mesh
   assign read_col_even = walk_mesh_rd_col[0] ? read_col_next : walk_mesh_rd_col;
   assign read_col_odd = walk_mesh_rd_col[0] ? walk_mesh_rd_col : read_col_next;
 
+  // Each bank is a one-port RAM. A beat write keeps the port, because beats
+  // cannot wait. The slot being written holds a row that has not fully
+  // arrived, so a read that loses its port is of a row the walker does not
+  // use yet.
   for (genvar slot = 0; slot < MESH_RING_ROWS; slot++) begin : g_ring
-    logic slot_write;
-    logic slot_read;
+    logic                slot_write;
+    logic                slot_read;
+    logic [ENTRY_AW-1:0] write_entry;
+    logic [ENTRY_AW-1:0] even_addr;
+    logic [ENTRY_AW-1:0] odd_addr;
 
     assign slot_write = axi_mesh_beat_valid && (axi_mesh_beat.ring_slot == 2'(slot));
     assign slot_read = walk_mesh_rd_en && ((read_slot == 2'(slot)) || (read_slot_next == 2'(slot)));
+    assign write_entry = ENTRY_AW'(axi_mesh_beat.beat);
+    assign even_addr = slot_write ? write_entry : ENTRY_AW'(read_col_even >> 2);
+    assign odd_addr = slot_write ? write_entry : ENTRY_AW'(read_col_odd >> 2);
 
-    bat_ram_1r1w #(
-        .DEPTH (RING_ENTRIES),
-        .WIDTH (BANK_W),
-        .MASK_W(1)
+    bat_ram_1rw #(
+        .DEPTH    (RING_ENTRIES),
+        .WIDTH    (BANK_W),
+        .READ_HOLD(1'b0)
     ) u_bank_even (
         .clk    (clk),
+        .en     (slot_write || slot_read),
         .wr_en  (slot_write),
-        .wr_addr(ENTRY_AW'(axi_mesh_beat.beat)),
-        .wr_mask(1'b1),
+        .addr   (even_addr),
         .wr_data(beat_even_record),
-        .rd_en  (slot_read),
-        .rd_addr(ENTRY_AW'(read_col_even >> 2)),
         .rd_data(bank_even_data[slot])
     );
 
-    bat_ram_1r1w #(
-        .DEPTH (RING_ENTRIES),
-        .WIDTH (BANK_W),
-        .MASK_W(1)
+    bat_ram_1rw #(
+        .DEPTH    (RING_ENTRIES),
+        .WIDTH    (BANK_W),
+        .READ_HOLD(1'b0)
     ) u_bank_odd (
         .clk    (clk),
+        .en     (slot_write || slot_read),
         .wr_en  (slot_write),
-        .wr_addr(ENTRY_AW'(axi_mesh_beat.beat)),
-        .wr_mask(1'b1),
+        .addr   (odd_addr),
         .wr_data(beat_odd_record),
-        .rd_en  (slot_read),
-        .rd_addr(ENTRY_AW'(read_col_odd >> 2)),
         .rd_data(bank_odd_data[slot])
     );
   end
@@ -439,6 +445,12 @@ module bat_mesh
     end
   end
 
+  logic                               read_q;
+  logic [1:0][1:0][MESH_VERTEX_W-1:0] read_vertex;
+  logic [1:0][1:0]                    read_vertex_valid;
+  logic [1:0][1:0][MESH_VERTEX_W-1:0] hold_vertex_q;
+  logic [1:0][1:0]                    hold_vertex_valid_q;
+
   always_comb begin
     logic [1:0][BANK_W-1:0] row_even;
     logic [1:0][BANK_W-1:0] row_odd;
@@ -455,17 +467,36 @@ module bat_mesh
                                        row_even[row][0+:RECORD_W];
       odd_record = read_odd_high_q ? row_odd[row][RECORD_W+:RECORD_W] : row_odd[row][0+:RECORD_W];
       if (read_col_odd_first_q) begin
-        mesh_walk_rd_vertex[row][0]       = odd_record[MESH_VERTEX_W-1:0];
-        mesh_walk_rd_vertex_valid[row][0] = odd_record[MESH_VERTEX_W];
-        mesh_walk_rd_vertex[row][1]       = even_record[MESH_VERTEX_W-1:0];
-        mesh_walk_rd_vertex_valid[row][1] = even_record[MESH_VERTEX_W];
+        read_vertex[row][0]       = odd_record[MESH_VERTEX_W-1:0];
+        read_vertex_valid[row][0] = odd_record[MESH_VERTEX_W];
+        read_vertex[row][1]       = even_record[MESH_VERTEX_W-1:0];
+        read_vertex_valid[row][1] = even_record[MESH_VERTEX_W];
       end else begin
-        mesh_walk_rd_vertex[row][0]       = even_record[MESH_VERTEX_W-1:0];
-        mesh_walk_rd_vertex_valid[row][0] = even_record[MESH_VERTEX_W];
-        mesh_walk_rd_vertex[row][1]       = odd_record[MESH_VERTEX_W-1:0];
-        mesh_walk_rd_vertex_valid[row][1] = odd_record[MESH_VERTEX_W];
+        read_vertex[row][0]       = even_record[MESH_VERTEX_W-1:0];
+        read_vertex_valid[row][0] = even_record[MESH_VERTEX_W];
+        read_vertex[row][1]       = odd_record[MESH_VERTEX_W-1:0];
+        read_vertex_valid[row][1] = odd_record[MESH_VERTEX_W];
       end
     end
   end
+
+  // The walker uses a read over several cycles, and the RAM output lasts one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= walk_mesh_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      hold_vertex_q       <= read_vertex;
+      hold_vertex_valid_q <= read_vertex_valid;
+    end
+  end
+
+  assign mesh_walk_rd_vertex       = read_q ? read_vertex : hold_vertex_q;
+  assign mesh_walk_rd_vertex_valid = read_q ? read_vertex_valid : hold_vertex_valid_q;
 
 endmodule

@@ -23,7 +23,10 @@ module bat_mesh_chk
     input logic          [    MESH_ROW_W-1:0]              walk_mesh_base_row,
     input logic          [       BEATS_W-1:0]              beats_per_row_q,
     input logic          [MESH_RING_ROWS-1:0][BEATS_W-1:0] slot_beats_q,
-    input logic          [ OUTSTANDING_W-1:0]              outstanding_q
+    input logic          [ OUTSTANDING_W-1:0]              outstanding_q,
+    input logic          [               1:0]              beat_ring_slot,
+    input logic                                            walk_mesh_rd_en,
+    input logic          [    MESH_ROW_W-1:0]              walk_mesh_rd_row
 );
 
   // ===========================================================================
@@ -82,6 +85,41 @@ module bat_mesh_chk
     fetching && (ready_rows_q < fetch_row_q)
     |-> slot_beats_q[ready_rows_q[1:0]] <= beats_per_row_q);
 
+  // ===========================================================================
+  // Ring ports
+  // ===========================================================================
+  // A beat write takes the port of its slot, so a read of that slot in the
+  // same cycle may only be of a row that has not fully arrived
+  logic [1:0][ROW_CNT_W-1:0] read_row;
+  logic [1:0]                read_meets_write;
+
+  for (genvar row = 0; row < 2; row++) begin : g_read_row
+    assign read_row[row] = ROW_CNT_W'(walk_mesh_rd_row) + ROW_CNT_W'(row);
+    assign read_meets_write[row] = axi_mesh_beat_valid && walk_mesh_rd_en
+        && (read_row[row][1:0] == beat_ring_slot);
+
+    a_lost_read_not_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_meets_write[row] |-> read_row[row] >= ready_rows_q);
+  end
+
+  // Reads that lost their port, counted for the test
+  longint unsigned lost_read_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (read_meets_write != '0)) begin
+      lost_read_count <= lost_read_count + 1;
+    end
+  end
+
+  final begin
+    if ($test$plusargs("need_ring_conflict") && lost_read_count == 0) begin
+      $error("bat_mesh_chk: no beat write met a ring read");
+    end else if ($test$plusargs("need_ring_conflict")) begin
+      $display("bat_mesh_chk: %0d beat writes met a ring read", lost_read_count);
+    end
+  end
+
 endmodule
 
 bind bat_mesh bat_mesh_chk #(
@@ -103,5 +141,8 @@ bind bat_mesh bat_mesh_chk #(
     .walk_mesh_base_row (walk_mesh_base_row),
     .beats_per_row_q    (beats_per_row_q),
     .slot_beats_q       (slot_beats_q),
-    .outstanding_q      (outstanding_q)
+    .outstanding_q      (outstanding_q),
+    .beat_ring_slot     (axi_mesh_beat.ring_slot),
+    .walk_mesh_rd_en    (walk_mesh_rd_en),
+    .walk_mesh_rd_row   (walk_mesh_rd_row)
 );

@@ -98,6 +98,8 @@ std::vector<std::unique_ptr<Frame>> frames;
 std::map<uint64_t, std::pair<Frame*, int>> memory;  // beat address to frame, row * 1024 + beat
 uint64_t next_base = 0x200000;
 double error_rate = 0.02;
+// Reads whose second row is still arriving, as the walker's lower corner row does
+bool ragged_reads = false;
 
 Frame* make_frame(int id) {
   frames.push_back(std::make_unique<Frame>());
@@ -152,6 +154,7 @@ struct Bench {
   bool read_pending = false;
   int read_row = 0;
   int read_col = 0;
+  int read_rows_ready = 2;
   uint64_t progress = 0;
   double ready_rate = 0.7;
   double beat_rate = 0.6;
@@ -226,8 +229,10 @@ struct Bench {
     // ready_rows still shows the old frame in the frame start cycle
     if (frame != nullptr && frame->run && started_cycle != cycle) {
       int ready = int(top->ready_rows);
-      if (ready > base_row + 1 && chance(0.5)) {
-        read_row = int(range(base_row, ready - 2));
+      int last_row = ragged_reads ? ready - 1 : ready - 2;
+      if (last_row >= base_row && chance(0.5)) {
+        read_row = int(range(base_row, last_row));
+        read_rows_ready = (read_row + 1 < ready) ? 2 : 1;
         read_col = int(range(0, frame->columns - 2));
         top->rd_en = 1;
         top->rd_row = uint32_t(read_row);
@@ -247,7 +252,8 @@ struct Bench {
     if (!read_pending) return;
     read_pending = false;
     ++reads;
-    for (int row = 0; row < 2; ++row) {
+    // A row that was not ready at the read has no defined data
+    for (int row = 0; row < read_rows_ready; ++row) {
       for (int col = 0; col < 2; ++col) {
         size_t index = size_t(read_row + row) * frame->columns + (read_col + col);
         int lsb = (row * 2 + col) * kVertexBits;
@@ -366,6 +372,7 @@ int main(int argc, char** argv) {
   if (const char* arg = plus_arg("seed=")) seed = std::strtoull(arg + 6, nullptr, 10);
   if (const char* arg = plus_arg("frames=")) frame_target = std::atoi(arg + 8);
   if (plus_arg("resets")) resets = true;
+  if (plus_arg("ragged_reads")) ragged_reads = true;
   if (const char* arg = plus_arg("errors=")) error_rate = std::atof(arg + 8);
   rng.seed(seed);
   top = std::make_unique<Vtb>();
