@@ -150,20 +150,56 @@ module bat_axi_tracker
   // ===========================================================================
   // Entry store
   // ===========================================================================
-  bat_ram_1r1w #(
-      .DEPTH (OUTSTANDING),
-      .WIDTH (ENTRY_W),
-      .MASK_W(1)
-  ) u_entry_ram (
-      .clk    (clk),
-      .wr_en  (alloc_en),
-      .wr_addr(alloc_index),
-      .wr_mask(1'b1),
-      .wr_data(alloc_entry),
-      .rd_en  (beat_valid_s1),
-      .rd_addr(lookup_index_s1),
-      .rd_data(beat_entry_s2)
-  );
+  // Two one-port copies of the store. A record is written into the copy the
+  // returning beat of that cycle does not read, and one bit per entry
+  // remembers which copy holds it, so an issue and a beat never wait.
+  localparam int COPIES = 2;
+
+  logic [OUTSTANDING-1:0] entry_copy_q;
+  logic read_copy_s1;
+  logic read_copy_s2;
+  logic write_copy;
+  logic [COPIES-1:0][ENTRY_W-1:0] copy_rd_data;
+
+  assign read_copy_s1 = entry_copy_q[lookup_index_s1];
+  assign write_copy   = beat_valid_s1 && !read_copy_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_copy_q <= '0;
+    end else if (alloc_en) begin
+      entry_copy_q[alloc_index] <= write_copy;
+    end
+  end
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    logic copy_read;
+    logic copy_write;
+
+    assign copy_read  = beat_valid_s1 && (read_copy_s1 == 1'(copy));
+    assign copy_write = alloc_en && (write_copy == 1'(copy));
+
+    bat_ram_1rw #(
+        .DEPTH    (OUTSTANDING),
+        .WIDTH    (ENTRY_W),
+        .READ_HOLD(1'b0)
+    ) u_entry_ram (
+        .clk    (clk),
+        .en     (copy_read || copy_write),
+        .wr_en  (copy_write),
+        .addr   (copy_write ? alloc_index : lookup_index_s1),
+        .wr_data(alloc_entry),
+        .rd_data(copy_rd_data[copy])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid_s1) begin
+      read_copy_s2 <= read_copy_s1;
+    end
+  end
+
+  assign beat_entry_s2 = copy_rd_data[read_copy_s2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,7 +25,9 @@ module bat_axi_tracker_chk
     input logic [   ENTRY_W-1:0] alloc_entry,
     input logic                  beat_valid_s2,
     input logic [   ENTRY_W-1:0] beat_entry_s2,
-    input logic [BEAT_CNT_W-1:0] beat_number_s2
+    input logic [BEAT_CNT_W-1:0] beat_number_s2,
+    input logic                  read_copy_s1,
+    input logic                  write_copy
 );
 
   localparam int ID_COUNT = 1 << AXI_ID_W;
@@ -90,6 +92,37 @@ module bat_axi_tracker_chk
 
   a_ready_while_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (busy_q != '1) |-> alloc_ready);
+
+  // ===========================================================================
+  // Entry store copies
+  // ===========================================================================
+  // A record is written into the copy the beat of that cycle does not read
+  a_write_other_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+    alloc_en && beat_valid_s1 |-> write_copy != read_copy_s1);
+
+  // Issues beside a beat read, counted for the test in a tracker that issued
+  longint unsigned alloc_count = 0;
+  longint unsigned split_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && checks_on && alloc_en) begin
+      alloc_count <= alloc_count + 1;
+      if (beat_valid_s1) begin
+        split_count <= split_count + 1;
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("need_copy_split") && alloc_count != 0) begin
+      $display("bat_axi_tracker_chk: %0d of %0d issues beside a beat read", split_count,
+               alloc_count);
+      if (split_count == 0) begin
+        $error("bat_axi_tracker_chk: no issue met a beat read");
+      end
+    end
+  end
 
   // ===========================================================================
   // Beat to entry
@@ -157,5 +190,7 @@ bind bat_axi_tracker bat_axi_tracker_chk #(
     .alloc_entry    (alloc_entry),
     .beat_valid_s2  (beat_valid_s2),
     .beat_entry_s2  (beat_entry_s2),
-    .beat_number_s2 (beat_number_s2)
+    .beat_number_s2 (beat_number_s2),
+    .read_copy_s1   (read_copy_s1),
+    .write_copy     (write_copy)
 );
