@@ -201,7 +201,14 @@ class Bench {
     }
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() { finish(); }
+
+  // Runs the final blocks once, so the checkers' end-of-run checks count
+  void finish() {
+    if (finished_) return;
+    finished_ = true;
+    top_->final();
+  }
 
   // =========================================================================
   // Reset
@@ -743,6 +750,7 @@ class Bench {
   std::mt19937_64 rng_;
   Memory memory_;
   uint32_t outstanding_;
+  bool finished_ = false;
   uint32_t reads_per_id_ = 1;
   Phase phase_;
   uint64_t cycle_ = 0;
@@ -973,6 +981,7 @@ int main(int argc, char** argv) {
     if (goal.count == 0) bench.report(std::string("case not reached: ") + goal.name);
   }
 
+  bench.finish();
   bool pass = bench.errors() == 0 && model_mismatches == 0 && !context->gotError();
   std::printf("%s axi_rd seed %llu outstanding %u: %llu cycles, %llu reads completed, %llu errors\n",
               pass ? "PASS" : "FAIL", (unsigned long long)seed, outstanding,
