@@ -250,9 +250,9 @@ coordinates only, so no generation number can wrap.
 5. Reorder Buffer
 =================
 
-The band store holds two bands of four lines by MAX_WIDTH pixels in 1R1W
-RAMs, one per pixel position of a word, so that a pair write never needs a
-write mask. A word holds max(2, PIX_PER_CLK) pixels. Writes carry their band
+The band store holds two bands of four lines by MAX_WIDTH pixels. Each band
+buffer has its own one-port RAMs, one per pixel position of a word, so that a
+pair write never needs a write mask. A word holds max(2, PIX_PER_CLK) pixels. Writes carry their band
 number and frame epoch and are dropped unless that band of the current frame
 owns the buffer. A write of an abandoned band therefore cannot land in the
 band that reuses its buffer, and a write of a frame cut short by an early
@@ -291,3 +291,116 @@ spread of 8 texels would read the shared rows twice, about 1.5 times the
 unique lines and above the port's peak in the top bands at 15 degrees of
 pitch. The smaller caches of the parameter sweep are built and tested, and
 their overfetch is reported rather than held to the target.
+
+8. Memories
+===========
+
+8.1 RAM Wrappers
+----------------
+
+Every RAM is a ``bat_ram_1rw`` (one port, read-first) or a ``bat_ram_1r1w``
+(one read and one write port with a write mask). An array of 4,096 bits or
+fewer is built from flops. A larger ``bat_ram_1rw`` is tiled in depth and
+width from one type of ASAP7 one-port macro (fakeram7). The type is chosen at
+elaboration as the one with the smallest total footprint, counting the 2 um
+placement halo on every side, and the table of sizes sits in
+``bat_ram_pkg``. A larger ``bat_ram_1r1w`` is tiled from one register-file
+macro (fakeregfile) only if it needs at most four of them. Anything larger
+stops elaboration with a message naming the instance, and the owning unit
+builds it from one-port RAMs.
+
+A macro returns the read word one cycle after the read, and the old word in a
+write cycle. Its output is lost in a cycle without a read, so a wrapper on
+macros keeps the last read word in a register while READ_HOLD is set (the
+default), which matches the flop build. The units below clear READ_HOLD
+where they take the word only in the cycle after the read. Simulation models
+of the macros, with the macros' own names and ports, sit in ``dv/macros``.
+Synthesis takes the macros as black boxes from their Liberty files.
+
+The arrays over 4,096 bits that these rules build in the default
+configuration are listed below. The texel store and the tag RAM have their
+own sections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Organisation
+     - Macros
+   * - Request queue, per eye
+     - 1,024 x 453
+     - Two banks of 512 x 453
+     - 8 x fakeram7_256x256
+   * - Band store, per eye
+     - 2 x 4 x 2,880 pixels of 30 bits
+     - One 5,760 x 30 RAM per buffer and pixel position
+     - 12 x fakeram7_2048x39
+   * - Mesh vertex ring, per eye
+     - 4 rows x 2 parities x 46 x 194
+     - One RAM per row slot and parity
+     - 56 x fakeram7_64x28
+   * - Read tracker entries
+     - 512 x 83
+     - Two copies
+     - 12 x fakeram7_256x32
+   * - Read tracker free list
+     - 512 x 9
+     - Two banks of 256 x 9
+     - none, flops
+   * - Pending and pair queues
+     - 16 x 298 and 16 x 378
+     - One register per entry
+     - none, flops
+
+8.2 FIFOs
+---------
+
+A ``bat_fifo`` deeper than 16 entries keeps its entries in two one-port banks,
+entry n in bank n mod 2, behind a two-entry prefetch buffer. The bank ring
+has an even number of entries, one more than DEPTH when DEPTH is odd, so
+consecutive entries always alternate banks. A RAM read always gets its bank.
+A push to the bank being read waits one cycle in a staging register and is
+written in the next cycle. RAM reads and RAM writes each step through
+consecutive entries, so in that next cycle both use the other bank, the
+staged word always lands, and it is never the entry being read. Push and pop
+therefore each keep one transfer per clock, and push_ready and pop_valid
+depend only on the count. ``bat_fifo_banks_chk`` asserts the rule and checks
+every read word against the last write of its entry.
+
+A FIFO of up to 16 entries keeps one register per entry, so synthesis never
+infers a memory from it.
+
+8.3 Band Store
+--------------
+
+The filter writes only a buffer in state CLAIMED and the formatter reads
+only a buffer in state COMPLETE. A buffer leaves COMPLETE only after the last
+read of its last line has been issued, also at an early vsync or an
+abandonment, and the walker claims only a free buffer. A write and a read
+therefore never meet on one buffer. If a claim of a busy buffer broke this,
+the read would keep the port and the write would be dropped.
+``bat_rob_chk`` asserts that they never meet.
+
+8.4 Mesh Vertex Ring
+--------------------
+
+A beat writes one entry of both parity RAMs of its row slot, and a walker
+read reads both parity RAMs of the slots of rows r and r + 1. Beats cannot
+wait, so a beat write keeps the port and a read of the same slot in that
+cycle returns no data. The slot being written holds a row that has not fully
+arrived, so the lost read is always of a row that is not ready yet, whose
+vertices are not defined in any case. The walker can read such a row only as
+the second row of a lower corner. ``bat_mesh_chk`` asserts that a read which
+meets a write is of a row that is not ready. The ring keeps the selected vertices of the last read in a
+register, because the walker uses them for three channels.
+
+8.5 Read Tracker
+----------------
+
+The tracker writes an entry's record when the read is issued and reads it at
+every returning beat. It keeps two one-port copies of the entry store and one
+bit per entry naming the copy that holds the record. An issue writes the copy
+that the beat of that cycle does not read, so issues and beats never wait for
+each other. ``bat_axi_tracker_chk`` asserts that the two never use one copy
+in a cycle.

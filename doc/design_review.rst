@@ -18,6 +18,11 @@ plan, with its fix and the test or run that covers it. The runs are named as
 in ``dv/tests.list``. A run that fails is listed in the README's known
 issues.
 
+Rows Q1 to Q3 and C3 to C5 come from a review of the memory organisation
+of the one-port FIFOs, band store, mesh ring and read tracker, made from the
+specification, the microarchitecture and a short proposal before that RTL
+was written.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20
@@ -190,3 +195,53 @@ issues.
      - The tag written by an allocation is forwarded to the lookup that read
        its set in the same cycle.
      - tag_small_same_set
+   * - Q1
+     - A banked FIFO of odd depth puts its last entry and entry 0 in one bank,
+       so at the wrap a read and a parked push meet on that bank and the read
+       returns the word of the previous lap.
+     - major
+     - The bank ring has an even number of entries, one more than DEPTH when
+       DEPTH is odd, and the full condition stays count equal to DEPTH.
+     - wrappers_s1, wrappers_s2 (37-entry FIFO, wrapped many times);
+       a_read_data in bat_fifo_banks_chk
+   * - Q2
+     - The tag RAM (256 x 176) also needs more than four register-file
+       macros, so the default build stops at the tag unit as well as at the
+       texel store until both move to one-port RAMs.
+     - minor
+     - Both are named in the README's known issues, and the wrapper's message
+       names the instance.
+     - make lint, make elab (the default top level stops with the message)
+   * - Q3
+     - A tracker split into two banks by entry number stops issuing while the
+       memory returns one bank's reads first, with up to 255 entries free.
+     - minor
+     - The entry store is two full copies with one bit per entry naming the
+       copy that holds the record, and an issue writes the copy the beat of
+       that cycle does not read, so nothing waits.
+     - axi_rd_os512_s1 to axi_rd_os64_s5 (issues beside a beat read
+       required); bat_axi_tracker prove and bmc, a_ready_while_free unchanged
+   * - C3
+     - If the record were written at the AR handshake rather than at
+       allocation, a write could meet a beat read chosen a cycle earlier.
+     - major
+     - The record is written in the allocation cycle, when the read enters
+       the AR queue, and a_write_other_copy checks the copy in that cycle.
+     - axi_rd_os512_s1 to axi_rd_os64_s5; a_beat_entry_record in
+       bat_axi_tracker_chk
+   * - C4
+     - An early vsync that freed both band buffers at once would let the new
+       band 0 write the buffer of a line still being sent with tready low.
+     - major
+     - A buffer being read is freed only when its line has been read, and the
+       checker asserts that a write and a read never meet on one buffer.
+     - rob_s1, rob_s2 (frame 10: early vsync with tready mostly low);
+       a_band_store_no_meet in bat_rob_chk
+   * - C5
+     - A formatter that sent pixels straight from the band store output would
+       need the output held while tready is low.
+     - minor
+     - The formatter takes the word in the cycle after the read and keeps it
+       for a second beat, and tdata comes from the output queue, so the band
+       store runs without READ_HOLD.
+     - rob_s1, rob_s2, rob_p1_s3, rob_p4_s4 (pixel data compared)

@@ -1186,7 +1186,8 @@ boundary. At most OUTSTANDING reads are in flight, and ARID is the tracker
 entry number modulo 256, so with OUTSTANDING of 512 two reads can share an ID
 and their data returns in issue order, as AXI requires. ``axi_rready`` is
 high whenever the engine is out of reset. Data of different IDs may
-interleave beat by beat.
+interleave beat by beat. A returning beat never delays the issue of a read,
+so a read can be issued in every cycle while a tracker entry is free.
 
 Mesh reads take priority over texel reads, and the two eyes alternate among
 texel reads. The order of reads is otherwise free. A tile is read again only
