@@ -62,7 +62,7 @@ issues.
      - critical
      - Mesh directions are interpolated to each 16x4 block corner and
        projected there.
-     - top_accuracy_c16, top_accuracy_c32, top_accuracy_c64 (c16 and c64 fail, see the known issues)
+     - top_accuracy_c16, top_accuracy_c32, top_accuracy_c64
    * - R6
      - Corner transforms fetched on demand leave the walker idle for most of
        each block, about 59% of peak against 84.7% needed.

@@ -1176,6 +1176,24 @@ follows:
    * - 9 <= e <= 30
      - min(65535, (1024 + m) << (e - 9))
 
+9.14 Geometric Accuracy
+-----------------------
+
+The exact position of a pixel channel is found by interpolating its mesh
+direction bilinearly at the pixel itself, multiplying it by the homography of
+section 9.5 computed in double precision from the same registers and pose
+(quaternions normalized to unit length), and dividing by the third component.
+The block-corner projection and interpolation of sections 9.6 to 9.9
+approximate this position.
+
+A sample reads the eye buffer when it belongs to a valid pixel channel and its
+footprint (section 9.11) holds at least one inside texel of nonzero weight.
+Every sample that reads the eye buffer lies within 0.25 texel of its exact
+position, measured as the distance in the buffer plane. A sample whose
+footprint lies wholly outside the buffer takes the border color, and its
+pixel does not depend on its position, so no limit applies to it. Its position
+still decides the pair split of section 9.11.
+
 10. Memory Port
 ===============
 

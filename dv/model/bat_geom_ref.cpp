@@ -136,6 +136,19 @@ bool exact_position(const FrameConfig& config, int eye, uint32_t x, uint32_t y, 
 }
 
 // ===========================================================================
+// Footprint against the buffer
+// ===========================================================================
+bool reads_buffer(int32_t u, int32_t v, uint32_t width, uint32_t height) {
+  // A zero fraction gives the second texel of the axis no weight
+  int64_t x_first = int64_t(u) >> 8, y_first = int64_t(v) >> 8;
+  int64_t x_last = x_first + ((u & 255) != 0 ? 1 : 0);
+  int64_t y_last = y_first + ((v & 255) != 0 ? 1 : 0);
+  bool column_inside = x_last >= 0 && x_first <= int64_t(width) - 1;
+  bool row_inside = y_last >= 0 && y_first <= int64_t(height) - 1;
+  return column_inside && row_inside;
+}
+
+// ===========================================================================
 // Whole-eye comparison
 // ===========================================================================
 AccuracyStats check_accuracy(const FrameConfig& config, int eye, const EyeResult& result,
@@ -181,8 +194,16 @@ AccuracyStats check_accuracy(const FrameConfig& config, int eye, const EyeResult
           dir[0] += weight[n] * mesh[index];
           dir[1] += weight[n] * mesh[index + 1];
         }
+        bool reads = reads_buffer(sample.u, sample.v, config.buffer.width, config.buffer.height);
         double pw = h[6] * dir[0] + h[7] * dir[1] + h[8];
-        if (!(pw > 0.0)) continue;
+        if (!(pw > 0.0)) {
+          // No exact position to compare with, so a sample that reads counts as a miss
+          if (reads) {
+            ++stats.reading_samples;
+            ++stats.reading_over_limit;
+          }
+          continue;
+        }
         double u = (h[0] * dir[0] + h[1] * dir[1] + h[2]) / pw;
         double v = (h[3] * dir[0] + h[4] * dir[1] + h[5]) / pw;
         double error = std::hypot(sample.u / 256.0 - u, sample.v / 256.0 - v);
@@ -194,6 +215,15 @@ AccuracyStats check_accuracy(const FrameConfig& config, int eye, const EyeResult
           ++stats.inside_samples;
           if (error > limit) ++stats.inside_over_limit;
           stats.inside_worst = std::max(stats.inside_worst, error);
+        }
+        if (reads) {
+          ++stats.reading_samples;
+          if (error > limit) ++stats.reading_over_limit;
+          if (error > stats.reading_worst) {
+            stats.reading_worst = error;
+            stats.reading_worst_x = x;
+            stats.reading_worst_y = y;
+          }
         }
         if (error > stats.worst) {
           stats.worst = error;

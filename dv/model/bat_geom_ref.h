@@ -22,7 +22,17 @@ struct AccuracyStats {
   uint64_t inside_samples = 0;
   double inside_worst = 0.0;
   uint64_t inside_over_limit = 0;
+  // The same over samples whose footprint holds an inside texel of nonzero weight
+  uint64_t reading_samples = 0;
+  double reading_worst = 0.0;
+  uint32_t reading_worst_x = 0;
+  uint32_t reading_worst_y = 0;
+  uint64_t reading_over_limit = 0;
 };
+
+// True when a sample at (u, v), Q16.8, reads at least one texel of a buffer of
+// width by height texels
+bool reads_buffer(int32_t u, int32_t v, uint32_t width, uint32_t height);
 
 // Compares every valid pixel channel of one eye with the exact reprojection
 AccuracyStats check_accuracy(const FrameConfig& config, int eye, const EyeResult& result,
