@@ -228,7 +228,44 @@ comparison and are not a target of the default build. They are listed below.
 At 4,096 lines the ratio exceeds 1.25 with a spread of 8 texels and with the
 ramped roll, so both of those runs fail their check.
 
-6. Simulation Limits
+6. Geometric Accuracy
+=====================
+
+The requirement is 0.25 texel between each sample that reads the eye buffer
+and its double-precision reprojection (Interface Specification, section
+9.14). The runs ``top_accuracy_c16``, ``top_accuracy_c32`` and
+``top_accuracy_c64`` compute the model's sample positions on the full 2,880
+by 2,880 panel at scale 1.2 with barrel meshes and aberration, over every pose
+of the pose set. Each run covers 99,532,800 valid channel samples. The figures
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell
+     - Worst, samples that read the buffer
+     - Worst, all samples
+     - Measured by
+   * - 16
+     - 0.061 texel
+     - 0.374 texel
+     - ``make test TESTS=top_accuracy_c16``
+   * - 32
+     - 0.053 texel
+     - 0.248 texel
+     - ``make test TESTS=top_accuracy_c32``
+   * - 64
+     - 0.063 texel
+     - 0.358 texel
+     - ``make test TESTS=top_accuracy_c64``
+
+The target is met with every cell size. The all-sample figures of 0.374 and
+0.358 texel were earlier held against the target and failed it. They no
+longer count, because every sample above 0.25 texel lies at the far panel
+corners with its footprint wholly outside the buffer, where the pixel takes
+the border color whatever the sample position.
+
+7. Simulation Limits
 ====================
 
 The ``perf`` test binds every checker of the top-level test. On a shared and
@@ -238,7 +275,7 @@ and a three-frame run of 1,374,042 cycles about 430 seconds, against the
 900-second limit of a single run. The same runs simulate faster on an idle
 machine, but no rate on an idle machine was measured with every checker bound.
 
-7. Not Measured
+8. Not Measured
 ===============
 
 The test list holds no run with yaw deltas, with pitch and roll combined, with
