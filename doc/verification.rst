@@ -115,11 +115,15 @@ lines of 400 cycles, 8-line slices, 16-pixel cells unless stated.
      - Every frame bit-exact, last frame included, counters after 4 frames
    * - top_reset
      - 3
-     - Random latency 300 to 600 with reordering, reset asserted in the
-       first frame with reads outstanding, APB read of ID in the first cycle
-       after ``rst_n`` rises
-     - Ports quiet in reset, ID correct after wait states, CTRL and FRAMES
-       cleared, a whole frame bit-exact afterwards
+     - Random latency 300 to 600 with reordering. Two resets, each in the
+       first frame with reads outstanding and both streams between a quarter
+       and three quarters of a line, the memory reset with the engine. An
+       APB read of ID is set up in the first cycle after ``rst_n`` rises at
+       the first reset and two cycles later at the second
+     - Ports quiet in reset, no read data during reset, ID with OKAY after
+       exactly 3 and 1 wait cycles, CTRL, FRAMES, LATCHES and LINES_SENT
+       cleared, no AXI read while disabled, then two frames bit-exact with
+       frame 0's FRAME_BYTES from the cleared cache
    * - top_mem_random, top_mem_random_s5
      - 4, 5
      - Latency 300 to 600, reordering, interleaving, 10% R gaps, 20%
@@ -266,8 +270,9 @@ shared, loaded machine.
      - pass
      - 399 s
    * - top_reset
-     - pass (57 reads outstanding at reset, 3 wait cycles on the first read)
-     - 137 s
+     - pass (60 and 32 reads outstanding at the two resets, 3 and 1 wait
+       cycles on the first reads)
+     - 49 s
    * - top_mem_random, top_mem_random_s5
      - pass (182 reads outstanding at most)
      - 159 s, 183 s

@@ -85,6 +85,7 @@ class Display {
   void set_keep_frames(bool keep) { keep_frames_ = keep; }
   void set_start_line(uint32_t line) { line_ = line; }
   uint64_t beats(int eye) const { return beats_[eye]; }
+  uint32_t beat_in_line(int eye) const { return beat_in_line_[eye]; }
   const std::vector<std::string>& violations() const { return violations_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t last_beat_cycle(int eye) const { return last_beat_cycle_[eye]; }

@@ -166,6 +166,85 @@ void test_multi_frame(Bench& bench, Scenario sc) {
   finish(bench, sc.frames, false);
 }
 
+// Runs until both streams are inside a line with reads outstanding, resets the
+// engine and the memory together, and starts an ID read setup_delay cycles
+// after rst_n rises. The read is held until the synchronized reset is released
+// on the third edge, and the first cycle after that release is one more wait
+// state, so its access phase waits 3 - setup_delay cycles.
+void reset_mid_traffic(Bench& bench, const Scenario& sc, uint32_t setup_delay,
+                       uint32_t active_line) {
+  uint32_t beats_per_line = sc.timing.active_width / sc.timing.pix_per_clk;
+  auto inside_line = [&](int eye) {
+    uint32_t beat = bench.display().beat_in_line(eye);
+    return beat >= beats_per_line / 4 && beat < beats_per_line * 3 / 4;
+  };
+  uint64_t limit = bench.cycle() + 3 * bench.frame_cycles();
+  while (bench.cycle() < limit) {
+    bench.service_poses();
+    bench.step();
+    if (bench.display().vsync_count() >= 1 &&
+        bench.display().display_line() >= sc.timing.first_active_line + active_line &&
+        bench.mem().outstanding() > 0 && inside_line(0) && inside_line(1)) {
+      break;
+    }
+  }
+  std::printf("reset at cycle %llu with %u reads outstanding, display line %u, beats %u and %u "
+              "of %u taken in the current lines\n",
+              (unsigned long long)bench.cycle(), bench.mem().outstanding(),
+              bench.display().display_line(), bench.display().beat_in_line(0),
+              bench.display().beat_in_line(1), beats_per_line);
+  bench.check(bench.mem().outstanding() > 0, "no read outstanding when reset was asserted");
+  bench.check(inside_line(0) && inside_line(1),
+              "a stream was not in the middle of a line at reset");
+
+  // The memory drops its outstanding reads with the engine, so no data of
+  // them can return after the reset
+  uint64_t beats_before = bench.mem().beats();
+  uint64_t bursts_before = bench.mem().bursts();
+  bench.assert_reset();
+  bench.steps(5);
+  bench.check(bench.mem().beats() == beats_before, "read data returned during reset");
+  bench.release_reset();
+  bench.steps(setup_delay);
+
+  uint32_t id = 0;
+  bool ok = bench.try_read(BAT_ID_OFFSET, id);
+  uint32_t waits = bench.apb().last_wait_cycles();
+  uint32_t expected_waits = 3 - setup_delay;
+  std::printf("APB read set up %u cycles after rst_n rose: ID 0x%08x, %s, %u wait cycles, "
+              "expected %u\n",
+              setup_delay, id, ok ? "OKAY" : "PSLVERR or time-out", waits, expected_waits);
+  bench.check(ok, "ID read after reset returned PSLVERR or timed out");
+  bench.check(id == BAT_ID_VALUE, "ID read after reset returned the wrong value");
+  bench.check(waits == expected_waits, "ID read after reset waited " + std::to_string(waits) +
+                                           " cycles, expected " +
+                                           std::to_string(expected_waits));
+  bench.check(bench.read_reg(BAT_CTRL_OFFSET) == 0, "CTRL not cleared by reset");
+  bench.check(bench.read_reg(BAT_FRAMES_OFFSET) == 0, "FRAMES not cleared by reset");
+  bench.check(bench.read_reg(BAT_LATCHES_OFFSET) == 0, "LATCHES not cleared by reset");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET)) == 0,
+                "eye " + std::to_string(eye) + " LINES_SENT not cleared by reset");
+  }
+
+  // Disabled after reset, so nothing is fetched
+  bench.steps(64);
+  bench.check(bench.mem().bursts() == bursts_before && bench.mem().beats() == beats_before,
+              "AXI traffic after reset while disabled");
+}
+
+// Fresh programming after a reset, so every frame starts from a cleared engine
+void restart(Bench& bench, Scenario& sc, uint32_t frames) {
+  bench.display().clear_history();
+  bench.mem().clear_counts();
+  sc.frames = frames;
+  bench.build(sc);
+  bench.program();
+  bench.start_display();
+  bench.schedule_poses(sc.frames);
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+}
+
 void test_reset(Bench& bench, Scenario sc) {
   sc.memory.latency_min = 300;
   sc.memory.latency_max = 600;
@@ -173,43 +252,15 @@ void test_reset(Bench& bench, Scenario sc) {
   sc.frames = 2;
   start(bench, sc);
 
-  // Reset in the middle of the first frame with reads outstanding
-  uint64_t limit = bench.cycle() + 3 * bench.frame_cycles();
-  while (bench.cycle() < limit) {
-    bench.service_poses();
-    bench.step();
-    if (bench.display().vsync_count() >= 1 &&
-        bench.display().display_line() >= sc.timing.first_active_line + 20 &&
-        bench.mem().outstanding() > 0) {
-      break;
-    }
-  }
-  std::printf("reset at cycle %llu with %u reads outstanding\n",
-              (unsigned long long)bench.cycle(), bench.mem().outstanding());
-  bench.check(bench.mem().outstanding() > 0, "no read outstanding when reset was asserted");
-  bench.assert_reset();
-  bench.steps(5);
-  bench.release_reset();
+  // Read set up in the first cycle after rst_n rises, then in the last cycle
+  // of the synchronized reset
+  reset_mid_traffic(bench, sc, 0, 20);
+  restart(bench, sc, 2);
+  reset_mid_traffic(bench, sc, 2, 45);
 
-  // Access in the first cycle after rst_n rises
-  uint32_t id = 0;
-  bool ok = bench.try_read(BAT_ID_OFFSET, id);
-  std::printf("first APB read after reset: %u wait cycles\n", bench.apb().last_wait_cycles());
-  bench.check(ok && id == BAT_ID_VALUE, "ID read in the first cycle after reset failed");
-  bench.check(bench.apb().last_wait_cycles() >= 1,
-              "APB access completed while the synchronized reset was asserted");
-  bench.check(bench.read_reg(BAT_CTRL_OFFSET) == 0, "CTRL not cleared by reset");
-  bench.check(bench.read_reg(BAT_FRAMES_OFFSET) == 0, "FRAMES not cleared by reset");
-
-  // A whole frame after reset, bit-exact
-  bench.display().clear_history();
-  bench.mem().clear_counts();
-  sc.frames = 1;
-  bench.build(sc);
-  bench.program();
-  bench.start_display();
-  bench.schedule_poses(sc.frames);
-  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+  // Two whole frames after the reset, bit-exact, with FRAME_BYTES of the first
+  // one between the unique tile bytes and 1.25 times them
+  restart(bench, sc, 2);
   bench.run_frames(sc.frames);
   finish(bench, sc.frames, false);
 }
