@@ -45,7 +45,11 @@ The conditions common to every run are listed below.
        unless a run names another delta
    * - Memory
      - Latency drawn per burst between 300 and 600 cycles, uniform, data
-       returned out of order across IDs
+       returned out of order across IDs, with no ARREADY stall or R gap
+       unless a run names them
+   * - Chromatic spread
+     - A vertical offset of the red and blue directions, half the spread
+       each way from green, uniform unless a run names the edge ramp
 
 A roll of 15 degrees makes each 2,880-pixel line cross about 890 source rows,
 so a band touches new tiles along its whole width. Every run also compares
@@ -115,6 +119,79 @@ The roll columns were measured by ``make test TESTS=perf_throughput`` and the
 pitch columns by ``make test TESTS=perf_throughput_pitch``. The target is met
 in both runs, and every line of every frame is exact.
 
+2.1 Chromatic Spread, Yaw, Memory Stalls and RGBA16F
+----------------------------------------------------
+
+The runs below repeat the measurement with an 8-texel chromatic spread under
+each head motion, with memory stalls, and with RGBA16F buffers, whose tiles
+are two-beat bursts. Every run but ``perf_throughput_s8`` renders one frame
+from a cleared cache. The combined run applies the roll, then the pitch, then
+the yaw within each slice's delta, on the window at the top of the panel. The
+memory-stall run draws an ARREADY stall in 20% of cycles and an R gap in 10%
+of cycles. The results are listed below, for eye 0 and eye 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Case
+     - Frames
+     - UNDERFLOW_LINES
+     - TAG_STALLS
+     - Result
+   * - ``perf_throughput_s8``
+     - 15-degree roll, spread 8
+     - 2
+     - 0, 0
+     - 3,445, 3,470
+     - met
+   * - ``perf_both_s8_pitch``
+     - -15-degree pitch at the top, spread 8
+     - 1
+     - 0, 0
+     - 0, 0
+     - met
+   * - ``perf_both_s8_yaw``
+     - 15-degree yaw, spread 8
+     - 1
+     - 0, 0
+     - 8,850, 11,220
+     - met
+   * - ``perf_both_s8_combined``
+     - 15 degrees of roll, -15 of pitch and 15 of yaw at the top, spread 8
+     - 1
+     - 0, 0
+     - 73, 75
+     - met
+   * - ``perf_both_edge8``
+     - 15-degree roll, spread ramped to 8 at the edge
+     - 1
+     - 0, 0
+     - 399, 389
+     - met
+   * - ``perf_both_stalls``
+     - 15-degree roll, no spread, ARREADY stalls and R gaps
+     - 1
+     - 0, 0
+     - 0, 0
+     - met
+   * - ``perf_both_16f``
+     - 15-degree roll, no spread, RGBA16F
+     - 1
+     - 1, 1
+     - 3,028, 3,092
+     - missed
+
+Each figure was measured by ``make test TESTS=<run>`` with the run named in its
+row. The yaw run splits 7,424 and 9,728 pixel pairs per eye (STEP_STALLS equal
+to the model's count), because the yaw magnifies the source on one side of the
+panel. The memory-stall run peaked at 337 reads outstanding, against 474 to
+495 in the runs without stalls. In ``perf_both_16f`` active line 0 of the
+cold frame is sent black on both eyes and every other line is exact. The run
+stays in the test list as a known issue. The Interface Specification states
+no throughput target and therefore does not say whether the target applies
+to RGBA16F.
+
 3. Late Latch
 =============
 
@@ -159,10 +236,11 @@ counted.
 
 The requirement is at most 1.25 times the unique 64-byte lines touched. The
 overfetch runs render one frame after reset, so the frame starts with a
-cleared cache, and compare FRAME_BYTES with 64 bytes times the unique tiles
-that the reference model reads for the frame. Chromatic spread is applied as a
-vertical offset of the red and blue directions, half the spread each way from
-green. The ratios are listed below.
+cleared cache, and compare FRAME_BYTES with the bytes of the unique tiles
+that the reference model reads for the frame (64 bytes a tile, 128 for
+RGBA16F). The runs of section 2.1 check the same ratio on their cold frame.
+The ratios are listed below, with a 15-degree roll unless a case names
+another delta.
 
 .. list-table::
    :header-rows: 1
@@ -187,12 +265,73 @@ green. The ratios are listed below.
      - 1.129
      - 1.127
      - ``make test TESTS=perf_overfetch_ramp``
+   * - Spread ramped from 0 at the centre to 8 texels at the edge
+     - 1.159
+     - 1.156
+     - ``make test TESTS=perf_both_edge8``
+   * - Spread of 8 texels, -15-degree pitch at the top, no roll
+     - 1.136
+     - 1.136
+     - ``make test TESTS=perf_both_s8_pitch``
+   * - Spread of 8 texels, 15-degree yaw, no roll
+     - 1.160
+     - 1.154
+     - ``make test TESTS=perf_both_s8_yaw``
+   * - Spread of 8 texels, roll, pitch and yaw combined at the top
+     - 1.121
+     - 1.127
+     - ``make test TESTS=perf_both_s8_combined``
+   * - No spread, ARREADY stalls and R gaps
+     - 1.096
+     - 1.095
+     - ``make test TESTS=perf_both_stalls``
+   * - No spread, RGBA16F
+     - 1.095
+     - 1.093
+     - ``make test TESTS=perf_both_16f``
 
-The target is met without spread, with a spread of 2 texels and with the pose
-changing from one slice to the next. It is missed with a spread of 8 texels,
-where the run records about 1,750 TAG_STALLS per eye. The run stays in the
-test list as a known issue. The cold frames of ``perf_latch`` give 1.125 to
-1.128.
+The target is met in every case but the uniform 8-texel spread under the
+15-degree roll. That case gives 1.352 and 1.346 in ``perf_overfetch_s8``,
+with about 1,750 TAG_STALLS per eye, and 1.348 on both eyes in the cold frame
+of ``perf_throughput_s8``. The run ``perf_overfetch_s8`` stays in the test
+list as a known issue. The same spread under the pitch or the yaw, or ramped
+from the centre to the edge under the roll, stays at or below 1.160. The warm
+second frame of ``perf_throughput_s8``, which keeps the cache of the first,
+reads 1.449 and 1.439 times its unique tiles. That figure is reported and not
+checked (section 8). The cold frames of ``perf_latch`` give 1.125 to 1.128.
+
+4.1 Window of 4,096 Pixels
+--------------------------
+
+The run ``perf_w4096_overfetch`` uses a build with MAX_WIDTH 4,096 and the
+other parameters at their defaults, through ``dv/top/perf_w4096/test.f``. Its
+window is 4,096 pixels by 256 lines, centred on a square panel of 4,096 lines,
+with lines of 2,420 cycles, which keeps the default panel's ratio of line
+period to active width. The buffer is 4,916 by 4,916 texels of RGBA8 UNORM at
+scale 1.2, the roll is 15 degrees and there is no spread. The figures are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Eye 0
+     - Eye 1
+     - Measured by
+   * - Overfetch of the cold frame
+     - 1.130
+     - 1.131
+     - ``make test TESTS=perf_w4096_overfetch``
+   * - UNDERFLOW_LINES, reported only
+     - 0
+     - 0
+     - ``make test TESTS=perf_w4096_overfetch``
+
+The run holds the overfetch target and meets it. The Interface Specification
+states no overfetch or throughput target, so it does not say whether the
+targets apply at MAX_WIDTH 4,096. The run does not check the throughput,
+because its line period was chosen for the run and not taken from a specified
+panel.
 
 5. Overfetch with a 4,096-Line Cache
 ====================================
@@ -272,13 +411,18 @@ The ``perf`` test binds every checker of the top-level test. On a shared and
 heavily loaded machine the runs of sections 2 to 5 simulated 1,470 to 5,510
 cycles per second. A one-frame run of 462,842 cycles took 84 to 320 seconds
 and a three-frame run of 1,374,042 cycles about 430 seconds, against the
-900-second limit of a single run. The same runs simulate faster on an idle
-machine, but no rate on an idle machine was measured with every checker bound.
+900-second limit of a single run. The runs of sections 2.1 and 4.1 simulated
+1,808 to 6,068 cycles per second and took 114 to 490 seconds each, the
+two-frame ``perf_throughput_s8`` being the longest. The same runs simulate
+faster on an idle machine, but no rate on an idle machine was measured with
+every checker bound.
 
 8. Not Measured
 ===============
 
-The test list holds no run with yaw deltas, with pitch and roll combined, with
-formats other than RGBA8 UNORM, with the other parameter values of the sweep,
-or with ARREADY stalls and R gaps in the memory model. The figures above
-therefore say nothing about those cases.
+The test list holds no measured run in RGBA8 sRGB or RGB10A2, at the other
+parameter values of the sweep except MAX_WIDTH 4,096, of throughput at
+MAX_WIDTH 4,096, or of RGBA16F with a chromatic spread or with a new buffer in
+every frame. The overfetch checks hold only frames that start with a cleared
+cache, so a frame that keeps the cache of the previous one is reported and not
+checked. The figures above therefore say nothing about those cases.

@@ -22,17 +22,15 @@ namespace {
 // ===========================================================================
 // Panel and targets
 // ===========================================================================
-constexpr uint32_t PANEL_WIDTH     = 2880;
-constexpr uint32_t PANEL_HEIGHT    = 2880;
+constexpr uint32_t DEFAULT_WIDTH   = 2880;
 constexpr uint32_t WINDOW_LINES    = 256;
-constexpr uint32_t LINE_CYCLES     = 1700;  // 3,000 pixels at 794 Mpixel/s on 450 MHz
+constexpr uint32_t DEFAULT_CYCLES  = 1700;  // 3,000 pixels at 794 Mpixel/s on 450 MHz
 constexpr uint32_t FIRST_ACTIVE    = 8;
 constexpr uint32_t BLANK_AFTER     = 4;
 constexpr uint32_t SLICE_LINES     = 32;
 constexpr uint32_t FRAME_LEAD      = 8000;
 constexpr uint32_t LATCH_LEAD      = 9200;
 constexpr uint32_t LATCH_LEAD0     = 10000;
-constexpr uint32_t SOURCE_TEXELS   = 3456;
 constexpr double   SOURCE_SCALE    = 1.2;
 constexpr uint32_t LATENCY_MIN     = 300;
 constexpr uint32_t LATENCY_MAX     = 600;
@@ -44,7 +42,13 @@ constexpr uint32_t SUBMIT_DELAY    = 2000;
 constexpr uint32_t POSE_PUSH_AHEAD = 3000;
 constexpr uint32_t POSE_DUE_AHEAD  = 2000;
 
-uint32_t beats_per_line() { return PANEL_WIDTH / BAT_PIX_PER_CLK; }
+// Panel size, set once from the arguments
+uint32_t panel_width   = DEFAULT_WIDTH;
+uint32_t panel_height  = DEFAULT_WIDTH;
+uint32_t line_cycles   = DEFAULT_CYCLES;
+uint32_t source_texels = 3456;
+
+uint32_t beats_per_line() { return panel_width / BAT_PIX_PER_CLK; }
 uint32_t frame_lines() { return FIRST_ACTIVE + WINDOW_LINES + BLANK_AFTER; }
 uint32_t slices() { return (WINDOW_LINES + SLICE_LINES - 1) / SLICE_LINES; }
 
@@ -59,6 +63,10 @@ struct Options {
   double pitch = 0.0;
   double yaw = 0.0;
   double spread = 0.0;      // red-to-blue vertical spread in texels
+  bool spread_edge = false;  // spread from zero at the centre to full at the edge
+  uint32_t format = BAT_FMT_RGBA8_UNORM;
+  uint32_t rgap_percent = 0;
+  uint32_t arstall_percent = 0;
   bool top_window = false;  // window at the top of the panel, else centred
   bool in_order = false;    // memory returns oldest first
   bool new_buffer = false;  // a new submission before every frame
@@ -110,19 +118,25 @@ bat_pose_t slice_pose(const bat_pose_t& render, const Options& options, double s
 // ===========================================================================
 // Red sits half the spread above green and blue half below, so the red and
 // blue footprints of a pixel are the spread apart in y before any rotation.
+// With edge_ramp the spread scales with the vertex's distance from the panel
+// centre, reaching its full value at the left and right edges and held there
+// beyond them, as lateral aberration grows with the field angle.
 void write_flat_mesh(AxiMem& mem, const EyeConfig& eye, double focal, double centre_x,
-                     double centre_y, double spread_units) {
+                     double centre_y, double spread_units, bool edge_ramp) {
   uint32_t cell = 1u << eye.mesh_cell_log2;
-  uint32_t columns = (PANEL_WIDTH + cell - 1) / cell + 1;
+  uint32_t columns = (panel_width + cell - 1) / cell + 1;
   uint32_t rows = (WINDOW_LINES + cell - 1) / cell + 1;
   const double channel_offset[NUM_CHANNELS] = {-0.5 * spread_units, 0.0, 0.5 * spread_units};
   for (uint32_t row = 0; row < rows; ++row) {
     for (uint32_t column = 0; column < columns; ++column) {
       double tx = (double(column * cell) - centre_x) / focal * MESH_UNIT;
       double ty = (double(row * cell) - centre_y) / focal * MESH_UNIT;
+      double edge_share = (double(column * cell) - centre_x) / centre_x;
+      edge_share = std::hypot(edge_share, (double(row * cell) - centre_y) / centre_x);
+      double share = edge_ramp ? std::min(1.0, edge_share) : 1.0;
       uint8_t record[16] = {};
       for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
-        double component[2] = {tx, ty + channel_offset[channel]};
+        double component[2] = {tx, ty + share * channel_offset[channel]};
         for (int axis = 0; axis < 2; ++axis) {
           double rounded = std::min(32767.0, std::max(-32768.0, std::floor(component[axis] + 0.5)));
           uint16_t bits = uint16_t(int16_t(rounded));
@@ -167,7 +181,7 @@ class PerfRun {
   void note_beats(uint64_t before, uint64_t after, uint64_t cycle, bool exact);
   void after_vsync(uint32_t frame);
   uint64_t vsync_cycle(uint32_t frame) const {
-    return first_vsync_ + uint64_t(frame) * frame_lines() * LINE_CYCLES;
+    return first_vsync_ + uint64_t(frame) * frame_lines() * line_cycles;
   }
   uint32_t read_eye(int eye, uint32_t offset) {
     return bench_.read_reg(BAT_EYE_CNT_REG(eye, offset));
@@ -202,11 +216,11 @@ class PerfRun {
 
 Scenario PerfRun::scenario() const {
   Scenario sc;
-  sc.timing.active_width = PANEL_WIDTH;
+  sc.timing.active_width = panel_width;
   sc.timing.active_height = WINDOW_LINES;
   sc.timing.first_active_line = FIRST_ACTIVE;
   sc.timing.frame_lines = frame_lines();
-  sc.timing.line_cycles = LINE_CYCLES;
+  sc.timing.line_cycles = line_cycles;
   sc.timing.pix_per_clk = BAT_PIX_PER_CLK;
 
   // The panel pulls one beat per cycle through the active part of a line
@@ -217,14 +231,16 @@ Scenario PerfRun::scenario() const {
   sc.frame_lead = FRAME_LEAD;
   sc.latch_lead = LATCH_LEAD;
   sc.latch_lead0 = LATCH_LEAD0;
-  sc.format = BAT_FMT_RGBA8_UNORM;
-  sc.buffer_width = SOURCE_TEXELS;
-  sc.buffer_height = SOURCE_TEXELS;
+  sc.buffer_width = source_texels;
+  sc.buffer_height = source_texels;
   sc.frames = options_.frames;
   sc.pose_mode = PoseMode::RENDER;
   sc.memory.latency_min = options_.latency_min;
   sc.memory.latency_max = options_.latency_max;
   sc.memory.reorder = !options_.in_order;
+  sc.memory.rgap_percent = options_.rgap_percent;
+  sc.memory.arstall_percent = options_.arstall_percent;
+  sc.format = options_.format;
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     sc.eye[eye].mesh = "identity";
     sc.eye[eye].source_scale = SOURCE_SCALE;
@@ -242,13 +258,13 @@ void PerfRun::setup() {
   bench_.build(scenario_);
 
   // Window meshes, replacing the bench's centred identity mesh
-  double focal = PANEL_WIDTH / 2.0;
-  double window_top = options_.top_window ? 0.0 : (PANEL_HEIGHT - WINDOW_LINES) / 2.0;
+  double focal = panel_width / 2.0;
+  double window_top = options_.top_window ? 0.0 : (panel_height - WINDOW_LINES) / 2.0;
   double spread_units = options_.spread / (focal * SOURCE_SCALE) * MESH_UNIT;
   FrameConfig config = bench_.frame_config(0);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
-    write_flat_mesh(bench_.mem(), config.eye[eye], focal, PANEL_WIDTH / 2.0,
-                    PANEL_HEIGHT / 2.0 - window_top, spread_units);
+    write_flat_mesh(bench_.mem(), config.eye[eye], focal, panel_width / 2.0,
+                    panel_height / 2.0 - window_top, spread_units, options_.spread_edge);
   }
 
   bench_.release_reset();
@@ -257,7 +273,7 @@ void PerfRun::setup() {
   bench_.start_display();
   first_vsync_ = bench_.first_vsync_cycle();
   schedule();
-  uint64_t frame_cycles = uint64_t(frame_lines()) * LINE_CYCLES;
+  uint64_t frame_cycles = uint64_t(frame_lines()) * line_cycles;
   bench_.set_watchdog((options_.frames + 3) * frame_cycles + 20000);
   std::printf("setup: %u frames of %u cycles, first vsync in cycle %llu, %.1f s\n",
               options_.frames, unsigned(frame_cycles), (unsigned long long)first_vsync_,
@@ -276,7 +292,7 @@ void PerfRun::schedule() {
       bat_pose_t pose = slice_pose(render, options_, share);
       frame_poses[frame].push_back(pose);
       int64_t lead = slice == 0 ? LATCH_LEAD0 : LATCH_LEAD;
-      int64_t offset = int64_t(FIRST_ACTIVE + slice * SLICE_LINES) * LINE_CYCLES - lead;
+      int64_t offset = int64_t(FIRST_ACTIVE + slice * SLICE_LINES) * line_cycles - lead;
       uint64_t latch = vsync_cycle(frame) + uint64_t(std::max<int64_t>(9, offset));
       slice_[frame * slices() + slice].latch_cycle = latch;
       Push push;
@@ -589,7 +605,7 @@ void PerfRun::report_and_check() {
                "byte counters differ from the bytes the memory served");
 
   // Targets
-  if (test == "throughput") {
+  if (test == "throughput" || test == "both") {
     bench_.check(counted_underflow == 0 && display_underflow == 0,
                  "throughput target missed: " + std::to_string(counted_underflow) +
                      " underflow lines counted, " + std::to_string(display_underflow) + " seen");
@@ -601,7 +617,8 @@ void PerfRun::report_and_check() {
     bench_.check(disagree == 0, std::to_string(disagree) +
                                     " slices where LATCH_LAST differs from the measurement");
     bench_.check(latch_max == read_max, "LATCH_MAX differs from the largest LATCH_LAST read");
-  } else if (test == "overfetch") {
+  }
+  if (test == "overfetch" || test == "both") {
     bench_.check(worst_ratio <= OVERFETCH_LIMIT,
                  "overfetch target missed: ratio " + std::to_string(worst_ratio));
   }
@@ -636,6 +653,16 @@ int main(int argc, char** argv) {
     if (std::strncmp(arg, "+max_cycles=", 12) == 0) {
       options.max_cycles = std::strtoull(arg + 12, nullptr, 0);
     }
+    if (std::strncmp(arg, "+format=", 8) == 0) options.format = uint32_t(std::atoi(arg + 8));
+    if (std::strncmp(arg, "+rgap=", 6) == 0) options.rgap_percent = uint32_t(std::atoi(arg + 6));
+    if (std::strncmp(arg, "+arstall=", 9) == 0) {
+      options.arstall_percent = uint32_t(std::atoi(arg + 9));
+    }
+    if (std::strncmp(arg, "+width=", 7) == 0) panel_width = uint32_t(std::atoi(arg + 7));
+    if (std::strncmp(arg, "+line_cycles=", 13) == 0) {
+      line_cycles = uint32_t(std::atoi(arg + 13));
+    }
+    if (std::strcmp(arg, "+spread_edge") == 0) options.spread_edge = true;
     if (std::strcmp(arg, "+window=top") == 0) options.top_window = true;
     if (std::strcmp(arg, "+in_order") == 0) options.in_order = true;
     if (std::strcmp(arg, "+ramp") == 0) options.ramp = true;
@@ -643,7 +670,7 @@ int main(int argc, char** argv) {
 
   if (options.test == "latch") {
     options.new_buffer = true;
-  } else if (options.test == "overfetch") {
+  } else if (options.test == "overfetch" || options.test == "both") {
     if (!frames_given) options.frames = 1;
   } else if (options.test != "throughput") {
     std::printf("FAIL unknown test %s\n", options.test.c_str());
@@ -653,13 +680,23 @@ int main(int argc, char** argv) {
     std::printf("FAIL +frames must be at least 1\n");
     return 1;
   }
+  if (panel_width % 16 != 0 || panel_width / BAT_PIX_PER_CLK >= line_cycles) {
+    std::printf("FAIL +width must be a multiple of 16 that fits in +line_cycles\n");
+    return 1;
+  }
+  panel_height = panel_width;
+  source_texels = (uint32_t(std::lround(panel_width * SOURCE_SCALE)) + 3) / 4 * 4;
 
   Bench bench(options.test, options.seed, argc, argv);
-  std::printf("perf %s: roll %.1f pitch %.1f yaw %.1f degrees, spread %.1f texels, %s window, "
-              "%s memory with latency %u to %u cycles, %u frames\n",
+  std::printf("perf %s: roll %.1f pitch %.1f yaw %.1f degrees, spread %.1f texels%s, %s window, "
+              "%s memory with latency %u to %u cycles, %u%% R gaps, %u%% ARREADY stalls, "
+              "%u frames\n",
               options.test.c_str(), options.roll, options.pitch, options.yaw, options.spread,
-              options.top_window ? "top" : "centred", options.in_order ? "in-order" : "reordering",
-              options.latency_min, options.latency_max, options.frames);
+              options.spread_edge ? " at the edge" : "", options.top_window ? "top" : "centred",
+              options.in_order ? "in-order" : "reordering", options.latency_min,
+              options.latency_max, options.rgap_percent, options.arstall_percent, options.frames);
+  std::printf("panel %u pixels by %u lines of %u cycles, buffer %u texels square, format %u\n",
+              panel_width, WINDOW_LINES, line_cycles, source_texels, options.format);
   PerfRun run(bench, options);
   run.setup();
   run.run();
