@@ -49,7 +49,9 @@ The conditions common to every run are listed below.
        unless a run names them
    * - Chromatic spread
      - A vertical offset of the red and blue directions, half the spread
-       each way from green, uniform unless a run names the edge ramp
+       each way from green. It is uniform unless a run names the edge ramp,
+       which grows linearly with the distance from the panel centre and
+       reaches the full spread at the left and right edges
 
 A roll of 15 degrees makes each 2,880-pixel line cross about 890 source rows,
 so a band touches new tiles along its whole width. Every run also compares
