@@ -126,8 +126,8 @@ in both runs, and every line of every frame is exact.
 
 The runs below repeat the measurement with an 8-texel chromatic spread under
 each head motion, with memory stalls, and with RGBA16F buffers, whose tiles
-are two-beat bursts. Every run but ``perf_throughput_s8`` renders one frame
-from a cleared cache. The combined run applies the roll, then the pitch, then
+are two-beat bursts. Every run but ``perf_throughput_s8`` and
+``perf_throughput_16f_ramp`` renders one frame from a cleared cache. The combined run applies the roll, then the pitch, then
 the yaw within each slice's delta, on the window at the top of the panel. The
 memory-stall run draws an ARREADY stall in 20% of cycles and an R gap in 10%
 of cycles. The results are listed below, for eye 0 and eye 1.
@@ -183,16 +183,27 @@ of cycles. The results are listed below, for eye 0 and eye 1.
      - 1, 1
      - 3,028, 3,092
      - missed
+   * - ``perf_throughput_16f_ramp``
+     - Roll ramped from 13.5 to 15 degrees across the slices, no spread,
+       RGBA16F, a new buffer before every frame
+     - 2
+     - 14, 14
+     - 15,110, 15,123
+     - missed
 
 Each figure was measured by ``make test TESTS=<run>`` with the run named in its
 row. The yaw run splits 7,424 and 9,728 pixel pairs per eye (STEP_STALLS equal
 to the model's count), because the yaw magnifies the source on one side of the
 panel. The memory-stall run peaked at 337 reads outstanding, against 474 to
 495 in the runs without stalls. In ``perf_both_16f`` active line 0 of the
-cold frame is sent black on both eyes and every other line is exact. The run
-stays in the test list as a known issue. The Interface Specification states
-no throughput target and therefore does not say whether the target applies
-to RGBA16F.
+cold frame is sent black on both eyes and every other line is exact. In
+``perf_throughput_16f_ramp``, where every frame starts with a cleared cache
+and the pose changes from one slice to the next as in ``perf_latch``, the
+first line of each of slices 1 to 7 is sent black on both eyes in both
+frames, and every other line is exact. Its overfetch is 1.121 to 1.125. Both
+runs stay in the test list as known issues. The Interface Specification
+states no throughput target and therefore does not say whether the target
+applies to RGBA16F.
 
 3. Late Latch
 =============
@@ -424,7 +435,6 @@ every checker bound.
 
 The test list holds no measured run in RGBA8 sRGB or RGB10A2, at the other
 parameter values of the sweep except MAX_WIDTH 4,096, of throughput at
-MAX_WIDTH 4,096, or of RGBA16F with a chromatic spread or with a new buffer in
-every frame. The overfetch checks hold only frames that start with a cleared
+MAX_WIDTH 4,096, or of RGBA16F with a chromatic spread. The overfetch checks hold only frames that start with a cleared
 cache, so a frame that keeps the cache of the previous one is reported and not
 checked. The figures above therefore say nothing about those cases.

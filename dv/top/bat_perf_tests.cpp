@@ -663,6 +663,7 @@ int main(int argc, char** argv) {
       line_cycles = uint32_t(std::atoi(arg + 13));
     }
     if (std::strcmp(arg, "+spread_edge") == 0) options.spread_edge = true;
+    if (std::strcmp(arg, "+new_buffer") == 0) options.new_buffer = true;
     if (std::strcmp(arg, "+window=top") == 0) options.top_window = true;
     if (std::strcmp(arg, "+in_order") == 0) options.in_order = true;
     if (std::strcmp(arg, "+ramp") == 0) options.ramp = true;
@@ -695,6 +696,7 @@ int main(int argc, char** argv) {
               options.spread_edge ? " at the edge" : "", options.top_window ? "top" : "centred",
               options.in_order ? "in-order" : "reordering", options.latency_min,
               options.latency_max, options.rgap_percent, options.arstall_percent, options.frames);
+  if (options.new_buffer) std::printf("a new submission before every frame\n");
   std::printf("panel %u pixels by %u lines of %u cycles, buffer %u texels square, format %u\n",
               panel_width, WINDOW_LINES, line_cycles, source_texels, options.format);
   PerfRun run(bench, options);
