@@ -127,10 +127,11 @@ in both runs, and every line of every frame is exact.
 The runs below repeat the measurement with an 8-texel chromatic spread under
 each head motion, with memory stalls, and with RGBA16F buffers, whose tiles
 are two-beat bursts. Every run but ``perf_throughput_s8`` and
-``perf_throughput_16f_ramp`` renders one frame from a cleared cache. The combined run applies the roll, then the pitch, then
-the yaw within each slice's delta, on the window at the top of the panel. The
-memory-stall run draws an ARREADY stall in 20% of cycles and an R gap in 10%
-of cycles. The results are listed below, for eye 0 and eye 1.
+``perf_throughput_16f_ramp`` renders one frame from a cleared cache. The
+combined run composes the roll, the pitch and the yaw in each slice's delta,
+on the window at the top of the panel. The memory-stall run draws an ARREADY
+stall in 20% of cycles and an R gap in 10% of cycles. The results are listed
+below, for eye 0 and eye 1.
 
 .. list-table::
    :header-rows: 1
