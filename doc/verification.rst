@@ -309,7 +309,8 @@ Without the checkers top_smoke takes about 1 s.
 6. Not Covered Yet
 ==================
 
-The following are not exercised by a top-level run: mesh errors, a late
-vsync, line starts during a line, pose queue overflow outside a latch,
-submission queue overflow and retirement, the throughput and late-latch
-targets at the default panel, and the parameter sweep.
+The following are not exercised by a run of the table in section 2: mesh
+errors, a late vsync, line starts during a line, pose queue overflow outside a
+latch, submission queue overflow and retirement, and the parameter sweep. The
+throughput, late-latch and overfetch targets are measured by the ``perf``
+runs of the Measured Results document.
