@@ -85,17 +85,26 @@ mutants:
 FLOW_HOME ?= /opt/orfs/flow
 PNR_WORK  ?= /tmp/bat_pnr
 UNIT      ?= bat_filter
+NUM_CORES ?= 4
 ORFS      = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(CURDIR)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
-            BAT_ROOT=$(CURDIR) BAT_DESIGN=$(2) NUM_CORES=$(NPROC) WORK_HOME=$(PNR_WORK)/$(1)
+            BAT_ROOT=$(CURDIR) BAT_DESIGN=$(2) NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_WORK)/$(1)
+
+# Synthesis stops at the netlist, which is what syn/sta_unit.tcl times. The
+# database step of the flow takes longer than synthesis on the large units.
+SYNTH_NETLIST = $(PNR_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 synth:
 	mkdir -p $(PNR_WORK)/bat_top
-	$(call ORFS,bat_top,bat_top) synth
+	$(call ORFS,bat_top,bat_top) $(call SYNTH_NETLIST,bat_top)
+	set -o pipefail; BAT_UNIT=bat_top PNR_WORK=$(PNR_WORK) sta -no_init -exit syn/sta_unit.tcl \
+	  | tee $(PNR_WORK)/bat_top/sta_setup.log
 
 synth-unit:
 	mkdir -p $(PNR_WORK)/$(UNIT)
-	$(call ORFS,$(UNIT),$(UNIT)) BAT_REDUCED=1 synth
+	$(call ORFS,$(UNIT),$(UNIT)) $(call SYNTH_NETLIST,$(UNIT))
+	set -o pipefail; BAT_UNIT=$(UNIT) PNR_WORK=$(PNR_WORK) sta -no_init -exit syn/sta_unit.tcl \
+	  | tee $(PNR_WORK)/$(UNIT)/sta_setup.log
 
 pnr:
 	mkdir -p $(PNR_WORK)/$(UNIT)
