@@ -204,9 +204,12 @@ memory system must be reset together with the engine, as AXI requires.
 No port accepts a transfer while the logic behind it is in reset. Until the
 synchronized reset is released ``axi_arvalid``, ``axi_rready``,
 ``vid0_tvalid``, ``vid1_tvalid`` and ``irq`` are low, and ``apb_pready`` is
-low. An APB access that starts while the synchronized reset is still asserted,
-including one in the first cycle after ``rst_n`` rises, is held with wait
-states and completes normally once the reset is released. Pulses on
+low. ``axi_rready`` is driven by a register and rises one cycle after the
+synchronized reset is released, on the fourth rising edge of ``clk`` after
+``rst_n`` rises. It then stays high until the next reset. An APB access that
+starts while the synchronized reset is still asserted, including one in the
+first cycle after ``rst_n`` rises, is held with wait states and completes
+normally once the reset is released. Pulses on
 ``disp_vsync`` and ``disp_line_start`` during reset are ignored.
 
 After reset the cache state is cleared before the first lookup is accepted.
@@ -1185,8 +1188,8 @@ ARSIZE is always 64 bytes and ARBURST is INCR. No burst crosses a 4 KB
 boundary. At most OUTSTANDING reads are in flight, and ARID is the tracker
 entry number modulo 256, so with OUTSTANDING of 512 two reads can share an ID
 and their data returns in issue order, as AXI requires. ``axi_rready`` is
-high whenever the engine is out of reset. Data of different IDs may
-interleave beat by beat.
+high from the first cycle after reset release (section 4). Data of different
+IDs may interleave beat by beat.
 
 Mesh reads take priority over texel reads, and the two eyes alternate among
 texel reads. The order of reads is otherwise free. A tile is read again only

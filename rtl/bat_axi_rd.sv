@@ -241,18 +241,30 @@ module bat_axi_rd
   logic [1:0] beat_resp_s1;
   logic [AXI_DATA_W-1:0] beat_data_s1;
 
-  assign axi_rready = rst_n;
+  logic beat_fire;
+
+  // RREADY comes from a flop so that the port is timed, and it rises in the
+  // first cycle after reset release.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_rready <= 1'b0;
+    end else begin
+      axi_rready <= 1'b1;
+    end
+  end
+
+  assign beat_fire = axi_rvalid && axi_rready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s1 <= 1'b0;
     end else begin
-      beat_valid_s1 <= axi_rvalid;
+      beat_valid_s1 <= beat_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (axi_rvalid) begin
+    if (beat_fire) begin
       beat_id_s1   <= axi_rid;
       beat_last_s1 <= axi_rlast;
       beat_resp_s1 <= axi_rresp;

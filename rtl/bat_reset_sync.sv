@@ -14,16 +14,21 @@ module bat_reset_sync #(
     $fatal(1, "bat_reset_sync: STAGES must be at least 2");
   end
 
-  logic [STAGES-1:0] sync_chain_q;
+  // The last stage is kept apart from the chain, since only it drives the
+  // asynchronous resets of the engine.
+  logic [STAGES-2:0] sync_chain_q;
+  logic              sync_out_q;
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
       sync_chain_q <= '0;
+      sync_out_q   <= 1'b0;
     end else begin
-      sync_chain_q <= {sync_chain_q[STAGES-2:0], 1'b1};
+      sync_chain_q <= (sync_chain_q << 1) | (STAGES - 1)'(1);
+      sync_out_q   <= sync_chain_q[STAGES-2];
     end
   end
 
-  assign rst_n_sync = sync_chain_q[STAGES-1];
+  assign rst_n_sync = sync_out_q;
 
 endmodule

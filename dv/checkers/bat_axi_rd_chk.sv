@@ -88,8 +88,11 @@ module bat_axi_rd_chk
   a_no_rready_in_reset :
   assert property (@(posedge clk) disable iff (!checks_on) !rst_n ##1 !rst_n |-> !axi_rready);
 
+  a_rready_first_cycle :
+  assert property (@(posedge clk) disable iff (!checks_on) !rst_n ##1 rst_n |-> !axi_rready);
+
   a_rready_out_of_reset :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rst_n ##1 rst_n |-> axi_rready);
 
   a_no_output_in_reset :
   assert property (@(posedge clk) disable iff (!checks_on) !rst_n ##1 !rst_n |->

@@ -79,7 +79,7 @@ module bat_top_chk
   // Read data channel and reads in flight
   // ===========================================================================
   a_rready_out_of_reset :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n_sync) rst_n_sync ##1 rst_n_sync |-> axi_rready);
 
   logic [OUT_W-1:0] in_flight_q;
   logic             ar_fire;
