@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_tag_pkg.sv
 rtl/bat_tag_map.sv
 rtl/bat_tag_bank.sv
@@ -7,6 +8,7 @@ rtl/bat_tag_miss.sv
 rtl/bat_tag_queue.sv
 rtl/bat_tag.sv
 dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_fifo_banks_chk.sv
 dv/checkers/bat_tag_bank_chk.sv
 dv/checkers/bat_tag_frontier_chk.sv
 dv/checkers/bat_tag_chk.sv

@@ -1,10 +1,12 @@
 -f rtl/bat_common.f
+-f dv/macros/macros.f
 rtl/bat_walk_pkg.sv
 rtl/bat_mesh.sv
 rtl/bat_walk_corner.sv
 rtl/bat_walk_interp.sv
 rtl/bat_walk.sv
 dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_fifo_banks_chk.sv
 dv/checkers/bat_mesh_chk.sv
 dv/checkers/bat_walk_chk.sv
 dv/unit/walk/bat_walk_tb.sv
