@@ -50,13 +50,14 @@ module bat_tag_bank
   end
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
 
   // ===========================================================================
   // Line state
   // ===========================================================================
   logic [SLOTS-1:0] line_valid_q;
   logic [SLOTS-1:0] line_pending_q;
-  logic [SLOTS-1:0] line_mark_q;
+  stamp_t [SLOTS-1:0] line_stamp_q;
   count_t [SLOTS-1:0] line_count_q;
 
   // ===========================================================================
@@ -138,7 +139,7 @@ module bat_tag_bank
   // ===========================================================================
   logic valid_s1;
   logic last_s1;
-  logic mark_s1;
+  stamp_t stamp_s1;
   bat_tag_lookup_t lookup_s1;
   logic [SET_W-1:0] set_s1;
   logic done_s1;
@@ -160,7 +161,7 @@ module bat_tag_bank
   always_ff @(posedge clk) begin
     if (issue) begin
       last_s1   <= issue_last;
-      mark_s1   <= job_head.mark;
+      stamp_s1 <= job_head.stamp;
       lookup_s1 <= issue_lookup;
       set_s1    <= issue_set;
     end
@@ -199,11 +200,13 @@ module bat_tag_bank
   // ===========================================================================
   logic [WAYS-1:0] set_valid;
   logic [WAYS-1:0] set_pending;
-  logic [WAYS-1:0] set_mark;
+  stamp_t [WAYS-1:0] set_age;
+  stamp_t oldest_age;
+  logic [WAYS-1:0] invalid_free;
+  logic [WAYS-1:0] oldest_free;
   count_t [WAYS-1:0] set_count;
   logic [WAYS-1:0] hit_vector;
   logic [WAYS-1:0] free_vector;
-  logic [WAYS-1:0] spare_vector;
   logic [WAYS-1:0] victim_pool;
   logic [WAY_W-1:0] rotate_q;
   logic [WAY_W-1:0] hit_way;
@@ -222,13 +225,26 @@ module bat_tag_bank
     for (int way = 0; way < WAYS; way++) begin
       set_valid[way]   = line_valid_q[{set_s1, WAY_W'(way)}];
       set_pending[way] = line_pending_q[{set_s1, WAY_W'(way)}];
-      set_mark[way]    = line_mark_q[{set_s1, WAY_W'(way)}];
+      set_age[way]     = stamp_s1 - line_stamp_q[{set_s1, WAY_W'(way)}];
       set_count[way]   = line_count_q[{set_s1, WAY_W'(way)}];
       hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);
       free_vector[way] = (set_count[way] == '0) && !set_pending[way];
     end
-    spare_vector = free_vector & (~set_valid | ~set_mark);
-    victim_pool  = (spare_vector != '0) ? spare_vector : free_vector;
+    invalid_free = free_vector & ~set_valid;
+  end
+
+  // Oldest last use among the free valid ways
+  always_comb begin
+    oldest_age = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (free_vector[way] && set_valid[way] && set_age[way] > oldest_age) begin
+        oldest_age = set_age[way];
+      end
+    end
+    for (int way = 0; way < WAYS; way++) begin
+      oldest_free[way] = free_vector[way] && set_valid[way] && (set_age[way] == oldest_age);
+    end
+    victim_pool = (invalid_free != '0) ? invalid_free : oldest_free;
   end
 
   // Victim search starts at the way after the last allocation
@@ -470,10 +486,11 @@ module bat_tag_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_mark_q <= '0;
+      for (int line = 0; line < SLOTS; line++) begin
+        line_stamp_q[line] <= '0;
+      end
     end else if (lookup_take) begin
-      // A lookup from the next band's upper rows clears the mark
-      line_mark_q[local_slot_s1] <= mark_s1;
+      line_stamp_q[local_slot_s1] <= stamp_s1;
     end
   end
 

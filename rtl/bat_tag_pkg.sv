@@ -17,7 +17,10 @@ package bat_tag_pkg;
   localparam int JOB_LOOKUPS = NUM_CHANNELS;
   localparam int CHAN_PAIRS = 3;  // channel pairs 01, 02, 12
   localparam int TEXELS = 4;  // footprint texels 00, 10, 01, 11
-  localparam int BOTTOM_LINE = BAND_LINES - 1;
+  // Last-use stamp kept per line: band sequence and an eighth of the line
+  localparam int STAMP_BAND_W = 3;
+  localparam int STAMP_X_W = 3;
+  localparam int STAMP_W = STAMP_BAND_W + STAMP_X_W;
 
   // ===========================================================================
   // Records
@@ -56,7 +59,7 @@ package bat_tag_pkg;
   } bat_tag_lookup_t;
 
   typedef struct packed {
-    logic                              mark;    // bottom row of a band
+    logic [STAMP_W-1:0]                stamp;
     bat_tag_lookup_t [JOB_LOOKUPS-1:0] lookup;
   } bat_tag_job_t;
 

@@ -144,7 +144,106 @@ struct Settings {
   bool large_buffer = false;
   bool scatter = false;  // every pair and channel at a random place
   bool same_set = false;  // misses of one set of the 256-line cache in a row
+  bool chroma_rows = false;  // channels trail each other by whole bands in one set
+  bool group_drain = false;  // a new tile group waits for the unit to drain
 };
+
+// =============================================================================
+// Chromatic band pattern
+// =============================================================================
+// Every tile sits in class 3 and set 4 of the 256-line build. In band b red,
+// green and blue first read the row tiles b + 2, b + 1 and b, so a row tile is
+// read in three bands running. Three filler tiles, each read once by every
+// channel, follow at three later places of the line.
+constexpr int kChromaFillers = 3;
+constexpr int kChromaGroupPairs = 6;
+constexpr int kChromaWays = 8;
+constexpr int kChromaPlacePairs = 256;  // xpair step between places
+
+struct ChromaTile {
+  uint32_t tx = 0;
+  uint32_t ty = 0;
+};
+
+ChromaTile chroma_tile(int index) {
+  return {uint32_t(1 + 32 * (index % 12)), uint32_t(1 + 8 * (index / 12))};
+}
+
+// Tile indices of one band: per place, the red, green and blue tile of the
+// first group and the filler of the second
+struct ChromaGroup {
+  int place = 0;
+  int tile[kChannels] = {};
+};
+
+std::vector<ChromaGroup> chroma_band_groups(int bands, int band) {
+  std::vector<ChromaGroup> groups;
+  groups.push_back({0, {band + 2, band + 1, band}});
+  for (int filler = 0; filler < kChromaFillers; ++filler) {
+    int tile = bands + 2 + band * kChromaFillers + filler;
+    groups.push_back({1 + filler, {tile, tile, tile}});
+  }
+  return groups;
+}
+
+uint64_t chroma_unique_tiles(int bands) { return uint64_t(bands) * (1 + kChromaFillers) + 2; }
+
+// Misses of the pattern in the one 8-way set. Invalid ways go first. Then,
+// by order, the free way last used longest ago goes first, timed by band and
+// place (0), by band only (1), or not at all (2). Ties go to the first way
+// from the one after the last allocation. Every group starts drained but for
+// the last request of the group before, so only that group's tiles and those
+// of the running job can hold a reference or a fill.
+uint64_t chroma_expected_misses(int bands, int order) {
+  struct Way {
+    bool valid = false;
+    int tile = 0;
+    int last_use = 0;
+  };
+  Way ways[kChromaWays];
+  int rotate = 0;
+  uint64_t misses = 0;
+  for (int band = 0; band < bands; ++band) {
+    std::set<int> before;
+    for (const ChromaGroup& group : chroma_band_groups(bands, band)) {
+      std::set<int> taken = before;
+      before.clear();
+      for (int tile : group.tile) before.insert(tile);
+      int now = order == 0 ? band * 8 + group.place : band;
+      std::set<int> looked;
+      for (int tile : group.tile) {
+        if (looked.count(tile)) continue;
+        looked.insert(tile);
+        int hit = -1;
+        for (int way = 0; way < kChromaWays; ++way) {
+          if (ways[way].valid && ways[way].tile == tile) hit = way;
+        }
+        if (hit < 0) {
+          misses += 1;
+          int best = -1;
+          int best_rank = -1;
+          for (int step = 0; step < kChromaWays; ++step) {
+            int way = (rotate + step) % kChromaWays;
+            if (ways[way].valid && taken.count(ways[way].tile)) continue;
+            int rank = !ways[way].valid ? 1 << 20 : (order < 2 ? now - ways[way].last_use : 0);
+            if (rank > best_rank) {
+              best = way;
+              best_rank = rank;
+            }
+          }
+          if (best < 0) return ~uint64_t(0);
+          hit = best;
+          ways[hit].valid = true;
+          ways[hit].tile = tile;
+          rotate = (hit + 1) % kChromaWays;
+        }
+        ways[hit].last_use = now;
+        taken.insert(tile);
+      }
+    }
+  }
+  return misses;
+}
 
 // =============================================================================
 // Buffers
@@ -204,6 +303,7 @@ struct Pair {
   uint32_t line = 0;
   uint32_t xpair = 0;
   ChanCoord pix[2][kChannels];
+  bool drain_before = false;  // testbench only, waits for the unit to drain
 };
 
 Bits pair_bits(const Pair& pair) {
@@ -364,7 +464,40 @@ class Walker {
   bool mid_band() const { return !pending_.empty() && !pending_.front().last_of_band; }
 
  private:
+  void fill_chroma_band() {
+    uint32_t index = 0;
+    for (const ChromaGroup& group : chroma_band_groups(settings_.bands, int(band_))) {
+      for (int step = 0; step < kChromaGroupPairs; ++step) {
+        Pair pair;
+        pair.band = band_;
+        pair.line = (index / 8) % 4;
+        pair.xpair = uint32_t(group.place * kChromaPlacePairs) + index;
+        pair.pix_valid = 3;
+        pair.drain_before = step == 0;
+        for (int pix = 0; pix < 2; ++pix) {
+          for (int chan = 0; chan < kChannels; ++chan) {
+            ChromaTile tile = chroma_tile(group.tile[chan]);
+            ChanCoord& coord = pair.pix[pix][chan];
+            coord.u = int32_t(std::floor((4.0 * tile.tx + 1.2 + 0.3 * pix) * 256.0));
+            coord.v = int32_t(std::floor((4.0 * tile.ty + 1.2) * 256.0));
+            coord.fade = uint32_t(between(0, 256));
+          }
+        }
+        pending_.push_back(pair);
+        index += 1;
+      }
+    }
+    pending_.back().last_of_band = true;
+    if (first_) pending_.front().frame_start = true;
+    first_ = false;
+    band_ += 1;
+  }
+
   void fill_band() {
+    if (settings_.chroma_rows) {
+      fill_chroma_band();
+      return;
+    }
     int blocks = settings_.width / 16;
     std::vector<bool> block_invalid(size_t(blocks) * kChannels);
     for (auto&& flag : block_invalid) flag = chance(settings_.invalid_rate);
@@ -529,6 +662,17 @@ int main(int argc, char** argv) {
     settings.same_set = true;
     settings.large_buffer = true;
     settings.invalid_rate = 0.0;
+  } else if (test == "chroma") {
+    // Rows read again by a trailing channel one to three bands later
+    settings.chroma_rows = true;
+    settings.group_drain = true;
+    settings.large_buffer = true;
+    settings.bands = 24;
+    settings.pairs = uint64_t(settings.bands) * (1 + kChromaFillers) * kChromaGroupPairs;
+    settings.buffer_change_rate = 0.0;
+    settings.error_rate = 0.0;
+    settings.abandon_rate = 0.0;
+    settings.invalid_rate = 0.0;
   } else if (test == "window") {
     // Scattered footprints make many misses, and a slow read holds the
     // frontier back
@@ -658,7 +802,12 @@ int main(int argc, char** argv) {
         }
       }
     }
-    top->walk_tag_valid = have_pair;
+    // A tile group waits until the previous one has left and its fills are
+    // back. The unit keeps the request of the group's last pair until the next
+    // pair closes its runs, so that one stays.
+    bool group_hold = settings.group_drain && have_pair && pair.drain_before &&
+                      (expected.size() > 1 || !memory.empty());
+    top->walk_tag_valid = have_pair && !group_hold;
     if (have_pair) to_port(top->walk_tag_pair, pair_bits(pair));
 
     top->regs_tag_buf_changed = change_pulse;
@@ -962,6 +1111,21 @@ int main(int argc, char** argv) {
          std::to_string(splits_expected));
   }
   if (requests_popped == 0 || misses_seen == 0) fail("no traffic");
+  if (settings.chroma_rows) {
+    uint64_t expected_misses = chroma_expected_misses(settings.bands, 0);
+    uint64_t band_only_misses = chroma_expected_misses(settings.bands, 1);
+    uint64_t rotation_misses = chroma_expected_misses(settings.bands, 2);
+    uint64_t unique_tiles = chroma_unique_tiles(settings.bands);
+    std::printf("tag chroma: %" PRIu64 " misses, %" PRIu64 " expected, %" PRIu64
+                " unique tiles, %" PRIu64 " by band only, %" PRIu64 " without ages\n",
+                misses_seen, expected_misses, unique_tiles, band_only_misses, rotation_misses);
+    if (expected_misses != unique_tiles) fail("chroma model refetches under the stated order");
+    if (rotation_misses <= expected_misses) fail("chroma pattern does not tell the victim orders apart");
+    if (misses_seen != expected_misses) {
+      fail("chroma misses " + std::to_string(misses_seen) + ", expected " +
+           std::to_string(expected_misses));
+    }
+  }
 
   std::printf("tag %s seed %" PRIu64 ": %" PRIu64 " cycles, %" PRIu64 " pairs, %" PRIu64
               " requests, %" PRIu64 " misses, %" PRIu64 " error fills, %" PRIu64
