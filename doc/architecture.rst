@@ -219,7 +219,7 @@ no pair to the tag unit.
 
 The tag store is split into four banks by the tile class (tile x + 2 tile y)
 mod 4. Each bank owns CACHE_LINES / 4 slots in 8-way sets and checks one tag
-per clock. Line valid, fill pending, reference counts and the next-band mark
+per clock. Line valid, fill pending, reference counts and the last-use stamp
 are flops, so a reset clears them at once. The mapper works one pair ahead and
 writes a release into the request of a lane's last pair. Misses are numbered
 per eye when their way is allocated, and every request records the newest
@@ -228,24 +228,77 @@ bitmap, and a frontier advances over them in order. The filter pops a request
 only once the frontier has passed its number.
 
 A bank queues the lookups of each request and reads a set's eight tags from
-one RAM row in parallel, deciding hit or miss in the next cycle. The tag
-written by an allocation is forwarded to a lookup that read the same set in
-that cycle, and each reference count is written once per cycle with the
-lookup's increment and every release's decrement merged. Both rules come from
-counterexamples of the tag pipeline model. A count saturates the lookup at 63
-references, so the lookup waits. At most 1,024 misses (fewer in caches below
-1,024 lines) lie between the frontier and the newest miss, and a lookup that
-would allocate beyond that window waits.
-
-A fill that completes with an error is written as border color, and its line
-is marked invalid as it completes, so later lookups miss while the requests
-already queued still read it.
+one word of its tag RAM, deciding hit or miss in the next cycle. Each
+reference count is written once per cycle with the lookup's increment and
+every release's decrement merged, a rule that comes from a counterexample of
+the tag pipeline model. A count saturates the lookup at 63 references, so the
+lookup waits. At most 1,024 misses (fewer in caches below 1,024 lines) lie
+between the frontier and the newest miss, and a lookup that would allocate
+beyond that window waits.
 
 The first pair of a frame waits until the previous frame's lookups and miss
 addresses have left the banks. It then latches the buffer descriptor and,
-when the frame took a new buffer, clears every line valid flag. Lines with references or fills pending keep them,
-so they are not reallocated until released and filled. Tags hold tile
-coordinates only, so no generation number can wrap.
+when the frame took a new buffer, clears every line valid flag. Lines with
+references or fills pending keep them, so they are not reallocated until
+released and filled. Tags hold tile coordinates only, so no generation number
+can wrap.
+
+4.1 Replacement
+---------------
+
+The unit counts bands in a 5-bit band sequence. It advances after every
+request that ends a band, including the empty marker of a band cut short, and
+it is neither reset nor restarted at a frame start. Every lookup that hits or
+allocates a line writes the sequence value of its request into that line's
+last-use stamp. A miss chooses its way among the free ways of the set, which
+are those with no reference and no fill pending, in the order below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Ways taken
+   * - 1
+     - Free ways that are not valid
+   * - 2
+     - Free valid ways whose last use is the most bands ago, the age being
+       (sequence - stamp) mod 32
+   * - 3
+     - Among several ways of equal rank, the first at or after the way that
+       follows the bank's last allocation
+
+A line read by the leading channel of the chromatic spread is read again by
+another channel in every band until the trailing channel has passed it, so
+its stamp stays young, and the lines whose last reader has passed are taken
+first. A referenced or pending way is never taken, so a miss waits only while
+every way of its set is referenced or pending, as before. The stamp cannot
+tell apart two lines last used in the same band, and a line unused for 32
+bands looks new again. Both cost at most a refetch.
+
+A frame start changes no stamp. When the frame takes a new buffer every valid
+flag is cleared, so the old buffer's lines go first once their references and
+fills have cleared. The lines of an abandoned band keep their stamps and age
+like any other, and its empty marker advances the sequence. A fill that
+completes with an error is written as border color, and its line is marked
+invalid as it completes, so later lookups miss, the requests already queued
+still read it, and it is the first victim once they have released it.
+
+4.2 Tag RAM
+-----------
+
+The tag RAM of a bank is a one-port RAM (``bat_ram_1rw``) of one word per set
+holding the eight tags. An allocation writes the whole updated word into a
+row buffer, which always holds the newest word of its set, and stage 1 takes
+the buffer's word instead of the RAM's when the sets match. The buffer is
+written to the RAM in any cycle without a lookup read. The RAM is therefore
+read or written in a cycle, never both. A lookup read waits for one cycle
+only when an allocation to another set finds the buffer not yet written, and
+that cycle writes the buffer. An allocation to the buffered set merges into
+the buffer, and it leaves the buffer marked unwritten even in a cycle that
+writes the earlier word. The RAM output is valid in the cycle after the read
+only, so stage 1 keeps a copy while its lookup waits. No lookup is read while
+another waits in stage 1. The port choice of a cycle depends on that cycle's
+hit and victim decision, the same path that already gated the lookup issue.
 
 5. Reorder Buffer
 =================

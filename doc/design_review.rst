@@ -13,7 +13,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan (rows R), and a second time later from the same
 material (rows S1 to S4). Row S5 was found while the units were integrated,
 and rows P1 and P2 are counterexamples of the tag pipeline model described in
-the protocol model document. Each row is a failing case worked through the
+the protocol model document. Rows T1 to T6 come from a review of the tag
+bank's replacement order and one-port tag RAM before they were built. Each row is a failing case worked through the
 plan, with its fix and the test or run that covers it. The runs are named as
 in ``dv/tests.list``. A run that fails is listed in the README's known
 issues.
@@ -188,5 +189,57 @@ issues.
        again and issues a second miss.
      - critical
      - The tag written by an allocation is forwarded to the lookup that read
-       its set in the same cycle.
+       its set in the same cycle. The one-port tag RAM replaced this forward
+       with the row buffer of row T3.
      - tag_small_same_set
+   * - T1
+     - A stamp of band and place in the line (eighths) was proposed. A line
+       whose next reader is a little to the right in the next band, across
+       an eighth boundary, ranks older than a dead line and is read again.
+     - minor
+     - The stamp holds the band sequence only, so lines last used in one
+       band tie and the rotation decides. The band-and-place stamp measured
+       1.070 on perf_overfetch_s8 against 1.054 for the band-only stamp.
+     - perf_overfetch_s8, tag_small_chroma
+   * - T2
+     - A 3-bit band sequence makes a dead line last used 8 bands ago rank as
+       the youngest, which matters at small widths and across frames of one
+       buffer.
+     - minor
+     - The sequence is 5 bits, so the rank wraps after 32 bands. A line can
+       still look new after 32 bands, which costs at most one refetch and is
+       stated in the microarchitecture.
+     - perf_overfetch_ramp, top_w1280 runs; the wrap itself is not tested
+   * - T3
+     - A lookup read from the RAM while another waits in stage 1 can hold a
+       stale row after the row buffer moves to another set, and its
+       allocation then writes an old tag back, so a later lookup hits the
+       wrong tile.
+     - critical
+     - A lookup is issued only when stage 1 moves on, which is asserted, and
+       stage 1 keeps its own copy of the RAM output while it waits.
+     - a_no_issue_in_stall and a_stage_tags in bat_tag_bank_chk in every tag
+       run; a_watch_tag in the tag bank proof
+   * - T4
+     - The port choice of a cycle depends on that cycle's miss and victim, a
+       path from the RAM output through the tag compare to the RAM controls.
+     - minor
+     - The choice is combinational, the same path that already gated the
+       lookup issue. Its timing at the default size has not been measured.
+     - not covered, timing of the full-size bank not run
+   * - T5
+     - The row buffer is written in a cycle in which the lookup in stage 1
+       allocates into the same set and merges. If the written flag were set,
+       the merged tag would never reach the RAM.
+     - critical
+     - An allocation leaves the buffer marked unwritten even in a cycle that
+       writes it, and the checker counts such cycles.
+     - a_stage_tags and the written-and-merged count of bat_tag_bank_chk in
+       tag_small_same_set and tag_small_miss_stall; a_watch_tag in the proof
+   * - T6
+     - If the pending flag of an allocation moved to a later stage, the next
+       lookup of the set could take the same way again.
+     - major
+     - The line state update was not pipelined, so pending is still set in
+       the allocation's own cycle.
+     - a_alloc_free_line in bat_tag_bank_chk and the tag bank proof

@@ -89,8 +89,9 @@ minutes, depending on the load of the machine.
 ------------
 
 The bank proof follows one freely chosen line with a seven-bit shadow of its
-reference count and a copy of its pending flag. The properties are listed
-below.
+reference count, a copy of its pending flag and the tile last allocated to
+it. With two sets the tag RAM's row buffer moves between sets, so the proof
+covers its write-back and forwarding. The properties are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -123,6 +124,13 @@ below.
      - A line is pending from its allocation until a fill names it, and at no
        other time
      - ``a_pending_update``
+   * - ``a_watch_tag``
+     - A lookup in stage 1 sees the valid line's tag as last allocated,
+       through the one-port tag RAM and the row buffer
+     - ``a_stage_tags``
+   * - ``a_watch_valid_known``
+     - A valid line has been allocated since reset
+     - ``a_alloc_sets_state``
 
 The environment assumes that a release returns a reference that the line
 holds, counting every release lane that names the line in that cycle, and that

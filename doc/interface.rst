@@ -1201,6 +1201,40 @@ line read the border color, and no later lookup hits it, so the tile is read
 again when it is next needed. A mesh beat with an error response makes its
 vertices invalid, counts in MESH_ERRORS and sets MESH_ERROR.
 
+10.1 Cache Replacement
+----------------------
+
+Each eye caches CACHE_LINES tiles in four banks, bank (tile x + 2 tile y)
+mod 4, of 8-way sets. With S sets per bank (S = CACHE_LINES / 32), a tile
+goes to set (tile x / 4 mod S) XOR (tile y mod S with its log2(S) bits
+reversed). A line that holds a reference (a queued request still reads it) or
+waits for its fill is never replaced. A lookup that misses in a set with no
+other line free waits until a line is released or filled.
+
+The engine counts bands in a 5-bit sequence that advances at the end of
+every band, including a band cut short by an abandonment or a vsync, and
+runs on across frames. Every lookup that hits or allocates a line records
+that value as the line's last use. A miss takes a free line in the order
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Line taken
+   * - 1
+     - A free line that holds no valid tile
+   * - 2
+     - The free line whose last use is the most bands ago, counted modulo 32
+   * - 3
+     - Among lines of equal rank, the first way at or after the one following
+       the bank's last allocation
+
+A frame start replaces no line, and when the frame takes a new buffer every
+line of both eyes stops being valid and ranks first once its references and
+fill have cleared. The lines of an abandoned band keep their last use. A line
+whose fill completed with an error stops being valid at once.
+
 11. Errors and Mode Changes
 ===========================
 

@@ -29,10 +29,12 @@ The pipeline model (``model/bat_tag_pipe.m``) follows one tag bank clock by
 clock. Stage 1 reads the set from the tag and count RAM, and stage 2 compares,
 allocates and writes back. The RAM returns the old word when a write and a
 read of the same set meet in one cycle. In each cycle a new lookup may be
-queued, the filter may release the oldest reference held, and a fill may
-complete. Valid and pending are reset flops and are seen at once. The only
-stalls are the ones the architecture states: a lookup waits when no way is
-free or when the count is at its maximum, and it then reads the set again.
+queued, the filter may release the oldest reference held, a fill may
+complete, and a band may end. Valid and pending are reset flops and are seen
+at once. Each way keeps the bands since its last use, saturating at 1, and a
+miss takes a free invalid way first, then a free way of the largest age. The
+only stalls are the ones the architecture states: a lookup waits when no way
+is free or when the count is at its maximum, and it then reads the set again.
 
 2. Sizes
 ========
@@ -66,6 +68,9 @@ The table below gives the sizes used in both models.
    * - Lookup queue at the bank
      - none, one lookup at a time
      - 2 entries
+   * - Bands since last use
+     - not modelled
+     - 0 or 1
 
 Ways, tiles and trackers are declared as scalarsets, so rumur reduces states
 that differ only by a permutation of them.
@@ -97,6 +102,9 @@ models.
    Variant 1 merges both into one count write per cycle, but stage 2 still
    uses the set as read in stage 1. Variant 2 merges the writes and bypasses
    the stage 1 read, so stage 2 works on the current counts and tags.
+7. Only variant 2, the built one, takes its victim by age and can end a
+   band. Variants 0 and 1 take the first free way, as before, so that their
+   counterexamples stay those of the count update.
 
 4. Not Modelled
 ===============
@@ -105,8 +113,12 @@ The models leave out the parts below.
 
 * The mapper's footprint split for large steps. Each request holds at most
   one tile per lane, which the split guarantees.
-* The preference for lines not needed by the next band. Any free way may be
-  allocated, which covers every choice the preference can make.
+* The message model allocates any free way, which covers every choice the
+  victim order can make. The stamp's wrap after 32 bands is not modelled.
+* The tag RAM's row buffer. With one set the buffer always matches the
+  lookup's set, so the model would not reach its write-back. The buffer is
+  checked by the tag bank proof (``a_watch_tag``) at two sets and by the
+  stage-1 tag check of ``bat_tag_bank_chk`` in every tag run.
 * More than one set or bank, lanes of different channels sharing one lookup,
   and the fixed order between banks when misses are numbered in one cycle.
 * The absolute miss number and its wrap, which are replaced by the window
@@ -146,6 +158,12 @@ The models check the invariants below in every reachable state.
    * - A queued stamp never runs ahead of the miss counter
      - yes
      - not modelled
+   * - A miss takes a free invalid way, else the free way of the largest age
+     - not modelled
+     - yes, in the clock rule
+   * - A miss waits only while no way of its set is free
+     - not modelled
+     - yes, in the clock rule
    * - No deadlock
      - yes, with and without stops
      - not applicable, the clock rule is always enabled

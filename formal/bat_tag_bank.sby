@@ -1,25 +1,30 @@
 [tasks]
 prove
 bmc
+tag
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 20
+tag: mode bmc
+tag: depth 16
 timeout 180
 
 [engines]
 prove: abc pdr
 bmc: smtbmc yices
+tag: abc bmc3
 
 [script]
-read_slang --top bat_tag_bank -G SLOTS=16 -G JOB_DEPTH=2 -G RESULT_DEPTH=2 -G MISS_DEPTH=2 bat_pkg.sv bat_tag_pkg.sv bat_ram_1r1w.sv bat_fifo.sv bat_tag_bank.sv bat_tag_bank_formal.sv
+~tag: read_slang --top bat_tag_bank -G SLOTS=16 -G JOB_DEPTH=2 -G RESULT_DEPTH=2 -G MISS_DEPTH=2 bat_pkg.sv bat_tag_pkg.sv bat_ram_1rw.sv bat_fifo.sv bat_tag_bank.sv bat_tag_bank_formal.sv
+tag: read_slang -D BAT_WATCH_TAG --top bat_tag_bank -G SLOTS=16 -G JOB_DEPTH=2 -G RESULT_DEPTH=2 -G MISS_DEPTH=2 bat_pkg.sv bat_tag_pkg.sv bat_ram_1rw.sv bat_fifo.sv bat_tag_bank.sv bat_tag_bank_formal.sv
 prep -top bat_tag_bank
 
 [files]
 rtl/bat_pkg.sv
 rtl/bat_tag_pkg.sv
-rtl/bat_ram_1r1w.sv
+rtl/bat_ram_1rw.sv
 rtl/bat_fifo.sv
 rtl/bat_tag_bank.sv
 formal/bat_tag_bank_formal.sv

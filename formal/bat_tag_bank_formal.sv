@@ -10,18 +10,22 @@ module bat_tag_bank_formal
     localparam int LOCAL_W = $clog2(SLOTS),
     localparam int WAY_W   = $clog2(TAG_WAYS)
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        alloc,
-    input logic                                        lookup_take,
-    input logic             [  WAY_W-1:0]              victim_way,
-    input logic             [LOCAL_W-1:0]              local_slot_s1,
-    input logic             [        1:0]              refs,
-    input bat_tag_release_t                            release_lanes,
-    input logic                                        fill_valid,
-    input logic             [LOCAL_W-1:0]              fill_slot,
-    input logic             [  SLOTS-1:0]              line_pending_q,
-    input logic             [  SLOTS-1:0][COUNT_W-1:0] line_count_q
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         alloc,
+    input logic                                         lookup_take,
+    input logic             [   WAY_W-1:0]              victim_way,
+    input logic             [ LOCAL_W-1:0]              local_slot_s1,
+    input logic             [         1:0]              refs,
+    input bat_tag_release_t                             release_lanes,
+    input logic                                         fill_valid,
+    input logic             [ LOCAL_W-1:0]              fill_slot,
+    input logic             [   SLOTS-1:0]              line_pending_q,
+    input logic             [   SLOTS-1:0][COUNT_W-1:0] line_count_q,
+    input logic             [   SLOTS-1:0]              line_valid_q,
+    input logic                                         valid_s1,
+    input bat_tag_lookup_t                              lookup_s1,
+    input bat_tile_t        [TAG_WAYS-1:0]              tag_row_s1
 );
 
   localparam int WIDE_W = COUNT_W + 1;
@@ -147,6 +151,37 @@ module bat_tag_bank_formal
     a_watch_pending : assert (!checks_on || line_pending_q[watch_slot] == watch_pending_q);
   end
 
+  // ===========================================================================
+  // Watched line's tag through the one-port RAM and the row buffer
+  // ===========================================================================
+  // PDR does not close this property within the time limit, so it is checked
+  // by a bounded task of its own.
+`ifdef BAT_WATCH_TAG
+  logic watch_known_q;
+  bat_tile_t watch_tile_q;
+
+  always_ff @(posedge clk) begin
+    if (!checks_on) begin
+      watch_known_q <= 1'b0;
+    end else if (alloc && local_slot_s1 == watch_slot) begin
+      watch_known_q <= 1'b1;
+      watch_tile_q  <= lookup_s1.tile;
+    end
+  end
+
+  always_comb begin
+    a_watch_tag :
+    assert (!checks_on || !valid_s1 || !watch_known_q || !line_valid_q[watch_slot]
+                          || local_slot_s1[LOCAL_W-1:WAY_W] != watch_slot[LOCAL_W-1:WAY_W]
+                          || tag_row_s1[watch_slot[WAY_W-1:0]] == watch_tile_q);
+  end
+
+  always_comb begin
+    a_watch_valid_known : assert (!checks_on || !line_valid_q[watch_slot] || watch_known_q);
+  end
+
+`endif
+
 endmodule
 
 bind bat_tag_bank bat_tag_bank_formal #(
@@ -163,5 +198,9 @@ bind bat_tag_bank bat_tag_bank_formal #(
     .fill_valid    (fill_valid),
     .fill_slot     (fill_slot),
     .line_pending_q(line_pending_q),
-    .line_count_q  (line_count_q)
+    .line_count_q  (line_count_q),
+    .line_valid_q  (line_valid_q),
+    .valid_s1      (valid_s1),
+    .lookup_s1     (lookup_s1),
+    .tag_row_s1    (tag_row_s1)
 );

@@ -11,6 +11,7 @@ const
   INQ     : 2;      -- lookups queued at the bank
   HELD    : 3;      -- references held by queued requests and open runs
   REF_MAX : 3;
+  AGE_MAX : 1;      -- bands since last use, saturating
   -- Count update variants:
   -- 0 as written, lookup and release each write the count they read
   -- 1 one merged count write per cycle, stage 2 still uses its stage 1 read
@@ -21,12 +22,14 @@ type
   way_t   : 0..WAYS-1;
   tile_t  : 0..TILES-1;
   ref_t   : 0..REF_MAX;
+  age_t   : 0..AGE_MAX;
 
   line_t : record
     tag     : tile_t;
     valid   : boolean;
     pending : boolean;
     refs    : ref_t;
+    age     : age_t;
   end;
 
   set_t : array[way_t] of line_t;
@@ -77,12 +80,15 @@ end;
 -- One clock
 -- =============================================================================
 -- Inputs per cycle: a new lookup (TILES for none), the oldest held
--- reference released by the filter, and a fill completing (WAYS for none).
-ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS do
+-- reference released by the filter, a fill completing (WAYS for none), and
+-- the end of a band, which ages every line. Ages only steer the victim in
+-- variant 2, so the other variants keep their counterexamples.
+ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS; band_end : boolean do
   rule "clock"
     (arrive = TILES | inq_count < INQ)
     & (!release | held_count > 0)
     & (fill = WAYS | lines[fill].pending)
+    & (VARIANT = 2 | !band_end)
   ==>
   var before : set_t;
       view   : set_t;
@@ -111,17 +117,32 @@ ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS do
           chosen := w;
         endif;
       endfor;
+      -- Victim order: a free invalid way, else the free way used longest ago
       if !hit then
         for w : way_t do
-          if !free & view[w].refs = 0 & !view[w].pending then
-            free := true;
-            chosen := w;
+          if view[w].refs = 0 & !view[w].pending then
+            if !free then
+              free := true;
+              chosen := w;
+            elsif VARIANT = 2 & view[chosen].valid
+                & (!view[w].valid | view[w].age > view[chosen].age) then
+              chosen := w;
+            endif;
           endif;
         endfor;
+        if free & VARIANT = 2 then
+          for w : way_t do
+            if before[w].refs = 0 & !before[w].pending & before[chosen].valid
+                & (!before[w].valid | before[w].age > before[chosen].age) then
+              error "a miss passed over an older or invalid free way";
+            endif;
+          endfor;
+        endif;
       endif;
 
       if hit & view[chosen].refs < REF_MAX & held_count < HELD then
         lines[chosen].refs := view[chosen].refs + 1;
+        lines[chosen].age := 0;
         wrote := true;
       elsif !hit & free & held_count < HELD then
         if before[chosen].refs != 0 | before[chosen].pending then
@@ -131,8 +152,16 @@ ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS do
         lines[chosen].valid := false;
         lines[chosen].pending := true;
         lines[chosen].refs := 1;
+        lines[chosen].age := 0;
         wrote := true;
       else
+        if !hit & held_count < HELD & VARIANT = 2 then
+          for w : way_t do
+            if before[w].refs = 0 & !before[w].pending then
+              error "a miss waited with a free way in its set";
+            endif;
+          endfor;
+        endif;
         -- Stated stall: the lookup waits and reads the set again
         advance := false;
         stage2.view := before;
@@ -167,6 +196,14 @@ ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS do
     if fill != WAYS then
       lines[fill].pending := false;
       lines[fill].valid := true;
+    endif;
+
+    if band_end then
+      for w : way_t do
+        if lines[w].age < AGE_MAX then
+          lines[w].age := lines[w].age + 1;
+        endif;
+      endfor;
     endif;
 
     -- Pipeline advance
@@ -210,6 +247,7 @@ begin
     lines[w].valid := false;
     lines[w].pending := false;
     lines[w].refs := 0;
+    lines[w].age := 0;
   endfor;
   undefine inq;
   inq_count := 0;

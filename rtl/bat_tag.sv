@@ -142,16 +142,13 @@ module bat_tag
 
   // Band sequence for line stamps. It runs on across frames and counts the
   // marker of an abandoned band like any band end.
-  logic [STAMP_BAND_W-1:0] band_seq_q;
-  logic [STAMP_W-1:0] stamp;
-
-  assign stamp = {band_seq_q, mapped.head.xpair[XPAIR_W-2-:STAMP_X_W]};
+  logic [STAMP_W-1:0] band_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_seq_q <= '0;
     end else if (accept_mapped && mapped.head.last_of_band) begin
-      band_seq_q <= band_seq_q + STAMP_BAND_W'(1);
+      band_seq_q <= band_seq_q + STAMP_W'(1);
     end
   end
 
@@ -168,7 +165,7 @@ module bat_tag
       new_blue = new_run[2*TAG_BANKS+bank];
       equal = mapped.chan_equal[bank];
 
-      jobs[bank].stamp = stamp;
+      jobs[bank].stamp = band_seq_q;
       jobs[bank].lookup[0].valid = new_red;
       jobs[bank].lookup[0].tile = mapped.lane_tile[bank];
       jobs[bank].lookup[0].chan_mask = {new_blue && equal[1], new_green && equal[0], new_red};

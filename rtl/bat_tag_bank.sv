@@ -91,6 +91,7 @@ module bat_tag_bank
   logic [JOB_LOOKUPS-1:0] pick;
   logic [JOB_LOOKUPS-1:0] later;
   logic issue;
+  logic row_flush;
   logic issue_last;
   bat_tag_lookup_t issue_lookup;
   logic [SET_W-1:0] issue_set;
@@ -121,7 +122,7 @@ module bat_tag_bank
     return tile.tx[2+:SET_W] ^ row_spread;
   endfunction
 
-  assign issue        = job_head_valid && accept_s1;
+  assign issue        = job_head_valid && accept_s1 && !row_flush;
   assign issue_last   = (later == '0);
   assign job_head_pop = issue && issue_last;
   assign issue_set    = set_of(issue_lookup.tile);
@@ -145,7 +146,6 @@ module bat_tag_bank
   logic done_s1;
   bat_tile_t [WAYS-1:0] tag_row_s1;
   logic [TAG_ROW_W-1:0] tag_ram_row;
-  logic tag_write;
   bat_tile_t [WAYS-1:0] tag_write_row;
 
   assign accept_s1 = !valid_s1 || done_s1;
@@ -167,32 +167,76 @@ module bat_tag_bank
     end
   end
 
-  bat_ram_1r1w #(
-      .DEPTH (SETS),
-      .WIDTH (TAG_ROW_W),
-      .MASK_W(1)
+  // ===========================================================================
+  // Tag RAM and row buffer
+  // ===========================================================================
+  // The tag RAM has one port. An allocation writes its whole set row into the
+  // row buffer, which always holds the newest row of its set and is forwarded
+  // to stage 1. The buffer is written to the RAM in a cycle without a lookup
+  // read, and a lookup issue waits for one cycle only when an allocation to
+  // another set finds the buffer not yet written.
+  logic row_valid_q;
+  logic row_written_q;
+  logic [SET_W-1:0] row_set_q;
+  bat_tile_t [WAYS-1:0] row_tags_q;
+  logic row_write;
+  logic ram_fresh_q;
+  bat_tile_t [WAYS-1:0] ram_hold_q;
+  bat_tile_t [WAYS-1:0] ram_row_s1;
+
+  assign row_write = row_valid_q && !row_written_q && !issue;
+  assign row_flush = alloc && row_valid_q && !row_written_q && (row_set_q != set_s1);
+
+  bat_ram_1rw #(
+      .DEPTH(SETS),
+      .WIDTH(TAG_ROW_W)
   ) u_tag_ram (
       .clk    (clk),
-      .wr_en  (tag_write),
-      .wr_addr(set_s1),
-      .wr_mask(1'b1),
-      .wr_data(tag_write_row),
-      .rd_en  (issue),
-      .rd_addr(issue_set),
+      .en     (issue || row_write),
+      .wr_en  (row_write),
+      .addr   (row_write ? row_set_q : issue_set),
+      .wr_data(row_tags_q),
       .rd_data(tag_ram_row)
   );
 
-  // The lookup issued with an allocation read its set in the cycle of the write
-  logic forward_valid_q;
-  logic [SET_W-1:0] forward_set_q;
-  logic [WAY_W-1:0] forward_way_q;
-  bat_tile_t forward_tile_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q   <= 1'b0;
+      row_written_q <= 1'b1;
+    end else if (alloc) begin
+      row_valid_q   <= 1'b1;
+      row_written_q <= 1'b0;
+    end else if (row_write) begin
+      row_written_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      row_set_q  <= set_s1;
+      row_tags_q <= tag_write_row;
+    end
+  end
+
+  // The RAM output is good in the cycle after the read only, so a lookup
+  // waiting in stage 1 keeps its own copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_fresh_q <= 1'b0;
+    end else begin
+      ram_fresh_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_fresh_q) begin
+      ram_hold_q <= tag_ram_row;
+    end
+  end
 
   always_comb begin
-    tag_row_s1 = tag_ram_row;
-    if (forward_valid_q && forward_set_q == set_s1) begin
-      tag_row_s1[forward_way_q] = forward_tile_q;
-    end
+    ram_row_s1 = ram_fresh_q ? tag_ram_row : ram_hold_q;
+    tag_row_s1 = (row_valid_q && row_set_q == set_s1) ? row_tags_q : ram_row_s1;
   end
 
   // ===========================================================================
@@ -296,7 +340,6 @@ module bat_tag_bank
   assign way_s1 = hit ? hit_way : victim_way;
   assign local_slot_s1 = {set_s1, way_s1};
   assign slot_s1 = SLOT_W'(BANK * SLOTS) + SLOT_W'(local_slot_s1);
-  assign tag_write = alloc;
 
   // The row in stage 1 is current, so the whole row is written back
   always_comb begin
@@ -309,23 +352,6 @@ module bat_tag_bank
       rotate_q <= '0;
     end else if (alloc) begin
       rotate_q <= victim_way + WAY_W'(1);
-    end
-  end
-
-  // The forward is kept with the lookup it serves, which can wait in stage 1
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forward_valid_q <= 1'b0;
-    end else if (issue) begin
-      forward_valid_q <= alloc;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue && alloc) begin
-      forward_set_q  <= set_s1;
-      forward_way_q  <= victim_way;
-      forward_tile_q <= lookup_s1.tile;
     end
   end
 

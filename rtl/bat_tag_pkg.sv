@@ -17,10 +17,8 @@ package bat_tag_pkg;
   localparam int JOB_LOOKUPS = NUM_CHANNELS;
   localparam int CHAN_PAIRS = 3;  // channel pairs 01, 02, 12
   localparam int TEXELS = 4;  // footprint texels 00, 10, 01, 11
-  // Last-use stamp kept per line: band sequence and an eighth of the line
-  localparam int STAMP_BAND_W = 3;
-  localparam int STAMP_X_W = 3;
-  localparam int STAMP_W = STAMP_BAND_W + STAMP_X_W;
+  // Band sequence kept per line as its last use, wraps after 32 bands
+  localparam int STAMP_W = 5;
 
   // ===========================================================================
   // Records

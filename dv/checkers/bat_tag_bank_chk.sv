@@ -10,30 +10,41 @@ module bat_tag_bank_chk
     localparam int LOCAL_W = $clog2(SLOTS),
     localparam int WAY_W   = $clog2(TAG_WAYS)
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           job_valid,
-    input logic                                           job_ready,
-    input logic                                           result_valid,
-    input logic                                           result_ready,
-    input bat_tag_result_t                                result,
-    input logic                                           miss_valid,
-    input logic                                           miss_ready,
-    input bat_tag_bank_miss_t                             miss,
-    input logic                                           valid_s1,
-    input logic               [TAG_WAYS-1:0]              hit_vector,
-    input logic                                           hit,
-    input logic                                           alloc,
-    input logic                                           lookup_take,
-    input logic               [   WAY_W-1:0]              victim_way,
-    input logic               [ LOCAL_W-1:0]              local_slot_s1,
-    input logic               [         1:0]              refs,
-    input bat_tag_release_t                               release_lanes,
-    input logic                                           fill_valid,
-    input logic               [ LOCAL_W-1:0]              fill_slot,
-    input logic               [   SLOTS-1:0]              line_valid_q,
-    input logic               [   SLOTS-1:0]              line_pending_q,
-    input logic               [   SLOTS-1:0][COUNT_W-1:0] line_count_q
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                job_valid,
+    input logic                                                job_ready,
+    input logic                                                result_valid,
+    input logic                                                result_ready,
+    input bat_tag_result_t                                     result,
+    input logic                                                miss_valid,
+    input logic                                                miss_ready,
+    input bat_tag_bank_miss_t                                  miss,
+    input logic                                                valid_s1,
+    input logic               [     TAG_WAYS-1:0]              hit_vector,
+    input logic                                                hit,
+    input logic                                                alloc,
+    input logic                                                lookup_take,
+    input logic               [        WAY_W-1:0]              victim_way,
+    input logic               [      LOCAL_W-1:0]              local_slot_s1,
+    input logic               [              1:0]              refs,
+    input bat_tag_release_t                                    release_lanes,
+    input logic                                                fill_valid,
+    input logic               [      LOCAL_W-1:0]              fill_slot,
+    input logic               [        SLOTS-1:0]              line_valid_q,
+    input logic               [        SLOTS-1:0]              line_pending_q,
+    input logic               [        SLOTS-1:0][COUNT_W-1:0] line_count_q,
+    input logic               [        SLOTS-1:0][STAMP_W-1:0] line_stamp_q,
+    input logic               [      STAMP_W-1:0]              stamp_s1,
+    input bat_tag_lookup_t                                     lookup_s1,
+    input bat_tile_t          [     TAG_WAYS-1:0]              tag_row_s1,
+    input logic                                                issue,
+    input logic                                                row_write,
+    input logic                                                row_flush,
+    input logic                                                done_s1,
+    input logic                                                row_valid_q,
+    input logic                                                row_written_q,
+    input logic               [LOCAL_W-WAY_W-1:0]              row_set_q
 );
 
   // Properties read the ports directly, as the simulator does not always
@@ -95,6 +106,77 @@ module bat_tag_bank_chk
 
   a_take_refs :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> refs != '0);
+
+  // Victim order: an invalid free way first, else a free way used longest ago
+  logic [TAG_WAYS-1:0] way_free;
+  logic [TAG_WAYS-1:0] way_invalid;
+  logic [TAG_WAYS-1:0][STAMP_W-1:0] way_age;
+  logic victim_order_ok;
+
+  always_comb begin
+    logic [LOCAL_W-1:0] chosen;
+    chosen = victim_of(local_slot_s1, victim_way);
+    victim_order_ok = 1'b1;
+    for (int way = 0; way < TAG_WAYS; way++) begin
+      logic [LOCAL_W-1:0] line;
+      line = victim_of(local_slot_s1, WAY_W'(way));
+      way_free[way] = (line_count_q[line] == '0) && !line_pending_q[line];
+      way_invalid[way] = !line_valid_q[line];
+      way_age[way] = stamp_s1 - line_stamp_q[line];
+    end
+    for (int way = 0; way < TAG_WAYS; way++) begin
+      if (way_free[way] && way_invalid[way] && line_valid_q[chosen]) begin
+        victim_order_ok = 1'b0;
+      end
+      if (way_free[way] && !way_invalid[way] && line_valid_q[chosen]
+          && way_age[way] > (stamp_s1 - line_stamp_q[chosen])) begin
+        victim_order_ok = 1'b0;
+      end
+    end
+  end
+
+  a_victim_order :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> victim_order_ok);
+
+  // ===========================================================================
+  // Tag RAM port
+  // ===========================================================================
+  // The RAM is read or written in a cycle, never both. A row left in the
+  // buffer is written in the cycle an allocation to another set replaces it.
+  a_tag_port_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue && row_write));
+
+  // No lookup is read while another waits in stage 1, so a held row cannot
+  // miss a buffer write
+  a_no_issue_in_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !done_s1 |-> !issue);
+
+  a_row_flush_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) row_flush |-> row_write && !issue);
+
+  // Every valid way seen in stage 1 holds the tile last allocated to it
+  bat_tile_t [SLOTS-1:0] shadow_tile_q;
+  logic stage_tags_ok;
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      shadow_tile_q[local_slot_s1] <= lookup_s1.tile;
+    end
+  end
+
+  always_comb begin
+    stage_tags_ok = 1'b1;
+    for (int way = 0; way < TAG_WAYS; way++) begin
+      logic [LOCAL_W-1:0] line;
+      line = victim_of(local_slot_s1, WAY_W'(way));
+      if (line_valid_q[line] && tag_row_s1[way] != shadow_tile_q[line]) begin
+        stage_tags_ok = 1'b0;
+      end
+    end
+  end
+
+  a_stage_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> stage_tags_ok);
 
   // ===========================================================================
   // Releases and fills
@@ -205,6 +287,8 @@ module bat_tag_bank_chk
   // ===========================================================================
   int unsigned take_with_release;
   int unsigned allocs_back_to_back;
+  int unsigned row_flushes;
+  int unsigned write_with_merge;
   logic alloc_last;
   logic [LOCAL_W-WAY_W-1:0] alloc_set_last;
 
@@ -213,12 +297,20 @@ module bat_tag_bank_chk
       alloc_last <= 1'b0;
       take_with_release <= 0;
       allocs_back_to_back <= 0;
+      row_flushes <= 0;
+      write_with_merge <= 0;
     end else begin
       if (lookup_take && drops_on(release_lanes, local_slot_s1) != '0) begin
         take_with_release <= take_with_release + 1;
       end
       if (alloc && alloc_last && alloc_set_last == local_slot_s1[LOCAL_W-1:WAY_W]) begin
         allocs_back_to_back <= allocs_back_to_back + 1;
+      end
+      if (row_flush) begin
+        row_flushes <= row_flushes + 1;
+      end
+      if (row_write && alloc && row_set_q == local_slot_s1[LOCAL_W-1:WAY_W]) begin
+        write_with_merge <= write_with_merge + 1;
       end
       alloc_last <= alloc;
       alloc_set_last <= local_slot_s1[LOCAL_W-1:WAY_W];
@@ -228,6 +320,9 @@ module bat_tag_bank_chk
   final begin
     $display("%m: lookup and release on one line %0d times, allocations in one set %0d times",
              take_with_release, allocs_back_to_back);
+    $display(
+        "%m: row buffer written ahead of an allocation %0d times, written and merged %0d times",
+        row_flushes, write_with_merge);
   end
 
 endmodule

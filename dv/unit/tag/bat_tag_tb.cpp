@@ -154,11 +154,11 @@ struct Settings {
 // Every tile sits in class 3 and set 4 of the 256-line build. In band b red,
 // green and blue first read the row tiles b + 2, b + 1 and b, so a row tile is
 // read in three bands running. Three filler tiles, each read once by every
-// channel, follow at three later places of the line.
+// channel, follow further along the line.
 constexpr int kChromaFillers = 3;
 constexpr int kChromaGroupPairs = 6;
 constexpr int kChromaWays = 8;
-constexpr int kChromaPlacePairs = 256;  // xpair step between places
+constexpr int kChromaPlacePairs = 256;  // xpair step between groups
 
 struct ChromaTile {
   uint32_t tx = 0;
@@ -169,8 +169,7 @@ ChromaTile chroma_tile(int index) {
   return {uint32_t(1 + 32 * (index % 12)), uint32_t(1 + 8 * (index / 12))};
 }
 
-// Tile indices of one band: per place, the red, green and blue tile of the
-// first group and the filler of the second
+// Red, green and blue tile of one group of pairs
 struct ChromaGroup {
   int place = 0;
   int tile[kChannels] = {};
@@ -188,13 +187,13 @@ std::vector<ChromaGroup> chroma_band_groups(int bands, int band) {
 
 uint64_t chroma_unique_tiles(int bands) { return uint64_t(bands) * (1 + kChromaFillers) + 2; }
 
-// Misses of the pattern in the one 8-way set. Invalid ways go first. Then,
-// by order, the free way last used longest ago goes first, timed by band and
-// place (0), by band only (1), or not at all (2). Ties go to the first way
+// Misses of the pattern in the one 8-way set. Invalid ways go first. Then
+// the free way whose last use is the most bands ago goes first (by_age), or
+// any free way (not by_age). Ties go to the first way
 // from the one after the last allocation. Every group starts drained but for
 // the last request of the group before, so only that group's tiles and those
 // of the running job can hold a reference or a fill.
-uint64_t chroma_expected_misses(int bands, int order) {
+uint64_t chroma_expected_misses(int bands, bool by_age) {
   struct Way {
     bool valid = false;
     int tile = 0;
@@ -209,7 +208,6 @@ uint64_t chroma_expected_misses(int bands, int order) {
       std::set<int> taken = before;
       before.clear();
       for (int tile : group.tile) before.insert(tile);
-      int now = order == 0 ? band * 8 + group.place : band;
       std::set<int> looked;
       for (int tile : group.tile) {
         if (looked.count(tile)) continue;
@@ -225,7 +223,7 @@ uint64_t chroma_expected_misses(int bands, int order) {
           for (int step = 0; step < kChromaWays; ++step) {
             int way = (rotate + step) % kChromaWays;
             if (ways[way].valid && taken.count(ways[way].tile)) continue;
-            int rank = !ways[way].valid ? 1 << 20 : (order < 2 ? now - ways[way].last_use : 0);
+            int rank = !ways[way].valid ? 1 << 20 : (by_age ? band - ways[way].last_use : 0);
             if (rank > best_rank) {
               best = way;
               best_rank = rank;
@@ -237,7 +235,7 @@ uint64_t chroma_expected_misses(int bands, int order) {
           ways[hit].tile = tile;
           rotate = (hit + 1) % kChromaWays;
         }
-        ways[hit].last_use = now;
+        ways[hit].last_use = band;
         taken.insert(tile);
       }
     }
@@ -1112,13 +1110,12 @@ int main(int argc, char** argv) {
   }
   if (requests_popped == 0 || misses_seen == 0) fail("no traffic");
   if (settings.chroma_rows) {
-    uint64_t expected_misses = chroma_expected_misses(settings.bands, 0);
-    uint64_t band_only_misses = chroma_expected_misses(settings.bands, 1);
-    uint64_t rotation_misses = chroma_expected_misses(settings.bands, 2);
+    uint64_t expected_misses = chroma_expected_misses(settings.bands, true);
+    uint64_t rotation_misses = chroma_expected_misses(settings.bands, false);
     uint64_t unique_tiles = chroma_unique_tiles(settings.bands);
     std::printf("tag chroma: %" PRIu64 " misses, %" PRIu64 " expected, %" PRIu64
-                " unique tiles, %" PRIu64 " by band only, %" PRIu64 " without ages\n",
-                misses_seen, expected_misses, unique_tiles, band_only_misses, rotation_misses);
+                " unique tiles, %" PRIu64 " without ages\n",
+                misses_seen, expected_misses, unique_tiles, rotation_misses);
     if (expected_misses != unique_tiles) fail("chroma model refetches under the stated order");
     if (rotation_misses <= expected_misses) fail("chroma pattern does not tell the victim orders apart");
     if (misses_seen != expected_misses) {
