@@ -50,13 +50,14 @@ module bat_tag_bank
   end
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
 
   // ===========================================================================
   // Line state
   // ===========================================================================
   logic [SLOTS-1:0] line_valid_q;
   logic [SLOTS-1:0] line_pending_q;
-  logic [SLOTS-1:0] line_mark_q;
+  stamp_t [SLOTS-1:0] line_stamp_q;
   count_t [SLOTS-1:0] line_count_q;
 
   // ===========================================================================
@@ -90,6 +91,7 @@ module bat_tag_bank
   logic [JOB_LOOKUPS-1:0] pick;
   logic [JOB_LOOKUPS-1:0] later;
   logic issue;
+  logic row_flush;
   logic issue_last;
   bat_tag_lookup_t issue_lookup;
   logic [SET_W-1:0] issue_set;
@@ -120,7 +122,7 @@ module bat_tag_bank
     return tile.tx[2+:SET_W] ^ row_spread;
   endfunction
 
-  assign issue        = job_head_valid && accept_s1;
+  assign issue        = job_head_valid && accept_s1 && !row_flush;
   assign issue_last   = (later == '0);
   assign job_head_pop = issue && issue_last;
   assign issue_set    = set_of(issue_lookup.tile);
@@ -138,13 +140,12 @@ module bat_tag_bank
   // ===========================================================================
   logic valid_s1;
   logic last_s1;
-  logic mark_s1;
+  stamp_t stamp_s1;
   bat_tag_lookup_t lookup_s1;
   logic [SET_W-1:0] set_s1;
   logic done_s1;
   bat_tile_t [WAYS-1:0] tag_row_s1;
   logic [TAG_ROW_W-1:0] tag_ram_row;
-  logic tag_write;
   bat_tile_t [WAYS-1:0] tag_write_row;
 
   assign accept_s1 = !valid_s1 || done_s1;
@@ -160,38 +161,82 @@ module bat_tag_bank
   always_ff @(posedge clk) begin
     if (issue) begin
       last_s1   <= issue_last;
-      mark_s1   <= job_head.mark;
+      stamp_s1 <= job_head.stamp;
       lookup_s1 <= issue_lookup;
       set_s1    <= issue_set;
     end
   end
 
-  bat_ram_1r1w #(
-      .DEPTH (SETS),
-      .WIDTH (TAG_ROW_W),
-      .MASK_W(1)
+  // ===========================================================================
+  // Tag RAM and row buffer
+  // ===========================================================================
+  // The tag RAM has one port. An allocation writes its whole set row into the
+  // row buffer, which always holds the newest row of its set and is forwarded
+  // to stage 1. The buffer is written to the RAM in a cycle without a lookup
+  // read, and a lookup issue waits for one cycle only when an allocation to
+  // another set finds the buffer not yet written.
+  logic row_valid_q;
+  logic row_written_q;
+  logic [SET_W-1:0] row_set_q;
+  bat_tile_t [WAYS-1:0] row_tags_q;
+  logic row_write;
+  logic ram_fresh_q;
+  bat_tile_t [WAYS-1:0] ram_hold_q;
+  bat_tile_t [WAYS-1:0] ram_row_s1;
+
+  assign row_write = row_valid_q && !row_written_q && !issue;
+  assign row_flush = alloc && row_valid_q && !row_written_q && (row_set_q != set_s1);
+
+  bat_ram_1rw #(
+      .DEPTH(SETS),
+      .WIDTH(TAG_ROW_W)
   ) u_tag_ram (
       .clk    (clk),
-      .wr_en  (tag_write),
-      .wr_addr(set_s1),
-      .wr_mask(1'b1),
-      .wr_data(tag_write_row),
-      .rd_en  (issue),
-      .rd_addr(issue_set),
+      .en     (issue || row_write),
+      .wr_en  (row_write),
+      .addr   (row_write ? row_set_q : issue_set),
+      .wr_data(row_tags_q),
       .rd_data(tag_ram_row)
   );
 
-  // The lookup issued with an allocation read its set in the cycle of the write
-  logic forward_valid_q;
-  logic [SET_W-1:0] forward_set_q;
-  logic [WAY_W-1:0] forward_way_q;
-  bat_tile_t forward_tile_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q   <= 1'b0;
+      row_written_q <= 1'b1;
+    end else if (alloc) begin
+      row_valid_q   <= 1'b1;
+      row_written_q <= 1'b0;
+    end else if (row_write) begin
+      row_written_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      row_set_q  <= set_s1;
+      row_tags_q <= tag_write_row;
+    end
+  end
+
+  // The RAM output is good in the cycle after the read only, so a lookup
+  // waiting in stage 1 keeps its own copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_fresh_q <= 1'b0;
+    end else begin
+      ram_fresh_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_fresh_q) begin
+      ram_hold_q <= tag_ram_row;
+    end
+  end
 
   always_comb begin
-    tag_row_s1 = tag_ram_row;
-    if (forward_valid_q && forward_set_q == set_s1) begin
-      tag_row_s1[forward_way_q] = forward_tile_q;
-    end
+    ram_row_s1 = ram_fresh_q ? tag_ram_row : ram_hold_q;
+    tag_row_s1 = (row_valid_q && row_set_q == set_s1) ? row_tags_q : ram_row_s1;
   end
 
   // ===========================================================================
@@ -199,11 +244,13 @@ module bat_tag_bank
   // ===========================================================================
   logic [WAYS-1:0] set_valid;
   logic [WAYS-1:0] set_pending;
-  logic [WAYS-1:0] set_mark;
+  stamp_t [WAYS-1:0] set_age;
+  stamp_t oldest_age;
+  logic [WAYS-1:0] invalid_free;
+  logic [WAYS-1:0] oldest_free;
   count_t [WAYS-1:0] set_count;
   logic [WAYS-1:0] hit_vector;
   logic [WAYS-1:0] free_vector;
-  logic [WAYS-1:0] spare_vector;
   logic [WAYS-1:0] victim_pool;
   logic [WAY_W-1:0] rotate_q;
   logic [WAY_W-1:0] hit_way;
@@ -222,13 +269,26 @@ module bat_tag_bank
     for (int way = 0; way < WAYS; way++) begin
       set_valid[way]   = line_valid_q[{set_s1, WAY_W'(way)}];
       set_pending[way] = line_pending_q[{set_s1, WAY_W'(way)}];
-      set_mark[way]    = line_mark_q[{set_s1, WAY_W'(way)}];
+      set_age[way]     = stamp_s1 - line_stamp_q[{set_s1, WAY_W'(way)}];
       set_count[way]   = line_count_q[{set_s1, WAY_W'(way)}];
       hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);
       free_vector[way] = (set_count[way] == '0) && !set_pending[way];
     end
-    spare_vector = free_vector & (~set_valid | ~set_mark);
-    victim_pool  = (spare_vector != '0) ? spare_vector : free_vector;
+    invalid_free = free_vector & ~set_valid;
+  end
+
+  // Oldest last use among the free valid ways
+  always_comb begin
+    oldest_age = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (free_vector[way] && set_valid[way] && set_age[way] > oldest_age) begin
+        oldest_age = set_age[way];
+      end
+    end
+    for (int way = 0; way < WAYS; way++) begin
+      oldest_free[way] = free_vector[way] && set_valid[way] && (set_age[way] == oldest_age);
+    end
+    victim_pool = (invalid_free != '0) ? invalid_free : oldest_free;
   end
 
   // Victim search starts at the way after the last allocation
@@ -280,7 +340,6 @@ module bat_tag_bank
   assign way_s1 = hit ? hit_way : victim_way;
   assign local_slot_s1 = {set_s1, way_s1};
   assign slot_s1 = SLOT_W'(BANK * SLOTS) + SLOT_W'(local_slot_s1);
-  assign tag_write = alloc;
 
   // The row in stage 1 is current, so the whole row is written back
   always_comb begin
@@ -293,23 +352,6 @@ module bat_tag_bank
       rotate_q <= '0;
     end else if (alloc) begin
       rotate_q <= victim_way + WAY_W'(1);
-    end
-  end
-
-  // The forward is kept with the lookup it serves, which can wait in stage 1
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forward_valid_q <= 1'b0;
-    end else if (issue) begin
-      forward_valid_q <= alloc;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue && alloc) begin
-      forward_set_q  <= set_s1;
-      forward_way_q  <= victim_way;
-      forward_tile_q <= lookup_s1.tile;
     end
   end
 
@@ -470,10 +512,11 @@ module bat_tag_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_mark_q <= '0;
+      for (int line = 0; line < SLOTS; line++) begin
+        line_stamp_q[line] <= '0;
+      end
     end else if (lookup_take) begin
-      // A lookup from the next band's upper rows clears the mark
-      line_mark_q[local_slot_s1] <= mark_s1;
+      line_stamp_q[local_slot_s1] <= stamp_s1;
     end
   end
 
