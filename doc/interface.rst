@@ -204,9 +204,12 @@ memory system must be reset together with the engine, as AXI requires.
 No port accepts a transfer while the logic behind it is in reset. Until the
 synchronized reset is released ``axi_arvalid``, ``axi_rready``,
 ``vid0_tvalid``, ``vid1_tvalid`` and ``irq`` are low, and ``apb_pready`` is
-low. An APB access that starts while the synchronized reset is still asserted,
-including one in the first cycle after ``rst_n`` rises, is held with wait
-states and completes normally once the reset is released. Pulses on
+low. ``axi_rready`` is driven by a register and rises one cycle after the
+synchronized reset is released, on the fourth rising edge of ``clk`` after
+``rst_n`` rises. It then stays high until the next reset. An APB access that
+starts while the synchronized reset is still asserted, including one in the
+first cycle after ``rst_n`` rises, is held with wait states and completes
+normally once the reset is released. Pulses on
 ``disp_vsync`` and ``disp_line_start`` during reset are ignored.
 
 After reset the cache state is cleared before the first lookup is accepted.
@@ -1203,9 +1206,9 @@ ARSIZE is always 64 bytes and ARBURST is INCR. No burst crosses a 4 KB
 boundary. At most OUTSTANDING reads are in flight, and ARID is the tracker
 entry number modulo 256, so with OUTSTANDING of 512 two reads can share an ID
 and their data returns in issue order, as AXI requires. ``axi_rready`` is
-high whenever the engine is out of reset. Data of different IDs may
-interleave beat by beat. A returning beat never delays the issue of a read,
-so a read can be issued in every cycle while a tracker entry is free.
+high from the first cycle after reset release (section 4). Data of different
+IDs may interleave beat by beat. A returning beat never delays the issue of a
+read, so a read can be issued in every cycle while a tracker entry is free.
 
 Mesh reads take priority over texel reads, and the two eyes alternate among
 texel reads. The order of reads is otherwise free. A tile is read again only
@@ -1219,6 +1222,40 @@ records FIRST_ERR_ADDR if none is recorded. Requests already waiting for that
 line read the border color, and no later lookup hits it, so the tile is read
 again when it is next needed. A mesh beat with an error response makes its
 vertices invalid, counts in MESH_ERRORS and sets MESH_ERROR.
+
+10.1 Cache Replacement
+----------------------
+
+Each eye caches CACHE_LINES tiles in four banks, bank (tile x + 2 tile y)
+mod 4, of 8-way sets. With S sets per bank (S = CACHE_LINES / 32), a tile
+goes to set (tile x / 4 mod S) XOR (tile y mod S with its log2(S) bits
+reversed). A line that holds a reference (a queued request still reads it) or
+waits for its fill is never replaced. A lookup that misses in a set with no
+other line free waits until a line is released or filled.
+
+The engine counts bands in a 5-bit sequence that advances at the end of
+every band, including a band cut short by an abandonment or a vsync, and
+runs on across frames. Every lookup that hits or allocates a line records
+that value as the line's last use. A miss takes a free line in the order
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Line taken
+   * - 1
+     - A free line that holds no valid tile
+   * - 2
+     - The free line whose last use is the most bands ago, counted modulo 32
+   * - 3
+     - Among lines of equal rank, the first way at or after the one following
+       the bank's last allocation
+
+A frame start replaces no line, and when the frame takes a new buffer every
+line of both eyes stops being valid and ranks first once its references and
+fill have cleared. The lines of an abandoned band keep their last use. A line
+whose fill completed with an error stops being valid at once.
 
 11. Errors and Mode Changes
 ===========================

@@ -17,7 +17,8 @@ package bat_tag_pkg;
   localparam int JOB_LOOKUPS = NUM_CHANNELS;
   localparam int CHAN_PAIRS = 3;  // channel pairs 01, 02, 12
   localparam int TEXELS = 4;  // footprint texels 00, 10, 01, 11
-  localparam int BOTTOM_LINE = BAND_LINES - 1;
+  // Band sequence kept per line as its last use, wraps after 32 bands
+  localparam int STAMP_W = 5;
 
   // ===========================================================================
   // Records
@@ -56,7 +57,7 @@ package bat_tag_pkg;
   } bat_tag_lookup_t;
 
   typedef struct packed {
-    logic                              mark;    // bottom row of a band
+    logic [STAMP_W-1:0]                stamp;
     bat_tag_lookup_t [JOB_LOOKUPS-1:0] lookup;
   } bat_tag_job_t;
 
