@@ -282,6 +282,76 @@ BandCorners band_corners(const Frame& frame, int band) {
 }
 
 // =============================================================================
+// WALK_IDLE reference
+// =============================================================================
+// The event follows the bench's own band bookkeeping, one cycle behind the
+// cycle it describes because the walker registers it. A claimed band from
+// which no pair has left must count when no pair is offered, since the pair
+// credits hold at most 16 pairs in flight and a band has at least 32. With no
+// band open and none left to claim the event must stay low.
+struct IdleCheck {
+  bool enabled = false;
+  bool have_previous = false;
+  bool previous_must = false;
+  bool previous_may = false;
+  uint64_t claims_before = 0;
+  uint64_t claims_now = 0;
+  uint64_t bands_sent = 0;
+  bool band_started = false;
+  int frame_claims = 0;
+  uint64_t must_cycles = 0;
+  uint64_t checked_cycles = 0;
+
+  void clear() {
+    have_previous = false;
+    claims_before = 0;
+    claims_now = 0;
+    bands_sent = 0;
+    band_started = false;
+    frame_claims = 0;
+  }
+
+  void observe(bool frame_running, int frame_bands) {
+    if (!enabled) return;
+    bool idle = top->walk_idle;
+    if (have_previous) {
+      ++checked_cycles;
+      if (previous_must && !idle) fail("WALK_IDLE low while a claimed band waits for its first pair");
+      if (!previous_may && idle) fail("WALK_IDLE high with no band open or left to claim");
+    }
+
+    // Claims and frame starts of this cycle
+    claims_before = claims_now;
+    if (top->seq_frame_start) frame_claims = 0;
+    if (top->rob_band_start) {
+      ++claims_now;
+      ++frame_claims;
+    }
+
+    bool offered = top->pair_valid;
+    uint64_t open_before = claims_before - bands_sent;
+    uint64_t open_now = claims_now - bands_sent;
+    uint64_t unstarted = open_before - ((band_started && open_before != 0) ? 1 : 0);
+    bool bands_left = frame_running && frame_claims < frame_bands;
+    previous_must = !offered && unstarted != 0;
+    previous_may = !offered && (open_now != 0 || bands_left);
+    if (previous_must) ++must_cycles;
+    have_previous = true;
+
+    // Pairs leaving this cycle
+    if (offered && top->pair_ready && !top->pair_empty) {
+      band_started = true;
+      if (top->pair_last_of_band) {
+        ++bands_sent;
+        band_started = false;
+      }
+    }
+  }
+};
+
+IdleCheck idle_check;
+
+// =============================================================================
 // Harness models
 // =============================================================================
 struct Burst {
@@ -383,6 +453,7 @@ struct Bench {
   double slice_rate = 1.0;
 
   void clear_models() {
+    idle_check.clear();
     buf_free = {true, true};
     buf_band = {-1, -1};
     free_pending = {false, false};
@@ -602,6 +673,7 @@ struct Bench {
     }
     if (top->pair_valid && top->pair_ready) on_pair();
     if (top->walk_idle) ++stats.idle_pulses;
+    idle_check.observe(frame != nullptr && frame->run, frame != nullptr ? frame->bands() : 0);
   }
 
   void on_claim(int band) {
@@ -921,6 +993,7 @@ int main(int argc, char** argv) {
   top = std::make_unique<Vtb>();
 
   Bench bench;
+  idle_check.enabled = options.mode == Mode::kRandom || options.mode == Mode::kThroughput;
   if (options.mode == Mode::kThroughput) {
     bench.vx_latency = 32;
   } else {
@@ -1000,6 +1073,12 @@ int main(int argc, char** argv) {
                 (unsigned long long)stats.band_gaps, (unsigned long long)stats.band_gap_max);
   }
   if (stats.pairs == 0) fail("no pairs checked");
+  if (idle_check.enabled) {
+    std::printf("walk: WALK_IDLE checked on %llu cycles, %llu of them with a band waiting\n",
+                (unsigned long long)idle_check.checked_cycles,
+                (unsigned long long)idle_check.must_cycles);
+    if (idle_check.must_cycles == 0) fail("no cycle with a claimed band waiting for its first pair");
+  }
   if (options.mode == Mode::kThroughput && stats.throughput_bands == 0) fail("no band timed");
   if (options.mode == Mode::kThroughput && stats.band_gap_max != 0) {
     fail("gap between bands with free buffers");
