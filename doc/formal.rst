@@ -26,28 +26,39 @@ is not explored. Where a wrapper follows one freely chosen line, entry, miss or
 push, the choice is held in a flop without reset, which the solver sets once.
 A proof holds for every such choice.
 
-Two kinds of result are reported. A proof marked proved holds for every
-reachable state. A bounded result holds for every trace up to the stated
-number of cycles from reset and says nothing beyond it.
+Every task states how far its result reaches. A result marked unbounded
+holds for every reachable state, found either by pdr or by k-induction of the
+stated depth. A bounded result holds for every trace up to the stated number
+of cycles from reset and says nothing beyond it. A cover task shows that the
+environment reaches a named situation within the stated number of steps, so
+that the assertions checked along the way are not vacuous.
+
+Two rows of the mutation table are proved equivalent to the product by
+miters of their own, which ``make mutants`` and ``make equiv`` run. The
+Mutation Table document describes them in its section 3.
 
 2. Running
 ==========
 
 ``make formal`` runs every task listed in ``formal/proofs.list`` from the
 repository root. Task ``<proof>_<task>`` writes its work folder and log under
-``build/formal/``. The target prints one line per task and the summary line
-``formal: N passed, N failed``, and it fails unless every task returns PASS.
-A time-out, an error or an undecided result counts as a failure. Each task
-stops at its time limit, which is 180 seconds for the tag bank, 120 seconds
-for the tracker proof and 60 seconds for the others, so a run ends within nine
-minutes even when every task runs out of time.
+``build/formal/``. The target prints one line per task with its status, its
+time and its reach (unbounded, bounded with its depth, or cover with its
+depth), read from the task's options, and then the summary line
+``formal: N passed, N failed``. It fails unless every task returns PASS. A
+time-out, an error or an undecided result counts as a failure. Each task
+stops at its time limit, which is 180 seconds for the tag bank and the
+shared-ID tracker proof, 120 seconds for the other tracker proof and the
+shared-ID bounded check, and 60 seconds for the others, so a run ends within
+15 minutes even when every task runs out of time.
 
 3. Results
 ==========
 
-The table below lists every task with its size, engine and result, as
-measured by ``make formal``. A complete run took between 40 seconds and three
-minutes, depending on the load of the machine.
+The table below lists every task with its size, engine, reach and result, as
+measured by ``make formal``. A complete run took 4 minutes 5 seconds, of
+which the shared-ID proof took 71 seconds, on a machine shared with other jobs
+at a load average of about 30 on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -55,32 +66,57 @@ minutes, depending on the load of the machine.
    * - Task
      - Unit and size
      - Engine
+     - Reach
      - Result
    * - ``bat_tag_bank_prove``
      - ``bat_tag_bank``, SLOTS 16 (2 sets of 8 ways), job, result and miss
        queues 2 deep
      - abc pdr
+     - Unbounded
      - Proved
    * - ``bat_tag_frontier_prove``
      - ``bat_tag_frontier``, WINDOW 16
-     - smtbmc yices, k-induction of depth 4
+     - smtbmc yices
+     - Unbounded, k-induction of depth 4
      - Proved
    * - ``bat_axi_tracker_prove``
-     - ``bat_axi_tracker``, OUTSTANDING 4, ENTRY_W 1, BEAT_CNT_W 2
+     - ``bat_axi_tracker``, OUTSTANDING 4, ENTRY_W 1, BEAT_CNT_W 2, one
+       entry per ID
      - abc pdr
+     - Unbounded
      - Proved
    * - ``bat_axi_tracker_bmc``
-     - ``bat_axi_tracker``, OUTSTANDING 8, ENTRY_W 2
+     - ``bat_axi_tracker``, OUTSTANDING 8, ENTRY_W 2, one entry per ID
      - abc bmc3
-     - Bounded, 14 cycles
+     - 14 cycles
+     - No failure within the bound
+   * - ``bat_axi_tracker_shared``
+     - ``bat_axi_tracker``, OUTSTANDING 4, AXI_ID_W 1 (two entries per ID),
+       ENTRY_W 1, BEAT_CNT_W 2
+     - abc pdr
+     - Unbounded
+     - Proved
+   * - ``bat_axi_tracker_shared_bmc``
+     - ``bat_axi_tracker``, OUTSTANDING 8, AXI_ID_W 2 (two entries per ID),
+       ENTRY_W 2
+     - abc bmc3
+     - 14 cycles
+     - No failure within the bound
+   * - ``bat_axi_tracker_shared_cover``
+     - As ``bat_axi_tracker_shared``
+     - smtbmc yices
+     - Cover within 12 steps
+     - Reached
    * - ``bat_fifo_flops_prove``
      - ``bat_fifo``, DEPTH 4, WIDTH 2, flop storage
      - abc pdr
+     - Unbounded
      - Proved
    * - ``bat_fifo_ram_bmc``
      - ``bat_fifo``, DEPTH 17, WIDTH 1, RAM storage with prefetch
      - abc bmc3
-     - Bounded, 14 cycles
+     - 14 cycles
+     - No failure within the bound
 
 4. Properties
 =============
@@ -168,9 +204,10 @@ checker asserts these as ``a_alloc_count_range``, ``a_alloc_in_window`` and
 4.3 Read tracker
 ----------------
 
-The tracker proof keeps a map of reads on the bus and a map of held entries.
-It also follows one freely chosen entry with the record written at its
-allocation and a count of its beats. The properties are listed below.
+The tracker proof keeps the reads on the bus per AXI ID in issue order, and a
+map of held entries. It also follows one freely chosen entry with the record
+written at its allocation and a count of its beats. The properties are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -191,6 +228,11 @@ allocation and a count of its beats. The properties are listed below.
    * - ``a_ready_while_free``
      - Allocation is ready while any entry is free, so no entry leaks
      - ``a_ready_while_free``
+   * - ``a_beat_to_oldest``
+     - A returning beat is looked up in the entry of the oldest read still
+       on the bus with its ID, so two reads sharing an ID return their data
+       in issue order
+     - ``a_beat_to_oldest``
    * - ``a_watch_held``
      - A returning beat lands in a held entry
      - ``a_beat_busy_entry``
@@ -202,8 +244,21 @@ allocation and a count of its beats. The properties are listed below.
      - ``a_beat_number``
 
 The environment assumes that a read is issued only while ``alloc_ready`` is
-set, and that a beat carries the ID of a read still on the bus. The last beat
-ends that read.
+set, and that a beat carries the ID of a read still on the bus and belongs to
+the oldest such read, as AXI returns the data of one ID in order. The last
+beat ends that read. The ID of an entry is its low index bits, as at the
+port. The checker counterparts are concurrent assertions in
+``bat_axi_tracker_chk``, which the ``axi_rd`` runs check at 512, 256 and 64
+entries in Verilator.
+
+The shared-ID tasks read the tracker with ``formal/bat_axi_tracker_id_pkg.sv``
+in place of ``bat_pkg``. It declares only AXI_ID_W, set to 1 for 4 entries
+and to 2 for 8 entries, so two entries share every ID and the tracker
+elaborates its head-bit branch as it does at 512 entries. The cover task
+``bat_axi_tracker_shared_cover`` reaches a beat that returns while two reads
+of its ID are on the bus, which shows that the order check is not vacuous.
+A fault planted in a copy of the tracker (the head bit loaded with the wrong
+half at issue) makes ``bat_axi_tracker_shared`` fail.
 
 4.4 FIFO
 --------
@@ -248,12 +303,16 @@ points below are not covered by the proofs and rest on simulation alone.
    rather than produced by ``bat_tag``.
 2. The frontier proof uses a 16-miss window in place of 1,024. The frontier
    logic is the same, but the completion map has 2 words instead of 128.
-3. The tracker proofs stay at or below 256 entries, where the AXI ID is the
-   entry number. The shared-ID branch, in which two entries share an ID and a
-   head bit keeps their order, only elaborates at 512 entries and is not
-   proved. Same-ID order is therefore checked by simulation only.
-4. The proved tracker size of 4 entries and the bounded size of 8 both use
-   the flop free list. The RAM free list used at 64 entries and more is the
+3. Same-ID order is proved with 4 entries sharing 2 IDs and checked for
+   14 cycles with 8 entries sharing 4 IDs, where the product has 512 entries
+   sharing 256 IDs. The head-bit and order-count logic per ID is the same,
+   but the reduced tasks replace ``bat_pkg`` by a one-constant package, so a
+   change of the ID width in ``bat_pkg`` is not seen by them. At 8 entries
+   pdr did not finish within 400 seconds, and a bound of 20 cycles did not
+   finish within 120 seconds. The per-ID decode over 256 IDs is checked in
+   simulation only.
+4. The proved tracker size of 4 entries and the bounded size of 8, with
+   unique or shared IDs, all use the flop free list. The RAM free list used at 64 entries and more is the
    RAM branch of ``bat_fifo``, which has only a bounded result.
 5. The FIFO RAM branch is checked for 14 cycles at DEPTH 17. The bound is
    shorter than the 17 pushes needed to fill it, so the full-FIFO behaviour

@@ -19,6 +19,7 @@ module bat_axi_tracker_formal
     input logic                  beat_valid_s1,
     input logic [  AXI_ID_W-1:0] beat_id_s1,
     input logic                  beat_last_s1,
+    input logic [   INDEX_W-1:0] lookup_index_s1,
     input logic                  beat_valid_s2,
     input logic [   ENTRY_W-1:0] beat_entry_s2,
     input logic [BEAT_CNT_W-1:0] beat_number_s2,
@@ -47,22 +48,45 @@ module bat_axi_tracker_formal
   // Environment
   // ===========================================================================
   // Reads are issued only when an entry is ready. A beat carries the ID of a
-  // read still in flight on the bus, and the last beat ends that read.
-  // The proof sizes keep one entry per ID, so the ID names the entry
-  logic [OUTSTANDING-1:0] on_bus_q;
-  logic [INDEX_W-1:0] beat_index_s1;
+  // read still on the bus and belongs to the oldest such read, as AXI orders
+  // the data of one ID, and the last beat ends that read. The ID of an entry
+  // is its low index bits, so at most two reads share an ID.
+  localparam int ID_COUNT = 1 << AXI_ID_W;
+  localparam int IDS_USED = (OUTSTANDING < ID_COUNT) ? OUTSTANDING : ID_COUNT;
+  localparam int USED_W = (IDS_USED > 1) ? $clog2(IDS_USED) : 1;
 
-  assign beat_index_s1 = INDEX_W'(beat_id_s1);
+  logic [IDS_USED-1:0][1:0] reads_q;
+  logic [IDS_USED-1:0][INDEX_W-1:0] oldest_q;
+  logic [IDS_USED-1:0][INDEX_W-1:0] newest_q;
+  logic [USED_W-1:0] beat_slot_s1;
+  logic [USED_W-1:0] alloc_slot;
+  logic [INDEX_W-1:0] beat_index_s1;
+  logic beat_end_s1;
+
+  assign beat_slot_s1 = USED_W'(beat_id_s1);
+  assign alloc_slot = USED_W'(alloc_index);
+  assign beat_index_s1 = oldest_q[beat_slot_s1];
+  assign beat_end_s1 = beat_valid_s1 && beat_last_s1;
 
   always_ff @(posedge clk) begin
     if (!checks_on) begin
-      on_bus_q <= '0;
+      reads_q <= '0;
     end else begin
-      if (beat_valid_s1 && beat_last_s1) begin
-        on_bus_q[beat_index_s1] <= 1'b0;
-      end
-      if (alloc_en) begin
-        on_bus_q[alloc_index] <= 1'b1;
+      for (int slot = 0; slot < IDS_USED; slot++) begin
+        logic ends;
+        logic starts;
+        ends   = beat_end_s1 && beat_slot_s1 == USED_W'(slot);
+        starts = alloc_en && alloc_slot == USED_W'(slot);
+        if (ends) begin
+          oldest_q[slot] <= newest_q[slot];
+        end
+        if (starts && (reads_q[slot] == 2'd0 || (reads_q[slot] == 2'd1 && ends))) begin
+          oldest_q[slot] <= alloc_index;
+        end
+        if (starts) begin
+          newest_q[slot] <= alloc_index;
+        end
+        reads_q[slot] <= reads_q[slot] + 2'(starts) - 2'(ends);
       end
     end
   end
@@ -72,11 +96,24 @@ module bat_axi_tracker_formal
   end
 
   always_comb begin
-    assume (!checks_on || !beat_valid_s1 || beat_id_s1 < AXI_ID_W'(OUTSTANDING));
+    assume (!checks_on || !beat_valid_s1 || int'(beat_id_s1) < IDS_USED);
   end
 
   always_comb begin
-    assume (!checks_on || !beat_valid_s1 || on_bus_q[beat_index_s1]);
+    assume (!checks_on || !beat_valid_s1 || reads_q[beat_slot_s1] != 2'd0);
+  end
+
+  // ===========================================================================
+  // Return order per ID
+  // ===========================================================================
+  always_comb begin
+    a_beat_to_oldest : assert (!checks_on || !beat_valid_s1 || lookup_index_s1 == beat_index_s1);
+  end
+
+  // Shows that the environment lets two reads of one ID be in flight when a
+  // beat returns, so the order check above is not vacuous
+  always_comb begin
+    c_beat_with_two_reads : cover (checks_on && beat_valid_s1 && reads_q[beat_slot_s1] == 2'd2);
   end
 
   // ===========================================================================
@@ -171,6 +208,7 @@ bind bat_axi_tracker bat_axi_tracker_formal #(
     .beat_valid_s1  (beat_valid_s1),
     .beat_id_s1     (beat_id_s1),
     .beat_last_s1   (beat_last_s1),
+    .lookup_index_s1(lookup_index_s1),
     .beat_valid_s2  (beat_valid_s2),
     .beat_entry_s2  (beat_entry_s2),
     .beat_number_s2 (beat_number_s2),

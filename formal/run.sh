@@ -17,6 +17,44 @@ passed=0
 failed=0
 failed_runs=()
 
+# Value of an [options] key for one task, a task prefix taking precedence
+option() {
+  awk -v task="$2" -v key="$3" '
+    /^\[/ { in_options = ($0 == "[options]"); next }
+    in_options {
+      line = $0
+      prefix = ""
+      if (match(line, /^[A-Za-z0-9_]+:/)) {
+        prefix = substr(line, 1, RLENGTH - 1)
+        line = substr(line, RLENGTH + 1)
+      }
+      split(line, field, " ")
+      if (field[1] == key && prefix == task) { tasked = field[2] }
+      if (field[1] == key && prefix == "") { common = field[2] }
+    }
+    END { print (tasked != "") ? tasked : common }' "$1"
+}
+
+# What a pass establishes, from the task's mode and depth (sby default 20)
+reach() {
+  local mode depth engine
+  mode=$(option "formal/$1" "$2" mode)
+  depth=$(option "formal/$1" "$2" depth)
+  engine=$(grep -A3 '^\[engines\]' "formal/$1" | grep -E "^($2: )?(smtbmc|abc)" | head -n 1)
+  case "$mode" in
+    prove)
+      if [[ "$engine" == *smtbmc* ]]; then
+        echo "unbounded, k-induction depth ${depth:-20}"
+      else
+        echo "unbounded"
+      fi
+      ;;
+    bmc) echo "bounded, ${depth:-20} cycles" ;;
+    cover) echo "cover within ${depth:-20} steps" ;;
+    *) echo "mode '$mode' unknown" ;;
+  esac
+}
+
 while read -r proof task; do
   [[ -z "$proof" || "$proof" == \#* ]] && continue
   name=${proof%.sby}_$task
@@ -24,7 +62,7 @@ while read -r proof task; do
   sby -f -d "$out/$name" "formal/$proof" "$task" > "$out/$name.log" 2>&1
   status=$(grep -Eo 'DONE \([A-Z]+' "$out/$name.log" | tail -n 1 | cut -d'(' -f2)
   status=${status:-NONE}
-  printf '%-28s %-6s %4ds\n' "$name" "$status" $((SECONDS - start))
+  printf '%-32s %-7s %4ds  %s\n' "$name" "$status" $((SECONDS - start)) "$(reach "$proof" "$task")"
   if [[ "$status" == PASS ]]; then
     passed=$((passed + 1))
   else
