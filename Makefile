@@ -79,6 +79,16 @@ mutants:
 	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
 	  --jobs $(TEST_JOBS)
 
+# make equiv: only the miter proofs of the rows listed as equivalent
+# make mutants-check: each row found, moved, ambiguous or gone in the source
+.PHONY: equiv mutants-check
+equiv:
+	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
+	  --jobs $(TEST_JOBS) --equivalent-only
+
+mutants-check:
+	python3 scripts/mutants.py check --table $(MUTANT_TABLE)
+
 # =============================================================================
 # Synthesis and layout, outside CI
 # =============================================================================

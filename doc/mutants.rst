@@ -6,54 +6,171 @@
 Mutation Table
 ================
 
-The rows below are deliberate test bugs. Each is a one-line fault on a line
-drawn with shuf across the units, with its fault taken from a fixed list of
-operators by ``scripts/mutants.py draw``. ``make mutants`` applies each row to
-a copy of the repository under ``build/mutants/`` and runs the named test run
-on it. A row is killed when that run fails, its cycle watchdog included. A
-build error or a wall-clock time-out is not a kill. The product source is
-never changed. Rows are only added by later draws, and a row leaves only if
-it no longer builds or its line is gone.
+1. Method
+=========
 
-Row M023 is caught by regs_random_1 rather than by the first regs run it was
-drawn with. The rows that survive their runs are listed with their reasons in
-``dv/mutant_known.list`` and among the README's known issues, and they are
-reported by ``make mutants`` without failing it.
+The rows of the table in section 5 are deliberate test bugs. Each is a
+one-line fault on a line drawn with shuf across the units, with its fault
+taken from a fixed list of operators by ``scripts/mutants.py draw``.
+``make mutants`` applies each row to a copy of the repository under
+``build/mutants/`` and runs the named test run on it. A row is killed when
+that run fails, its cycle watchdog included. A build error or a wall-clock
+time-out is not a kill. The product source is never changed. Rows are only
+added by later draws, and a row leaves only if it no longer builds or its
+line is gone, with the reason written in section 4.
+
+A copy builds only the test of its own row. Every copy shares one ccache
+folder when ccache is installed, so only the C++ files that the fault changes
+are compiled again. The folder is ``build/ccache`` unless CCACHE_DIR is set.
+
+2. Finding a Row
+================
+
+A row is found by its old text, not by its line number, because the line
+numbers move as the RTL is edited. When the old text occurs once in the
+file, that line is taken. When it occurs more than once, the anchor column
+picks the line whose nearest non-blank neighbours hash to the recorded value
+(``k:hash``, with k lines on either side). A row whose text is gone, or whose
+anchor no longer singles out one line, fails the run. It is never skipped.
+
+``make mutants-check`` lists every row as found (at its recorded line),
+moved (found at another line), ambiguous or gone, and fails on the last two.
+After the RTL has been integrated, ``python3 scripts/mutants.py check
+--update`` writes the new line numbers and anchors of the rows that were
+found into the table. An ambiguous row is anchored again by hand.
+
+3. Results
+==========
+
+The outcomes that ``make mutants`` reports are listed below. The run fails
+on any other outcome, and also when ``dv/mutant_known.list`` waives more than
+two rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The row's test run failed on the mutated copy
+   * - waived survivor
+     - The run passed, and the row is waived with its reason in
+       ``dv/mutant_known.list``
+   * - equivalent
+     - The row is listed as equivalent, and its miter proof
+       (``formal/equiv/<id>.sby``) passed
+   * - survived
+     - The run passed and the row is not waived
+   * - no-build, time-out
+     - The copy did not build or the run ran out of wall-clock time
+   * - line gone, line ambiguous
+     - The old text was not found, or not in exactly one place
+   * - equivalence fail, timeout, unknown
+     - The miter proof of an equivalent row did not pass
+
+The last full run of ``make mutants`` (two rows at a time, on a machine
+shared with other jobs at a load average of about 30 on 8 cores) reported 25
+rows killed, M022 and M026 equivalent and M001, M004 and M027 waived. It took
+5 minutes 5 seconds with the compiler cache of the run before it. That
+earlier run started with an empty cache, which served about half of its C++
+compiles, and took 23 minutes 27 seconds. It ran the test of M026 instead of
+its proof, which was not yet listed. The run fails, because three rows are
+waived where at most two are allowed.
+
+The rows that are not killed are listed below with the evidence for each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Outcome
+     - Reason
+   * - M001
+     - Waived
+     - The next-band mark held at zero changes only the victim choice, and
+       ``perf_overfetch_s2`` stays within 1.25
+   * - M004
+     - Waived
+     - A forward valid flag set at reset affects only the first lookup after
+       reset, and only on a set match
+   * - M022
+     - Equivalent, unbounded (k-induction of depth 2)
+     - The submission-queue head resets to 3 instead of 0. The ring then
+       holds every entry three slots further round, which no port shows
+   * - M026
+     - Equivalent, unbounded (k-induction of depth 2)
+     - The store-pending flags are set instead of cleared at a start. Only
+       the store state reads them, and the last step of every computation
+       sets them before that state is entered
+   * - M027
+     - Waived
+     - The step counter is loaded with all ones at a start instead of zero.
+       It wraps to zero one cycle later, so every homography takes one more
+       cycle and writes the same values. No duration of the homography is
+       specified, so no test can fail on it
+
+A miter holds the product and the mutated copy on the same inputs, with
+reset in its first step, and compares every output. Lemmas that relate the
+registers of the two copies, read through hierarchical names, make the output
+checks provable by induction, and every lemma is proved with them. Registers
+without reset power up alike in both copies of the homography miter. The
+submission-queue miter lets them power up freely and compares the retire
+FIFO's head only while that FIFO holds an ID. ``make equiv`` runs only these
+proofs, which took 93 seconds. They use SymbiYosys rather than eqy, because eqy cuts both designs at
+registers of the same name and compares the pieces from any state. In both
+rows a register of the mutant holds another value than the product's for
+long stretches, so the equivalence holds only from reset and only through a
+relation between the two copies.
+
+Row M010 is caught by ``walk_random_c16`` through the walker bench's
+WALK_IDLE check, which follows the bench's own count of claimed and sent
+bands every cycle. Row M023 is caught by ``regs_random_1`` rather than by
+the first regs run it was drawn with.
+
+4. Table Changes
+================
 
 Row M016 left the table because it did not build (its part-select fell
-outside the vector), and row M031 was drawn in its place.
+outside the vector), and row M031 was drawn in its place. The anchor column
+was added to every row, computed on the file each row was drawn from.
+
+5. Table
+========
+
+The rows below are deliberate test bugs, each with its location at the last
+anchoring.
 
 .. csv-table:: One-line RTL faults
-   :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run"
-   :widths: 6, 12, 22, 8, 40, 40, 16
+   :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
+   :widths: 6, 12, 22, 8, 40, 40, 16, 10
 
-   "M001","bat_tag","rtl/bat_tag_bank.sv:472","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1"
-   "M002","bat_tag","rtl/bat_tag_bank.sv:428","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1"
-   "M003","bat_tag","rtl/bat_tag_bank.sv:129","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1"
-   "M004","bat_tag","rtl/bat_tag_bank.sv:302","control","forward_valid_q <= 1'b0;","forward_valid_q <= 1'b1;","tag_walk_s1"
-   "M005","bat_tag","rtl/bat_tag_map.sv:233","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1"
-   "M006","bat_tag","rtl/bat_tag_map.sv:164","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1"
-   "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_random_c16"
-   "M008","bat_walk","rtl/bat_walk_interp.sv:215","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16"
-   "M009","bat_walk","rtl/bat_walk_interp.sv:108","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16"
-   "M010","bat_walk","rtl/bat_walk.sv:658","data","assign work_waiting = (bands_open_q != '0)","assign work_waiting = (bands_open_q == '0)","walk_random_c16"
-   "M011","bat_mesh","rtl/bat_mesh.sv:307","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1"
-   "M012","bat_mesh","rtl/bat_mesh.sv:275","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1"
-   "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:128","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1"
-   "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1"
-   "M015","bat_filter","rtl/bat_filter.sv:182","control","if (needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank))) begin","if (!(needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank)))) begin","filter_s1"
-   "M017","bat_filter","rtl/bat_filter.sv:169","data","&& !tag_filter_req.samp[pix][chan].outside[texel];","&& tag_filter_req.samp[pix][chan].outside[texel];","filter_s1"
-   "M018","bat_rob","rtl/bat_rob.sv:193","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1"
-   "M019","bat_rob","rtl/bat_rob.sv:189","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1"
-   "M020","bat_rob","rtl/bat_rob.sv:138","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1"
-   "M021","bat_regs","rtl/bat_regs.sv:485","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed"
-   "M022","bat_sub_queue","rtl/bat_sub_queue.sv:83","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed"
-   "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1"
-   "M024","bat_seq","rtl/bat_seq.sv:396","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed"
-   "M025","bat_seq","rtl/bat_seq.sv:276","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed"
-   "M026","bat_homography","rtl/bat_homography.sv:87","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1"
-   "M027","bat_homography","rtl/bat_homography.sv:85","data","step_q          <= '0;","step_q          <= '1;","homography_s1"
-   "M028","bat_vxform","rtl/bat_vxform.sv:343","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1"
-   "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1"
-   "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1"
-   "M031","bat_filter","rtl/bat_filter.sv:164","data","assign y_low = samp_y_low + 3'(DY);","assign y_low = samp_y_low - 3'(DY);","filter_s1"
+   "M001","bat_tag","rtl/bat_tag_bank.sv:472","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:06ce77ee"
+   "M002","bat_tag","rtl/bat_tag_bank.sv:428","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
+   "M003","bat_tag","rtl/bat_tag_bank.sv:129","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
+   "M004","bat_tag","rtl/bat_tag_bank.sv:302","control","forward_valid_q <= 1'b0;","forward_valid_q <= 1'b1;","tag_walk_s1",""
+   "M005","bat_tag","rtl/bat_tag_map.sv:233","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
+   "M006","bat_tag","rtl/bat_tag_map.sv:164","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
+   "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_random_c16",""
+   "M008","bat_walk","rtl/bat_walk_interp.sv:215","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
+   "M009","bat_walk","rtl/bat_walk_interp.sv:108","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
+   "M010","bat_walk","rtl/bat_walk.sv:658","data","assign work_waiting = (bands_open_q != '0)","assign work_waiting = (bands_open_q == '0)","walk_random_c16",""
+   "M011","bat_mesh","rtl/bat_mesh.sv:307","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1",""
+   "M012","bat_mesh","rtl/bat_mesh.sv:275","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1",""
+   "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:128","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1","1:6201cfd4"
+   "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
+   "M015","bat_filter","rtl/bat_filter.sv:182","control","if (needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank))) begin","if (!(needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank)))) begin","filter_s1",""
+   "M017","bat_filter","rtl/bat_filter.sv:169","data","&& !tag_filter_req.samp[pix][chan].outside[texel];","&& tag_filter_req.samp[pix][chan].outside[texel];","filter_s1",""
+   "M018","bat_rob","rtl/bat_rob.sv:193","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
+   "M019","bat_rob","rtl/bat_rob.sv:189","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
+   "M020","bat_rob","rtl/bat_rob.sv:138","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
+   "M021","bat_regs","rtl/bat_regs.sv:485","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
+   "M022","bat_sub_queue","rtl/bat_sub_queue.sv:83","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
+   "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
+   "M024","bat_seq","rtl/bat_seq.sv:396","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed","1:91aa30f5"
+   "M025","bat_seq","rtl/bat_seq.sv:276","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed","2:143bb934"
+   "M026","bat_homography","rtl/bat_homography.sv:87","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1","1:0ae31197"
+   "M027","bat_homography","rtl/bat_homography.sv:85","data","step_q          <= '0;","step_q          <= '1;","homography_s1","1:5f48bcb3"
+   "M028","bat_vxform","rtl/bat_vxform.sv:343","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
+   "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
+   "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
+   "M031","bat_filter","rtl/bat_filter.sv:164","data","assign y_low = samp_y_low + 3'(DY);","assign y_low = samp_y_low - 3'(DY);","filter_s1",""

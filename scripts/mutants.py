@@ -13,16 +13,18 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE_HEADER = """\
 .. csv-table:: One-line RTL faults
-   :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run"
-   :widths: 6, 12, 22, 8, 40, 40, 16
+   :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
+   :widths: 6, 12, 22, 8, 40, 40, 16, 10
 
 """
-COLUMNS = ["id", "unit", "location", "kind", "old", "new", "run"]
+COLUMNS = ["id", "unit", "location", "kind", "old", "new", "run", "anchor"]
 RUN_TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 BUILD_TIMEOUT = int(os.environ.get("MUTANT_BUILD_TIMEOUT", "900"))
+MAX_WAIVED = 2
 
 # =============================================================================
 # Operators
@@ -105,22 +107,98 @@ def read_table(path):
         for line in handle:
             if line.startswith("   \"M"):
                 fields = next(csv.reader(io.StringIO(line.strip()), skipinitialspace=True))
-                rows.append(dict(zip(COLUMNS, fields)))
+                row = dict(zip(COLUMNS, fields))
+                row.setdefault("anchor", "")
+                rows.append(row)
     return rows
 
 
-def append_rows(path, rows):
-    text = open(path).read() if os.path.exists(path) else "Mutant table\n============\n"
-    if TABLE_HEADER.splitlines()[0] not in text:
-        text = text.rstrip("\n") + "\n\n" + TABLE_HEADER
+def format_rows(rows):
     buffer = io.StringIO()
     writer = csv.writer(buffer, quoting=csv.QUOTE_ALL, lineterminator="\n")
     for row in rows:
-        writer.writerow([row[column] for column in COLUMNS])
+        writer.writerow([row.get(column, "") for column in COLUMNS])
+    return "".join("   " + line + "\n" for line in buffer.getvalue().splitlines())
+
+
+def write_table(path, rows):
+    # The table block runs from its directive to the end of its rows
+    lines = open(path).read().splitlines(keepends=True)
+    first = next(i for i, line in enumerate(lines) if line.startswith(".. csv-table::"))
+    last = max(i for i, line in enumerate(lines) if line.startswith("   \"M"))
+    text = "".join(lines[:first]) + TABLE_HEADER + format_rows(rows) + "".join(lines[last + 1:])
     with open(path, "w") as handle:
-        handle.write(text if text.endswith("\n") else text + "\n")
-        for line in buffer.getvalue().splitlines():
-            handle.write("   " + line + "\n")
+        handle.write(text)
+
+
+def append_rows(path, rows):
+    old_rows = read_table(path) or []
+    if old_rows:
+        write_table(path, old_rows + rows)
+        return
+    text = open(path).read() if os.path.exists(path) else "Mutant table\n============\n"
+    with open(path, "w") as handle:
+        handle.write(text.rstrip("\n") + "\n\n" + TABLE_HEADER + format_rows(rows))
+
+
+# =============================================================================
+# Anchors
+# =============================================================================
+# A row is found by its old text. Where that text occurs more than once in
+# the file, the anchor holds a hash of the nearest non-blank lines on either
+# side, as many as the draw needed to single the line out.
+ANCHOR_MAX = 8
+
+
+def neighbours(lines, index, count):
+    before = [line.strip() for line in reversed(lines[:index]) if line.strip()][:count]
+    after = [line.strip() for line in lines[index + 1:] if line.strip()][:count]
+    return before, after
+
+
+def anchor_hash(lines, index, count):
+    before, after = neighbours(lines, index, count)
+    digest = hashlib.sha1("\n".join(before + ["@"] + after).encode()).hexdigest()
+    return f"{count}:{digest[:8]}"
+
+
+def make_anchor(lines, index):
+    old = lines[index].strip()
+    matches = [i for i, line in enumerate(lines) if line.strip() == old]
+    if len(matches) == 1:
+        return ""
+    for count in range(1, ANCHOR_MAX + 1):
+        mine = anchor_hash(lines, index, count)
+        if sum(anchor_hash(lines, i, count) == mine for i in matches) == 1:
+            return mine
+    return ""
+
+
+def locate(lines, row):
+    """Return (status, index, candidates) for a row in the lines of its file.
+
+    status is found (at its recorded line), moved (found elsewhere, uniquely),
+    ambiguous (several candidates) or gone (old text not in the file).
+    """
+    number = int(row["location"].rsplit(":", 1)[1])
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        return "gone", None, []
+    chosen = matches
+    if len(matches) > 1 and row.get("anchor"):
+        count = int(row["anchor"].split(":", 1)[0])
+        chosen = [i for i in matches if anchor_hash(lines, i, count) == row["anchor"]]
+    if len(chosen) != 1:
+        return "ambiguous", None, [i + 1 for i in matches]
+    index = chosen[0]
+    return ("found" if index == number - 1 else "moved"), index, [index + 1]
+
+
+def row_lines(root, row):
+    path = os.path.join(root, row["location"].rsplit(":", 1)[0])
+    if not os.path.exists(path):
+        return None
+    return open(path).read().split("\n")
 
 
 def unit_files(unit):
@@ -190,6 +268,8 @@ def draw(args):
     new_rows = []
     for location in shuffled[:args.count]:
         unit, line, kind = candidates[location]
+        path, number = location.rsplit(":", 1)
+        lines, number = open(path).read().split("\n"), int(number)
         test = args.test or unit.removeprefix("bat_")
         if test not in test_runs:
             sys.exit(f"mutants: no run of test '{test}' in {args.tests} for unit {unit}")
@@ -198,7 +278,7 @@ def draw(args):
         operator = operators[digest % len(operators)]
         new_rows.append({"id": f"M{next_id:03d}", "unit": unit, "location": location, "kind": kind,
                          "old": line.strip(), "new": mutate(line, operator).strip(),
-                         "run": test_runs[test]})
+                         "run": test_runs[test], "anchor": make_anchor(lines, number - 1)})
         next_id += 1
 
     append_rows(args.table, new_rows)
@@ -219,41 +299,45 @@ def copy_tree(destination):
 
 
 def apply_row(root, row):
-    path, number = row["location"].rsplit(":", 1)
-    target = os.path.join(root, path)
-    if not os.path.exists(target):
+    lines = row_lines(root, row)
+    if lines is None:
+        return "line gone (file missing)"
+    status, index, candidates = locate(lines, row)
+    if status == "gone":
         return "line gone"
-    lines = open(target).read().split("\n")
-    index = int(number) - 1
-    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
-        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone"
-        index = matches[0]
+    if status == "ambiguous":
+        return f"line ambiguous (lines {', '.join(map(str, candidates))})"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
-    with open(target, "w") as handle:
+    path = os.path.join(root, row["location"].rsplit(":", 1)[0])
+    with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return None
 
 
-def run_row(row, runs):
-    root = os.path.join("build", "mutants", row["id"])
-    copy_tree(root)
-    problem = apply_row(root, row)
-    if problem:
-        return row, problem, ""
-    if row["run"] not in runs:
-        return row, "unknown run", ""
+def build_environment(root):
+    # Every copy shares one compiler cache, so a mutant build recompiles only
+    # the files that its fault changes. A CCACHE_DIR already set is kept, so
+    # that CI can carry the cache from one run to the next.
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
+        environment["CCACHE_BASEDIR"] = os.path.abspath(root)
+        environment["CCACHE_NOHASHDIR"] = "1"
+    return environment
+
+
+def run_test(root, row, runs):
     test, plusargs = runs[row["run"]]
     try:
         built = subprocess.run(["make", "--no-print-directory", f"build/{test}/Vtb"], cwd=root,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               timeout=BUILD_TIMEOUT)
+                               timeout=BUILD_TIMEOUT, env=build_environment(root))
     except subprocess.TimeoutExpired:
-        return row, "no-build (time-out)", ""
+        return "no-build (time-out)", ""
     if built.returncode != 0:
-        return row, "no-build", built.stdout[-2000:]
+        return "no-build", built.stdout[-2000:]
     seed = next((arg.split("=", 1)[1] for arg in plusargs if arg.startswith("+seed=")), "1")
     command = [f"build/{test}/Vtb", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     command += plusargs if any(a.startswith("+seed=") for a in plusargs) else plusargs + ["+seed=1"]
@@ -262,50 +346,179 @@ def run_row(row, runs):
                                 stderr=subprocess.STDOUT, text=True, errors="replace",
                                 timeout=RUN_TIMEOUT)
     except subprocess.TimeoutExpired:
-        return row, "time-out", ""
+        return "time-out", ""
     output = result.stdout
     passed = result.returncode == 0 and re.search(r"\bPASS\b", output) and not re.search(
         r"\bFAIL\b", output)
-    if not passed:
+    return ("survived" if passed else "killed"), output[-2000:]
+
+
+# =============================================================================
+# Equivalence
+# =============================================================================
+# A row listed as equivalent is checked by its own SymbiYosys miter,
+# formal/equiv/<id>.sby, of the product against the mutated copy of its file,
+# both started from reset.
+def prove_equivalent(root, row):
+    path = row["location"].rsplit(":", 1)[0]
+    module = os.path.splitext(os.path.basename(path))[0]
+    template = os.path.join("formal", "equiv", f"{row['id']}.sby")
+    if not os.path.exists(template):
+        return "no equivalence proof", f"{template} is missing"
+    work = os.path.abspath(os.path.join("build", "mutants", f"{row['id']}_equiv"))
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    declaration = re.compile(rf"^module {module}\b", re.M)
+    for side, source in (("gold", path), ("gate", os.path.join(root, path))):
+        text = open(source).read()
+        if len(declaration.findall(text)) != 1:
+            return "no equivalence proof", f"module {module} not found in {source}"
+        with open(os.path.join(work, f"{side}.sv"), "w") as handle:
+            handle.write(declaration.sub(f"module {module}_{side}", text))
+    config = open(template).read().replace("@GOLD@", os.path.join(work, "gold.sv"))
+    config = config.replace("@GATE@", os.path.join(work, "gate.sv"))
+    with open(os.path.join(work, "equiv.sby"), "w") as handle:
+        handle.write(config)
+    log = os.path.join(work, "equiv.log")
+    with open(log, "w") as handle:
+        subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"),
+                        os.path.join(work, "equiv.sby")],
+                       stdout=handle, stderr=subprocess.STDOUT,
+                       env=dict(os.environ, TMPDIR="/tmp"))
+    result = re.findall(r"DONE \(([A-Z]+)", open(log).read())
+    status = result[-1] if result else "NONE"
+    if status == "PASS":
+        return "equivalent", ""
+    return f"equivalence {status.lower()}", "".join(open(log).readlines()[-5:])
+
+
+def read_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    for line in open(path):
+        fields = line.split("#", 1)[0].split(None, 2)
+        if not fields:
+            continue
+        if len(fields) < 3 or fields[1] not in ("waived", "equivalent"):
+            sys.exit(f"mutants: {path}: cannot parse '{line.strip()}'")
+        known[fields[0]] = fields[1]
+    return known
+
+
+def run_row(row, runs, known):
+    root = os.path.join("build", "mutants", row["id"])
+    copy_tree(root)
+    problem = apply_row(root, row)
+    if problem:
+        return row, problem, ""
+    if known.get(row["id"]) == "equivalent":
+        status, output = prove_equivalent(root, row)
+    elif row["run"] not in runs:
+        status, output = "unknown run", ""
+    else:
+        status, output = run_test(root, row, runs)
+        # A survivor listed as waived is reported and does not fail
+        if status == "survived" and known.get(row["id"]) == "waived":
+            status = "waived survivor"
+    if status in ("killed", "equivalent"):
         shutil.rmtree(root, ignore_errors=True)
-    return row, "survived" if passed else "killed", output[-2000:]
+    return row, status, output
 
 
-def run(args):
+def load_rows(args, known):
     rows = read_table(args.table)
     if rows is None:
         sys.exit(f"mutants: table {args.table} is missing")
     if not os.path.exists(args.units):
         sys.exit(f"mutants: unit list {args.units} is missing")
     eligible_units = {line.split("#", 1)[0].strip() for line in open(args.units)} - {""}
+    eligible = [row for row in rows if row["unit"] in eligible_units]
+    if args.rows:
+        eligible = [row for row in eligible if row["id"] in args.rows]
+    if args.equivalent_only:
+        eligible = [row for row in eligible if known.get(row["id"]) == "equivalent"]
+    print(f"mutants: {len(eligible)} eligible rows of {len(rows)} "
+          f"(units: {', '.join(sorted(eligible_units)) or 'none'})")
+    return eligible
+
+
+def run(args):
+    start = time.monotonic()
+    known = read_known(args.known)
+    eligible = load_rows(args, known)
     runs = {}
     for line in open(args.tests):
         fields = line.split("#", 1)[0].split()
         if len(fields) >= 2:
             runs[fields[0]] = (fields[1], fields[2:])
-    eligible = [row for row in rows if row["unit"] in eligible_units]
-    known = set()
-    if os.path.exists(args.known):
-        known = {line.split()[0] for line in open(args.known)
-                 if line.split("#", 1)[0].strip()}
-    print(f"mutants: {len(eligible)} eligible rows of {len(rows)} "
-          f"(units: {', '.join(sorted(eligible_units)) or 'none'})")
 
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, output in pool.map(lambda row: run_row(row, runs), eligible):
-            # A survivor listed as a known issue is reported and does not fail
-            if status == "survived" and row["id"] in known:
-                status = "known survivor"
+        for row, status, output in pool.map(lambda row: run_row(row, runs, known), eligible):
             counts[status] = counts.get(status, 0) + 1
             print(f"{row['id']} {row['location']} {row['run']}: {status}", flush=True)
-            if status != "killed" and output:
+            if status not in ("killed", "equivalent") and output:
                 for line in output.strip().splitlines()[-5:]:
                     print(f"    {line}")
+            if status == "killed":
+                reason = next((line for line in output.splitlines()
+                               if re.search(r"ERROR|FAIL|Assertion|%Error", line)), "")
+                if reason:
+                    print(f"    {reason.strip()[:160]}")
+            if status == "killed" and row["id"] in known:
+                print(f"    {row['id']} is listed in {args.known} but was killed")
 
+    waived = sorted(row_id for row_id, kind in known.items() if kind == "waived")
     summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
-    print(f"mutants: {summary or 'nothing run'}")
-    return 0 if set(counts) <= {"killed", "known survivor"} else 1
+    print(f"mutants: {summary or 'nothing run'} in {time.monotonic() - start:.0f} s")
+    failed = not set(counts) <= {"killed", "waived survivor", "equivalent"}
+    if len(waived) > MAX_WAIVED and not args.equivalent_only:
+        print(f"mutants: {len(waived)} waived rows ({', '.join(waived)}), "
+              f"at most {MAX_WAIVED} are allowed")
+        failed = True
+    return 1 if failed else 0
+
+
+# =============================================================================
+# Check
+# =============================================================================
+# Lists every row as found, moved, ambiguous or gone in the product source.
+# With --update, moved rows take their new line number and every row that
+# was found gets a fresh anchor.
+def check(args):
+    rows = read_table(args.table)
+    if rows is None:
+        sys.exit(f"mutants: table {args.table} is missing")
+    counts = {}
+    changed = False
+    for row in rows:
+        lines = row_lines(".", row)
+        if lines is None:
+            status, index, candidates = "gone", None, []
+        else:
+            status, index, candidates = locate(lines, row)
+        counts[status] = counts.get(status, 0) + 1
+        detail = ""
+        if status == "moved":
+            detail = f" to line {index + 1}"
+        elif status == "ambiguous":
+            detail = f" among lines {', '.join(map(str, candidates))}"
+        print(f"{row['id']} {row['location']}: {status}{detail}")
+        if args.update and index is not None:
+            path = row["location"].rsplit(":", 1)[0]
+            location = f"{path}:{index + 1}"
+            anchor = make_anchor(lines, index)
+            if (location, anchor) != (row["location"], row["anchor"]):
+                row["location"], row["anchor"] = location, anchor
+                changed = True
+    if changed:
+        write_table(args.table, rows)
+        print(f"mutants: {args.table} updated")
+    summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
+    print(f"mutants: {summary}")
+    return 0 if set(counts) <= {"found", "moved"} else 1
 
 
 def main():
@@ -325,8 +538,15 @@ def main():
     run_parser.add_argument("--tests", default="dv/tests.list")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--known", default="dv/mutant_known.list")
+    run_parser.add_argument("--rows", nargs="+", help="run only these rows")
+    run_parser.add_argument("--equivalent-only", action="store_true",
+                            help="run only the equivalence proofs")
+    check_parser = commands.add_parser("check")
+    check_parser.add_argument("--table", default="doc/mutants.rst")
+    check_parser.add_argument("--update", action="store_true",
+                              help="write moved line numbers and anchors into the table")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "check": check}[args.command](args)
 
 
 if __name__ == "__main__":
