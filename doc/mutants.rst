@@ -116,7 +116,12 @@ checks provable by induction, and every lemma is proved with them. Registers
 without reset power up alike in both copies of the homography miter. The
 submission-queue miter lets them power up freely and compares the retire
 FIFO's head only while that FIFO holds an ID. ``make equiv`` runs only these
-proofs, which took 93 seconds. They use SymbiYosys rather than eqy, because eqy cuts both designs at
+proofs, which took 93 seconds. An output inverted in a further copy
+(the homography's busy flag, or the queue's drop flag on top of the M022
+fault) makes the miter fail, which shows that its assumptions leave the
+checks live.
+
+The miters use SymbiYosys rather than eqy, because eqy cuts both designs at
 registers of the same name and compares the pieces from any state. In both
 rows a register of the mutant holds another value than the product's for
 long stretches, so the equivalence holds only from reset and only through a
