@@ -37,7 +37,9 @@ anchor no longer singles out one line, fails the run. It is never skipped.
 moved (found at another line), ambiguous or gone, and fails on the last two.
 After the RTL has been integrated, ``python3 scripts/mutants.py check
 --update`` writes the new line numbers and anchors of the rows that were
-found into the table. An ambiguous row is anchored again by hand.
+found into the table. An ambiguous row is anchored again by naming its line,
+once it has been read in the source, with ``--update --pin M026:87`` for
+example.
 
 3. Results
 ==========

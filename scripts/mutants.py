@@ -486,17 +486,29 @@ def run(args):
 # =============================================================================
 # Lists every row as found, moved, ambiguous or gone in the product source.
 # With --update, moved rows take their new line number and every row that
-# was found gets a fresh anchor.
+# was found gets a fresh anchor. --pin names the line of an ambiguous row.
 def check(args):
     rows = read_table(args.table)
     if rows is None:
         sys.exit(f"mutants: table {args.table} is missing")
+    pins = {}
+    for pin in args.pin or []:
+        row_id, _, number = pin.partition(":")
+        if not number.isdigit():
+            sys.exit(f"mutants: --pin takes ID:LINE, not '{pin}'")
+        pins[row_id] = int(number)
     counts = {}
     changed = False
     for row in rows:
         lines = row_lines(".", row)
         if lines is None:
             status, index, candidates = "gone", None, []
+        elif row["id"] in pins:
+            index = pins.pop(row["id"]) - 1
+            if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+                sys.exit(f"mutants: line {index + 1} does not hold the old text of {row['id']}")
+            number = int(row["location"].rsplit(":", 1)[1])
+            status, candidates = ("found" if index == number - 1 else "moved"), [index + 1]
         else:
             status, index, candidates = locate(lines, row)
         counts[status] = counts.get(status, 0) + 1
@@ -513,6 +525,8 @@ def check(args):
             if (location, anchor) != (row["location"], row["anchor"]):
                 row["location"], row["anchor"] = location, anchor
                 changed = True
+    if pins:
+        sys.exit(f"mutants: no row {', '.join(pins)} in {args.table}")
     if changed:
         write_table(args.table, rows)
         print(f"mutants: {args.table} updated")
@@ -545,6 +559,8 @@ def main():
     check_parser.add_argument("--table", default="doc/mutants.rst")
     check_parser.add_argument("--update", action="store_true",
                               help="write moved line numbers and anchors into the table")
+    check_parser.add_argument("--pin", nargs="+", metavar="ID:LINE",
+                              help="take this line for an ambiguous row and anchor it there")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "check": check}[args.command](args)
 
