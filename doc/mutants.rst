@@ -73,10 +73,10 @@ two rows.
 The last full run of ``make mutants`` (two rows at a time, on a machine
 shared with other jobs at a load average of about 30 on 8 cores) reported 25
 rows killed, M022 and M026 equivalent and M001, M004 and M027 waived. It took
-5 minutes 5 seconds with the compiler cache of the run before it. That
-earlier run started with an empty cache, which served about half of its C++
-compiles, and took 23 minutes 27 seconds. It ran the test of M026 instead of
-its proof, which was not yet listed. The run fails, because three rows are
+4 minutes 1 second with the compiler cache of earlier runs. The first run
+started with an empty cache, which served about half of its C++ compiles,
+and took 23 minutes 27 seconds. It ran the test of M026 instead of its
+proof, which was not yet listed. The run fails, because three rows are
 waived where at most two are allowed.
 
 The rows that are not killed are listed below with the evidence for each.
