@@ -67,8 +67,12 @@ two rows.
      - The copy did not build or the run ran out of wall-clock time
    * - line gone, line ambiguous
      - The old text was not found, or not in exactly one place
-   * - equivalence fail, timeout, unknown
+   * - unknown run
+     - The row names a run that ``dv/tests.list`` does not hold
+   * - equivalence fail, timeout, unknown, error
      - The miter proof of an equivalent row did not pass
+   * - no equivalence proof
+     - An equivalent row has no ``formal/equiv/<id>.sby``
 
 The last full run of ``make mutants`` (two rows at a time, on a machine
 shared with other jobs at a load average of about 30 on 8 cores) reported 25
