@@ -172,6 +172,12 @@ below, for eye 0 and eye 1.
      - 0, 0
      - 399, 389
      - met
+   * - ``perf_both_s8_ramp``
+     - Roll ramped from 13.5 to 15 degrees across the slices, spread 8
+     - 1
+     - 0, 0
+     - 1,715, 1,716
+     - met
    * - ``perf_both_stalls``
      - 15-degree roll, no spread, ARREADY stalls and R gaps
      - 1
@@ -283,6 +289,11 @@ another delta.
      - 1.159
      - 1.156
      - ``make test TESTS=perf_both_edge8``
+   * - Spread of 8 texels, roll ramped from 13.5 to 15 degrees across the
+       slices
+     - 1.462
+     - 1.465
+     - ``make test TESTS=perf_both_s8_ramp``
    * - Spread of 8 texels, -15-degree pitch at the top, no roll
      - 1.136
      - 1.136
@@ -305,11 +316,15 @@ another delta.
      - ``make test TESTS=perf_both_16f``
 
 The target is met in every case but the uniform 8-texel spread under the
-15-degree roll. That case gives 1.352 and 1.346 in ``perf_overfetch_s8``,
-with about 1,750 TAG_STALLS per eye, and 1.348 on both eyes in the cold frame
-of ``perf_throughput_s8``. The run ``perf_overfetch_s8`` stays in the test
-list as a known issue. The same spread under the pitch or the yaw, or ramped
-from the centre to the edge under the roll, stays at or below 1.160. The warm
+roll. With the same roll in every slice that case gives 1.352 and 1.346 in
+``perf_overfetch_s8``, with about 1,750 TAG_STALLS per eye, and 1.348 on both
+eyes in the cold frame of ``perf_throughput_s8``. With the roll ramped across
+the slices it gives 1.462 and 1.465 in ``perf_both_s8_ramp``, and a single run
+of the same case over two frames with a new buffer before each, outside the
+test list, gave 1.462 to 1.467 in both frames. The runs
+``perf_overfetch_s8`` and ``perf_both_s8_ramp`` stay in the test list as
+known issues. The same spread under the pitch or the yaw, or ramped from the
+centre to the edge under the roll, stays at or below 1.160. The warm
 second frame of ``perf_throughput_s8``, which keeps the cache of the first,
 reads 1.449 and 1.439 times its unique tiles. That figure is reported and not
 checked (section 8). The cold frames of ``perf_latch`` give 1.125 to 1.128.
@@ -426,7 +441,7 @@ heavily loaded machine the runs of sections 2 to 5 simulated 1,470 to 5,510
 cycles per second. A one-frame run of 462,842 cycles took 84 to 320 seconds
 and a three-frame run of 1,374,042 cycles about 430 seconds, against the
 900-second limit of a single run. The runs of sections 2.1 and 4.1 simulated
-1,808 to 6,068 cycles per second and took 114 to 490 seconds each, the
+1,427 to 6,637 cycles per second and took 114 to 617 seconds each, the
 two-frame ``perf_throughput_s8`` being the longest. The same runs simulate
 faster on an idle machine, but no rate on an idle machine was measured with
 every checker bound.
