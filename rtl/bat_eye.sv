@@ -93,8 +93,14 @@ module bat_eye
   bat_request_t tag_filter_req;
 
   logic filter_texstore_rd_en;
+  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane;
   logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot;
+  logic texstore_filter_rd_stall;
   logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] texstore_filter_rd_data;
+
+  // Fill-done held back until every write of the fill has landed
+  logic texstore_tag_fill_done_valid;
+  bat_fill_done_t texstore_tag_fill_done;
 
   logic filter_rob_write_valid;
   bat_rob_write_t filter_rob_write;
@@ -207,8 +213,8 @@ module bat_eye
       .tag_axi_miss_valid     (tag_axi_miss_valid),
       .axi_tag_miss_ready     (axi_tag_miss_ready),
       .tag_axi_miss           (tag_axi_miss),
-      .axi_tag_fill_done_valid(axi_tag_fill_done_valid),
-      .axi_tag_fill_done      (axi_tag_fill_done),
+      .axi_tag_fill_done_valid(texstore_tag_fill_done_valid),
+      .axi_tag_fill_done      (texstore_tag_fill_done),
       .tag_filter_req_valid   (tag_filter_req_valid),
       .filter_tag_req_ready   (filter_tag_req_ready),
       .tag_filter_req         (tag_filter_req),
@@ -222,12 +228,19 @@ module bat_eye
   bat_texstore #(
       .CACHE_LINES(CACHE_LINES)
   ) u_texstore (
-      .clk                    (clk),
-      .axi_texstore_fill_valid(axi_texstore_fill_valid),
-      .axi_texstore_fill      (axi_texstore_fill),
-      .filter_texstore_rd_en  (filter_texstore_rd_en),
-      .filter_texstore_rd_slot(filter_texstore_rd_slot),
-      .texstore_filter_rd_data(texstore_filter_rd_data)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .axi_texstore_fill_valid     (axi_texstore_fill_valid),
+      .axi_texstore_fill           (axi_texstore_fill),
+      .axi_texstore_fill_done_valid(axi_tag_fill_done_valid),
+      .axi_texstore_fill_done      (axi_tag_fill_done),
+      .texstore_tag_fill_done_valid(texstore_tag_fill_done_valid),
+      .texstore_tag_fill_done      (texstore_tag_fill_done),
+      .filter_texstore_rd_en       (filter_texstore_rd_en),
+      .filter_texstore_rd_lane     (filter_texstore_rd_lane),
+      .filter_texstore_rd_slot     (filter_texstore_rd_slot),
+      .texstore_filter_rd_stall    (texstore_filter_rd_stall),
+      .texstore_filter_rd_data     (texstore_filter_rd_data)
   );
 
   // ===========================================================================
@@ -236,17 +249,19 @@ module bat_eye
   bat_filter #(
       .EYE(EYE)
   ) u_filter (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .frame_cfg              (frame_cfg),
-      .tag_filter_req_valid   (tag_filter_req_valid),
-      .filter_tag_req_ready   (filter_tag_req_ready),
-      .tag_filter_req         (tag_filter_req),
-      .filter_texstore_rd_en  (filter_texstore_rd_en),
-      .filter_texstore_rd_slot(filter_texstore_rd_slot),
-      .texstore_filter_rd_data(texstore_filter_rd_data),
-      .filter_rob_write_valid (filter_rob_write_valid),
-      .filter_rob_write       (filter_rob_write)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .frame_cfg               (frame_cfg),
+      .tag_filter_req_valid    (tag_filter_req_valid),
+      .filter_tag_req_ready    (filter_tag_req_ready),
+      .tag_filter_req          (tag_filter_req),
+      .filter_texstore_rd_en   (filter_texstore_rd_en),
+      .filter_texstore_rd_lane (filter_texstore_rd_lane),
+      .filter_texstore_rd_slot (filter_texstore_rd_slot),
+      .texstore_filter_rd_stall(texstore_filter_rd_stall),
+      .texstore_filter_rd_data (texstore_filter_rd_data),
+      .filter_rob_write_valid  (filter_rob_write_valid),
+      .filter_rob_write        (filter_rob_write)
   );
 
   // ===========================================================================

@@ -23,9 +23,11 @@ module bat_filter
     input  bat_request_t tag_filter_req,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Texel store read, data one cycle after the enable
+    // Texel store read, data one cycle after the enable, no read in a stall
     output logic                                                    filter_texstore_rd_en,
+    output logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0]             filter_texstore_rd_lane,
     output logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
+    input  logic                                                    texstore_filter_rd_stall,
     input  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][ LIN_W-1:0] texstore_filter_rd_data,
 
     // Reorder buffer write
@@ -88,8 +90,8 @@ module bat_filter
     end
   end
 
-  assign filter_tag_req_ready = ready_q;
-  assign fire_s0 = tag_filter_req_valid && ready_q;
+  assign filter_tag_req_ready = ready_q && !texstore_filter_rd_stall;
+  assign fire_s0 = tag_filter_req_valid && filter_tag_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,12 +176,14 @@ module bat_filter
   end
 
   always_comb begin
+    filter_texstore_rd_lane = '0;
     filter_texstore_rd_slot = '0;
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
       for (int bank = 0; bank < TEXSTORE_BANKS; bank++) begin
         for (int pix = 0; pix < PIXELS; pix++) begin
           for (int texel = 0; texel < TEXELS; texel++) begin
             if (needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank))) begin
+              filter_texstore_rd_lane[chan][bank] = 1'b1;
               filter_texstore_rd_slot[chan][bank] |= texel_slot_s0[pix][chan][texel];
             end
           end
@@ -197,6 +201,7 @@ module bat_filter
   chan_ctl_t [PIXELS-1:0][NUM_CHANNELS-1:0]                         ctl_s1;
   logic      [PIXELS-1:0][NUM_CHANNELS-1:0][TEXELS-1:0][BANK_W-1:0] bank_s1;
   logic      [PIXELS-1:0][NUM_CHANNELS-1:0][TEXELS-1:0]             outside_s1;
+  logic      [PIXELS-1:0][NUM_CHANNELS-1:0][TEXELS-1:0]             needed_s1;
 
   always_ff @(posedge clk) begin
     if (fire_s0) begin
@@ -208,6 +213,7 @@ module bat_filter
       meta_s1.line         <= tag_filter_req.line;
       meta_s1.xpair        <= tag_filter_req.xpair;
       bank_s1              <= bank_s0;
+      needed_s1            <= needed_s0;
       for (int pix = 0; pix < PIXELS; pix++) begin
         for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
           ctl_s1[pix][chan].invalid <= tag_filter_req.samp[pix][chan].invalid;
@@ -220,13 +226,16 @@ module bat_filter
     end
   end
 
-  // Texel gather with border substitution
+  // Texel gather with border substitution. A texel that was not read is
+  // forced to zero, because its lane returns an old or undefined word that a
+  // zero weight would not clear in four-state simulation.
   logic [PIXELS-1:0][NUM_CHANNELS-1:0][TEXELS-1:0][LIN_W-1:0] texel_s1;
 
   for (genvar pix = 0; pix < PIXELS; pix++) begin : g_pix_s1
     for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_chan_s1
       for (genvar texel = 0; texel < TEXELS; texel++) begin : g_texel_s1
         assign texel_s1[pix][chan][texel] = outside_s1[pix][chan][texel] ? border_lin_q[chan]
+            : !needed_s1[pix][chan][texel] ? '0
             : texstore_filter_rd_data[chan][bank_s1[pix][chan][texel]];
       end
     end

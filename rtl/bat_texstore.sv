@@ -1,5 +1,5 @@
 // =============================================================================
-// bat_texstore.sv: per-eye texel store, three channel slices
+// bat_texstore.sv: per-eye texel store with write queue
 // =============================================================================
 
 module bat_texstore
@@ -8,61 +8,288 @@ module bat_texstore
     parameter int CACHE_LINES = 4096
 ) (
     input logic clk,
+    input logic rst_n,
 
+    // Fill beats and fill-done, the fill-done with the last beat of its fill
+    input logic           axi_texstore_fill_valid,
     // Slot bits above the cache size are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                                         axi_texstore_fill_valid,
-    input bat_fill_t                                                    axi_texstore_fill,
-    input logic                                                         filter_texstore_rd_en,
-    input logic      [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
+    input bat_fill_t      axi_texstore_fill,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           axi_texstore_fill_done_valid,
+    input bat_fill_done_t axi_texstore_fill_done,
+
+    // Fill-done once every write of the fill has landed
+    output logic           texstore_tag_fill_done_valid,
+    output bat_fill_done_t texstore_tag_fill_done,
+
+    // Filter reads, data one cycle after the enable
+    input logic                                                    filter_texstore_rd_en,
+    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0]             filter_texstore_rd_lane,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Read data, one cycle after the read enable
+    // No read may enter in a cycle with the stall high
+    output logic                                                   texstore_filter_rd_stall,
     output logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] texstore_filter_rd_data
 );
 
   localparam int ADDR_W = $clog2(CACHE_LINES);
-  localparam int CHANNEL_RED = 0;
-  localparam int CHANNEL_GREEN = 1;
+  localparam int SUB_BANKS = 4;
+  localparam int SUB_W = $clog2(SUB_BANKS);
+  localparam int SUB_ADDR_W = ADDR_W - SUB_W;
+  localparam int LANES = NUM_CHANNELS * TEXSTORE_BANKS;
 
-  if (CACHE_LINES != (1 << ADDR_W) || ADDR_W > SLOT_W) begin : g_bad_lines
-    $fatal(1, "bat_texstore: CACHE_LINES must be a power of two within the slot width");
+  // ===========================================================================
+  // Queue sizes
+  // ===========================================================================
+  localparam int QUEUE_DEPTH = 8;
+  localparam int STALL_LEVEL = 6;
+  localparam int HEAD_WAIT = 16;
+  localparam int DONE_DEPTH = 8;
+
+  localparam int QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int DONE_INDEX_W = $clog2(DONE_DEPTH);
+  localparam int DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
+  localparam int WAIT_W = $clog2(HEAD_WAIT + 2);
+
+  if (CACHE_LINES != (1 << ADDR_W) || ADDR_W > SLOT_W || ADDR_W <= SUB_W) begin : g_bad_lines
+    $fatal(1, "bat_texstore: CACHE_LINES must be a power of two from 8 to 2^SLOT_W");
   end
 
-  function automatic logic [LIN_W-1:0] channel_of(bat_lin_rgb_t texel, int channel);
-    if (channel == CHANNEL_RED) begin
-      return texel.red;
-    end else if (channel == CHANNEL_GREEN) begin
-      return texel.green;
+  // ===========================================================================
+  // Beat unpacked by lane, lane = channel * 16 + bank
+  // ===========================================================================
+  logic [LANES-1:0] push_pending;
+  logic [LANES-1:0][LIN_W-1:0] push_texel;
+
+  for (genvar bank = 0; bank < TEXSTORE_BANKS; bank++) begin : g_push
+    assign push_pending[bank] = axi_texstore_fill.texel_mask[bank];
+    assign push_pending[TEXSTORE_BANKS+bank] = axi_texstore_fill.texel_mask[bank];
+    assign push_pending[2*TEXSTORE_BANKS+bank] = axi_texstore_fill.texel_mask[bank];
+    assign push_texel[bank] = axi_texstore_fill.texel[bank].red;
+    assign push_texel[TEXSTORE_BANKS+bank] = axi_texstore_fill.texel[bank].green;
+    assign push_texel[2*TEXSTORE_BANKS+bank] = axi_texstore_fill.texel[bank].blue;
+  end
+
+  // ===========================================================================
+  // Write queue
+  // ===========================================================================
+  logic [QUEUE_DEPTH-1:0] entry_valid_q;
+  logic [QUEUE_DEPTH-1:0][LANES-1:0] entry_pending_q;
+  logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] entry_slot_q;
+  logic [QUEUE_DEPTH-1:0][LANES-1:0][LIN_W-1:0] entry_texel_q;
+  logic [QUEUE_DEPTH-1:0] entry_done_q;
+  logic [QUEUE_DEPTH-1:0][DONE_INDEX_W-1:0] entry_record_q;
+
+  logic [QUEUE_INDEX_W-1:0] queue_head_q;
+  logic [QUEUE_INDEX_W-1:0] queue_tail_q;
+  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic [QUEUE_COUNT_W-1:0] queue_count_next;
+  logic [QUEUE_INDEX_W-1:0] queue_head_second;
+
+  logic [LANES-1:0][QUEUE_DEPTH-1:0] lane_written;
+  logic [QUEUE_DEPTH-1:0][LANES-1:0] entry_written;
+  logic [QUEUE_DEPTH-1:0] entry_clear;
+  logic retire_first;
+  logic retire_second;
+  logic [QUEUE_DEPTH-1:0] entry_retire;
+  logic [1:0] retire_count;
+  logic push;
+
+  logic [DONE_INDEX_W-1:0] done_tail_q;
+
+  assign push = axi_texstore_fill_valid;
+
+  always_comb begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        entry_written[entry][lane] = lane_written[lane][entry];
+      end
+    end
+  end
+
+  // Retirement from registered state, up to two entries per clock
+  assign queue_head_second = queue_head_q + QUEUE_INDEX_W'(1);
+
+  for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_clear
+    assign entry_clear[entry] = entry_valid_q[entry] && (entry_pending_q[entry] == '0);
+  end
+
+  assign retire_first  = entry_clear[queue_head_q];
+  assign retire_second = retire_first && entry_clear[queue_head_second];
+  assign retire_count  = 2'(retire_first) + 2'(retire_second);
+
+  always_comb begin
+    entry_retire = '0;
+    entry_retire[queue_head_q] = retire_first;
+    entry_retire[queue_head_second] = retire_second;
+  end
+
+  assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(retire_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q   <= '0;
+      entry_pending_q <= '0;
+      entry_done_q    <= '0;
+      queue_head_q    <= '0;
+      queue_tail_q    <= '0;
+      queue_count_q   <= '0;
     end else begin
-      return texel.blue;
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (push && queue_tail_q == QUEUE_INDEX_W'(entry)) begin
+          entry_valid_q[entry]   <= 1'b1;
+          entry_pending_q[entry] <= push_pending;
+          entry_done_q[entry]    <= axi_texstore_fill_done_valid;
+        end else begin
+          if (entry_retire[entry]) begin
+            entry_valid_q[entry] <= 1'b0;
+          end
+          entry_pending_q[entry] <= entry_pending_q[entry] & ~entry_written[entry];
+        end
+      end
+      queue_head_q  <= queue_head_q + QUEUE_INDEX_W'(retire_count);
+      queue_tail_q  <= queue_tail_q + QUEUE_INDEX_W'(push);
+      queue_count_q <= queue_count_next;
     end
-  endfunction
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (push && queue_tail_q == QUEUE_INDEX_W'(entry)) begin
+        entry_slot_q[entry]   <= axi_texstore_fill.slot[ADDR_W-1:0];
+        entry_texel_q[entry]  <= push_texel;
+        entry_record_q[entry] <= done_tail_q;
+      end
+    end
+  end
 
   // ===========================================================================
-  // Channel slices
+  // Read stall
   // ===========================================================================
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
-    for (genvar bank = 0; bank < TEXSTORE_BANKS; bank++) begin : g_bank
-      logic bank_wr_en;
+  // The head wait restarts with every retirement. Its stall clock writes the
+  // head in every lane, so it fires once per head.
+  logic [WAIT_W-1:0] head_wait_q;
+  logic [WAIT_W-1:0] head_wait_next;
+  logic stall_q;
 
-      assign bank_wr_en = axi_texstore_fill_valid && axi_texstore_fill.texel_mask[bank];
+  assign head_wait_next = (queue_count_q == '0 || retire_first) ? '0 : head_wait_q + WAIT_W'(1);
 
-      bat_ram_1r1w #(
-          .DEPTH (CACHE_LINES),
-          .WIDTH (LIN_W),
-          .MASK_W(1)
-      ) u_bank (
-          .clk    (clk),
-          .wr_en  (bank_wr_en),
-          .wr_addr(axi_texstore_fill.slot[ADDR_W-1:0]),
-          .wr_mask(1'b1),
-          .wr_data(channel_of(axi_texstore_fill.texel[bank], channel)),
-          .rd_en  (filter_texstore_rd_en),
-          .rd_addr(filter_texstore_rd_slot[channel][bank][ADDR_W-1:0]),
-          .rd_data(texstore_filter_rd_data[channel][bank])
-      );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wait_q <= '0;
+      stall_q     <= 1'b0;
+    end else begin
+      head_wait_q <= head_wait_next;
+      stall_q     <= (32'(queue_count_next) >= STALL_LEVEL) || (32'(head_wait_next) == HEAD_WAIT);
     end
+  end
+
+  assign texstore_filter_rd_stall = stall_q;
+
+  // ===========================================================================
+  // Fill-done records
+  // ===========================================================================
+  bat_fill_done_t [DONE_DEPTH-1:0] record_q;
+  logic [DONE_DEPTH-1:0] record_landed_q;
+  logic [DONE_DEPTH-1:0] record_land;
+  logic [DONE_INDEX_W-1:0] done_head_q;
+  logic [DONE_COUNT_W-1:0] done_count_q;
+  logic done_push;
+  logic done_pop;
+
+  assign done_push = axi_texstore_fill_done_valid;
+  // A record leaves in the clock its entry retires or later
+  assign done_pop = (done_count_q != '0)
+      && (record_landed_q[done_head_q] || record_land[done_head_q]);
+
+  always_comb begin
+    record_land = '0;
+    if (retire_first && entry_done_q[queue_head_q]) begin
+      record_land[entry_record_q[queue_head_q]] = 1'b1;
+    end
+    if (retire_second && entry_done_q[queue_head_second]) begin
+      record_land[entry_record_q[queue_head_second]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_landed_q <= '0;
+      done_head_q     <= '0;
+      done_tail_q     <= '0;
+      done_count_q    <= '0;
+    end else begin
+      for (int record = 0; record < DONE_DEPTH; record++) begin
+        if (done_push && done_tail_q == DONE_INDEX_W'(record)) begin
+          record_landed_q[record] <= 1'b0;
+        end else if (record_land[record]) begin
+          record_landed_q[record] <= 1'b1;
+        end
+      end
+      done_head_q  <= done_head_q + DONE_INDEX_W'(done_pop);
+      done_tail_q  <= done_tail_q + DONE_INDEX_W'(done_push);
+      done_count_q <= done_count_q + DONE_COUNT_W'(done_push) - DONE_COUNT_W'(done_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_push) begin
+      record_q[done_tail_q] <= axi_texstore_fill_done;
+    end
+  end
+
+  assign texstore_tag_fill_done_valid = done_pop;
+  assign texstore_tag_fill_done = record_q[done_head_q];
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+  logic [QUEUE_DEPTH-1:0] entry_after_head;
+  logic [QUEUE_DEPTH-1:0][SUB_BANKS-1:0] entry_sub;
+  logic [QUEUE_DEPTH-1:0][SUB_ADDR_W-1:0] entry_addr;
+
+  assign entry_after_head = ~((QUEUE_DEPTH'(1) << queue_head_q) - QUEUE_DEPTH'(1));
+
+  for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
+    assign entry_sub[entry] = SUB_BANKS'(1) << entry_slot_q[entry][ADDR_W-1-:SUB_W];
+    assign entry_addr[entry] = entry_slot_q[entry][SUB_ADDR_W-1:0];
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int CHANNEL = lane / TEXSTORE_BANKS;
+    localparam int BANK = lane % TEXSTORE_BANKS;
+
+    logic                              lane_rd_en;
+    logic [QUEUE_DEPTH-1:0]            lane_pending;
+    logic [QUEUE_DEPTH-1:0][LIN_W-1:0] lane_data;
+
+    assign lane_rd_en = filter_texstore_rd_en && filter_texstore_rd_lane[CHANNEL][BANK];
+
+    for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry_lane
+      assign lane_pending[entry] = entry_pending_q[entry][lane];
+      assign lane_data[entry]    = entry_texel_q[entry][lane];
+    end
+
+    bat_texstore_lane #(
+        .CACHE_LINES(CACHE_LINES),
+        .QUEUE_DEPTH(QUEUE_DEPTH)
+    ) u_lane (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .rd_en           (lane_rd_en),
+        .rd_addr         (filter_texstore_rd_slot[CHANNEL][BANK][ADDR_W-1:0]),
+        .rd_data         (texstore_filter_rd_data[CHANNEL][BANK]),
+        .entry_pending   (lane_pending),
+        .entry_after_head(entry_after_head),
+        .entry_sub       (entry_sub),
+        .entry_addr      (entry_addr),
+        .entry_data      (lane_data),
+        .entry_written   (lane_written[lane])
+    );
   end
 
 endmodule

@@ -25,6 +25,7 @@ rtl/bat_tag_miss.sv
 rtl/bat_tag_frontier.sv
 rtl/bat_tag_queue.sv
 rtl/bat_tag.sv
+rtl/bat_texstore_lane.sv
 rtl/bat_texstore.sv
 rtl/bat_filter.sv
 rtl/bat_rob.sv

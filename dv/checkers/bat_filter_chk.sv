@@ -11,7 +11,9 @@ module bat_filter_chk
     input logic filter_tag_req_ready,
     input bat_request_t tag_filter_req,
     input logic filter_texstore_rd_en,
+    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane,
     input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
+    input logic texstore_filter_rd_stall,
     input logic filter_rob_write_valid,
     input bat_rob_write_t filter_rob_write
 );
@@ -55,7 +57,13 @@ module bat_filter_chk
   assert property (@(posedge clk) !rst_n |-> !filter_tag_req_ready && !filter_rob_write_valid);
 
   a_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> filter_tag_req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !texstore_filter_rd_stall |-> filter_tag_req_ready);
+
+  a_no_pop_while_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    texstore_filter_rd_stall |-> !filter_tag_req_ready);
 
   // ===========================================================================
   // Texel store read in the pop cycle
@@ -109,6 +117,22 @@ module bat_filter_chk
       assign lane_ok[index] = !needed[index] || tag_filter_req.lane[chan*TAG_BANKS+int'(tile_class)].valid;
     end
 
+    logic [TEXSTORE_BANKS-1:0] needed_banks;
+
+    always_comb begin
+      needed_banks = '0;
+      for (int index = 0; index < SLOTS; index++) begin
+        if (needed[index]) begin
+          needed_banks[{texel_y[index][1:0], texel_x[index][1:0]}] = 1'b1;
+        end
+      end
+    end
+
+    // A lane is read exactly when one of its texels is needed
+    a_lane_enable_needed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> filter_texstore_rd_lane[chan] == needed_banks);
+
     logic bank_conflict;
 
     always_comb begin
@@ -135,13 +159,15 @@ module bat_filter_chk
 endmodule
 
 bind bat_filter bat_filter_chk u_bat_filter_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .tag_filter_req_valid   (tag_filter_req_valid),
-    .filter_tag_req_ready   (filter_tag_req_ready),
-    .tag_filter_req         (tag_filter_req),
-    .filter_texstore_rd_en  (filter_texstore_rd_en),
-    .filter_texstore_rd_slot(filter_texstore_rd_slot),
-    .filter_rob_write_valid (filter_rob_write_valid),
-    .filter_rob_write       (filter_rob_write)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .tag_filter_req_valid    (tag_filter_req_valid),
+    .filter_tag_req_ready    (filter_tag_req_ready),
+    .tag_filter_req          (tag_filter_req),
+    .filter_texstore_rd_en   (filter_texstore_rd_en),
+    .filter_texstore_rd_lane (filter_texstore_rd_lane),
+    .filter_texstore_rd_slot (filter_texstore_rd_slot),
+    .texstore_filter_rd_stall(texstore_filter_rd_stall),
+    .filter_rob_write_valid  (filter_rob_write_valid),
+    .filter_rob_write        (filter_rob_write)
 );

@@ -393,7 +393,9 @@ class FilterTest {
   uint64_t cycle_ = 0;
   std::deque<Expected> expected_;
   uint32_t read_data_[kChannels][kBanks] = {};
+  bool read_lane_[kChannels][kBanks] = {};
   bool read_pending_ = false;
+  uint64_t stalls_ = 0;
   bool held_ = false;
   Expected held_expected_{};
   int errors_ = 0;
@@ -456,6 +458,7 @@ int FilterTest::run(int requests) {
   top_->clk = 0;
   top_->rst_n = 0;
   top_->tag_filter_req_valid = 0;
+  top_->texstore_filter_rd_stall = 0;
   set_border(0, 511, 1023);
   top_->eval();
   for (int i = 0; i < 4; ++i) step();
@@ -547,10 +550,16 @@ int FilterTest::run(int requests) {
       }
     }
 
-    // Texel store data of the previous cycle's read
+    // The texel store stalls reads in random cycles
+    bool stall = (rng_() % 8) == 0;
+    top_->texstore_filter_rd_stall = stall ? 1 : 0;
+    stalls_ += stall;
+
+    // Texel store data of the previous cycle's read, noise in lanes not read
     for (int chan = 0; chan < kChannels; ++chan) {
       for (int bank = 0; bank < kBanks; ++bank) {
-        uint32_t value = read_pending_ ? read_data_[chan][bank] : (rng_() & 0xFFFF);
+        uint32_t value = read_pending_ && read_lane_[chan][bank] ? read_data_[chan][bank]
+                                                                 : (rng_() & 0xFFFF);
         bat_put(&top_->texstore_filter_rd_data[0], (chan * kBanks + bank) * kLinW, kLinW, value);
       }
     }
@@ -559,6 +568,11 @@ int FilterTest::run(int requests) {
     if (!check_write()) ++errors_;
 
     bool pop = offer && top_->filter_tag_req_ready;
+    if (stall && top_->filter_tag_req_ready) {
+      std::printf("FAIL: cycle %llu request ready during a read stall\n",
+                  (unsigned long long)cycle_);
+      ++errors_;
+    }
     if (pop != bool(top_->filter_texstore_rd_en)) {
       std::printf("FAIL: cycle %llu read enable %d for pop %d\n", (unsigned long long)cycle_,
                   top_->filter_texstore_rd_en, pop);
@@ -570,6 +584,7 @@ int FilterTest::run(int requests) {
         uint32_t slot =
             uint32_t(bat_get(&top_->filter_texstore_rd_slot[0], (chan * kBanks + bank) * kSlotW, kSlotW));
         read_data_[chan][bank] = store_[chan][bank][slot];
+        read_lane_[chan][bank] = ((top_->filter_texstore_rd_lane >> (chan * kBanks + bank)) & 1u) != 0;
       }
     }
     held_ = offer && !pop;
@@ -587,9 +602,11 @@ int FilterTest::run(int requests) {
     if (errors_ > 10) break;
   }
 
-  std::printf("filter: %llu writes, %llu pixels checked, %llu split pairs, %llu resets, %llu cycles\n",
+  std::printf("filter: %llu writes, %llu pixels checked, %llu split pairs, %llu resets, "
+              "%llu stalls, %llu cycles\n",
               (unsigned long long)writes_checked_, (unsigned long long)pixels_checked_,
-              (unsigned long long)splits_, (unsigned long long)resets_, (unsigned long long)cycle_);
+              (unsigned long long)splits_, (unsigned long long)resets_,
+              (unsigned long long)stalls_, (unsigned long long)cycle_);
   if (writes_checked_ == 0 || pixels_checked_ == 0) {
     std::printf("FAIL: nothing was checked\n");
     return 1;

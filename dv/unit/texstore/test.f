@@ -1,4 +1,5 @@
 -f rtl/bat_common.f
+rtl/bat_texstore_lane.sv
 rtl/bat_texstore.sv
 dv/checkers/bat_texstore_chk.sv
 dv/unit/texstore/bat_texstore_tb.sv
