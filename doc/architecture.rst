@@ -115,9 +115,14 @@ have no ready, and the receiver accepts one transfer per cycle.
      - ``bat_fill_t`` per eye
      - Push
    * - axi_rd
-     - tag
+     - texstore
      - ``bat_fill_done_t`` per eye
-     - Push, in the cycle of the line's last texel write or later
+     - Push, with the last beat of the fill
+   * - texstore
+     - tag
+     - ``bat_fill_done_t``
+     - Push, once every write of the fill has landed, in the order of the
+       last beats
    * - tag
      - filter
      - ``bat_request_t``
@@ -125,8 +130,12 @@ have no ready, and the receiver accepts one transfer per cycle.
        request's miss number
    * - filter
      - texstore
-     - read enable and one slot per channel and bank
+     - read enable, and one enable and one slot per channel and bank
      - Data one cycle later
+   * - texstore
+     - filter
+     - read stall
+     - Level, registered; the filter pops no request while it is high
    * - filter
      - rob
      - ``bat_rob_write_t``
@@ -268,10 +277,164 @@ built.
 6. Texel Store
 ==============
 
+6.1 Banks and Sub-Banks
+-----------------------
+
 Each eye's texel store has three channel slices of 16 banks. Bank i of a
 slice holds texel (x, y) of every line with i = 4 (y mod 4) + (x mod 4), and
-channel 0 is red. Every bank is a 1R1W RAM of CACHE_LINES entries of 16 bits,
-written by every fill and read once per pair.
+channel 0 is red. A channel and bank pair is called a lane, so each eye has
+48 lanes. Every lane is split into four sub-banks by the top two slot bits,
+which are also the slot's tag bank. A sub-bank is a one-port RAM
+(``bat_ram_1rw``) of CACHE_LINES / 4 entries of 16 bits and does one read or
+one write per clock. Its read data is selected by the sub-bank of the read,
+registered with it.
+
+The filter reads with one enable for the request and one enable per lane.
+A lane is enabled only for a texel of nonzero weight inside the buffer, so an
+unused lane neither reads nor delays a write. The output of an unread lane is
+an old or undefined word, so the filter forces such a texel to zero before
+the multiply, which keeps four-state simulation free of X.
+
+Each eye has 192 sub-banks, whose size follows from CACHE_LINES as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CACHE_LINES
+     - Sub-bank entries
+     - Sub-bank bits
+   * - 256
+     - 64
+     - 1,024
+   * - 512
+     - 128
+     - 2,048
+   * - 1,024
+     - 256
+     - 4,096
+   * - 4,096
+     - 1,024
+     - 16,384
+   * - 8,192
+     - 2,048
+     - 32,768
+
+6.2 Write Queue
+---------------
+
+Every fill beat enters the eye's write queue whole, with its slot, texel mask
+and 768 data bits, and sets one pending bit per lane from its mask. For each
+lane and sub-bank the write candidate is the oldest entry still pending there.
+In one clock a lane can therefore land writes in every sub-bank it does not
+read, and the writes of one lane to one sub-bank land in arrival order. An
+entry whose pending bits are all clear retires from the head of the queue,
+at most two entries per clock, in the clock after its last write.
+
+The queue figures are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Queue entries
+     - 8
+   * - Stall level, entries held after a clock
+     - 6
+   * - Head wait that raises the stall, clocks
+     - 16
+   * - Fill-done records
+     - 8
+   * - Highest queue level
+     - 7
+
+6.3 Conflicts and Stall
+-----------------------
+
+A read and a write that meet on one sub-bank of one lane in the same clock
+resolve in favour of the read, and the write waits in the queue. The store
+raises a registered stall for the next clock when the queue holds 6 or more
+entries after a clock, or when the head entry has waited 16 clocks without
+retiring. While the stall is high the filter accepts no request, so no read
+enters and every lane writes its candidate in every sub-bank. The head entry
+is therefore written in the first stalled clock and retires in the next.
+Fill beats are never held back, because the AXI read data path has no
+back-pressure.
+
+6.4 Fill Done
+-------------
+
+The fill-done of the AXI master comes with the last beat of its fill. It
+enters a record queue in arrival order, tagged with the queue entry of that
+beat, and is marked landed when that entry retires. The head record goes to
+the tag unit in the clock its entry retires or later, one per clock. Entries
+retire in order and the records follow the same order, so the fill-dones
+reach the tag unit in the order of their last beats. With no conflict a beat in clock t is written in
+t + 1, and its fill-done reaches the tag unit in t + 2. The frontier, and
+with it the release of every request that reads the line, therefore comes
+after the last write of the line has landed. The tag unit releases a slot
+only after its last read has been popped, and the refill of a slot starts
+after that, so a read never targets a slot with queued writes.
+
+An RGBA16F fill is two entries with complementary half masks, and its
+fill-done follows the second. An error beat has a full mask and border data,
+and the AXI master keeps the error for the rest of the burst, so an error
+fill always ends with a whole-line border beat. Both beats of a fill write
+the same slot, which is one sub-bank in every lane, and the arrival order
+lands the border last whichever beat failed.
+
+A reset clears the queue, the pending bits, the records and the stall.
+Queued writes and unsent fill-dones are dropped together with the AXI
+master's and tag unit's state. The RAM contents are not reset.
+
+6.5 Depth and Throughput
+------------------------
+
+An entry lives at least two clocks, so beats arriving on every clock with no
+conflict keep 2 entries in the queue, and the stall level leaves 4 entries
+for beats held by reads. Retirement at two per clock lets the queue recover
+while beats still arrive on every clock. In the worst case every beat goes to
+a sub-bank that some lane reads on every clock. No entry is written until the
+level reaches 6, the stall then stops reads, the head is written and retires
+in the clock after, so with a beat on every clock the level stays at 7 and
+never reaches 8. In that case reads get only the clocks without a beat for
+that eye, which is the sub-bank's limit of one access per clock. The stall
+ends at most two clocks after the last beat of the run. An entry leaves the
+head at most 18 clocks after reaching it, and a record needs at most 8
+places, since unlanded records belong to distinct entries and one landed
+record leaves per clock.
+
+The bound checker counts stalled clocks in every run and reports them at the
+end of the simulation. The measured stalls are listed below. In the unit test
+every read enables a random 70 % of the lanes at random slots, so the
+sub-banks read are spread evenly, which is harsher than a footprint. Its
+fills start in 30 % of the clocks, a quarter of them as runs of 16 to 63
+fills at one beat per clock, or in every clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Reads stalled
+     - Command
+   * - Unit test, fills in 30 % of clocks with runs
+     - 4.96 % (seed 1), 4.83 % (seed 2)
+     - ``make test TESTS="texstore_s1 texstore_s2"``
+   * - Unit test, one beat per clock
+     - 6.59 % (seed 1), 6.60 % (seed 2)
+     - ``make test TESTS="texstore_s1 texstore_s2"``
+   * - Unit test, every beat meeting reads, runs of 48 beats and 16 idle
+       clocks
+     - 74.61 %
+     - ``make test TESTS="texstore_s1 texstore_s2"``
+   * - Three frames at 2,880 pixels with a 15-degree roll, both eyes
+     - 0 of 1,374,063 clocks per eye, no underflow line
+     - ``make test TESTS=perf_throughput``
+
+In the same unit runs a fill-done reached the tag unit 4.5 clocks after its
+last beat on average and 35 clocks at most, and with reads of its sub-bank in
+every clock a lone beat's fill-done came 18 clocks after the beat.
 
 7. Cache Sizing
 ================

@@ -190,3 +190,54 @@ issues.
      - The tag written by an allocation is forwarded to the lookup that read
        its set in the same cycle.
      - tag_small_same_set
+   * - T1
+     - An RGBA16F line whose first beat fails and whose second beat succeeds.
+       If the second beat were queued with its own texels, they would land
+       after the border in rows 2 and 3, and requests waiting for the line
+       would read real texels instead of the border.
+     - major
+     - The AXI master keeps the error for the rest of the burst, so an error
+       fill ends with a whole-line border beat, and the texel store lands the
+       writes of one lane and sub-bank in arrival order.
+     - texstore_s1, texstore_s2 (error on either beat, meeting reads),
+       top_fill_error_16f; a_error_fills_whole_line in bat_axi_rd_chk,
+       a_error_done_full_mask in bat_texstore_chk
+   * - T2
+     - A lane that is not read returns an old or never written word. In
+       four-state simulation, and with RAM models that return X after an idle
+       cycle, a texel of zero weight multiplies X by zero and the pixel
+       becomes X.
+     - major
+     - The filter registers each texel's needed flag and forces a texel that
+       was not read to zero before the multiply.
+     - filter_s1, filter_s2, filter_s3 (noise on every lane not read);
+       a_lane_enable_needed in bat_filter_chk
+   * - T3
+     - If the texel store read came one or more cycles after the pop, stalled
+       cycles would still carry reads, the write queue would pass its peak of
+       7 entries and a beat could be lost.
+     - major
+     - The filter reads in its pop cycle, and the stall drops its request
+       ready.
+     - texstore_s1, texstore_s2 (queue driven to its stall level), filter_s1
+       to filter_s3 (random stalls); a_read_with_pop and
+       a_no_pop_while_stalled in bat_filter_chk, a_no_read_while_stalled and
+       a_queue_peak in bat_texstore_chk
+   * - T4
+     - A fill-done sent two or more cycles after its last beat would find its
+       queue entry retired and wait for the next retirement of that entry.
+       After the last miss of a frame none comes, so the frontier and the
+       next frame stop.
+     - critical
+     - The fill-done must come with the last beat of its fill, as the AXI
+       master sends it, and its record is tagged in that cycle.
+     - texstore_s1, texstore_s2, top_first_proof; a_done_with_last_write in
+       bat_axi_rd_chk, a_done_with_beat in bat_texstore_chk
+   * - T5
+     - At CACHE_LINES of 1,024 and below a sub-bank holds 4,096 bits or
+       fewer, which the RAM wrapper keeps in flops, so the swept small caches
+       build their texel store in flops (786,432 bits per eye at 1,024).
+     - minor
+     - Not changed. The swept sizes are built and simulated, and
+       ``make synth`` takes the default size.
+     - lint of CACHE_LINES 256, 512 and 1,024, top_c256_first_proof

@@ -1266,3 +1266,15 @@ follows:
 * The order in which the tag unit issues misses is free. The texel data
   filtered for a pixel is always the data of the tile at that pixel's
   coordinates in the buffer in use for that frame.
+* A texel fill write and a filter read that meet on one sub-bank of the
+  texel store in the same cycle: the read goes first and the write waits in
+  the eye's write queue. When the queue is nearly full, or its oldest write
+  has waited too long, the filter takes no request for one or more cycles and
+  the queued writes go in (Microarchitecture, section 6.3). A read never
+  returns part of a fill.
+* A fill counts as done only once every texel write of every beat of it has
+  reached the texel store, at the earliest two cycles after its last beat.
+  Only then does the tag unit release the requests that read the line, and
+  fills of one eye count as done in the order of their last beats. A cache
+  line is never read between the first beat of its fill and the fill's
+  completion.
