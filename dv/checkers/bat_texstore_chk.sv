@@ -89,7 +89,8 @@ module bat_texstore_chk
 
   a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_texstore_fill_done_valid |-> 32'(done_count_q) < DONE_DEPTH || texstore_tag_fill_done_valid);
+    axi_texstore_fill_done_valid
+      |-> 32'(done_count_q) < DONE_DEPTH || texstore_tag_fill_done_valid);
 
   a_stall_at_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,8 +292,9 @@ module bat_texstore_chk
   cover property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_q) == STALL_LEVEL + 1);
 
   final begin
-    $display("%m: read stalled %0d of %0d cycles, longest stall %0d, reads with writes queued %0d",
-             stall_cycles, active_cycles, stall_run_longest, conflict_cycles);
+    $display(
+        "%m: read stalled %0d of %0d cycles, longest stall %0d, reads while writes were queued %0d",
+        stall_cycles, active_cycles, stall_run_longest, conflict_cycles);
   end
 
 endmodule
