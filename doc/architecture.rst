@@ -431,6 +431,9 @@ fills at one beat per clock, or in every clock.
    * - Three frames at 2,880 pixels with a 15-degree roll, both eyes
      - 0 of 1,374,063 clocks per eye, no underflow line
      - ``make test TESTS=perf_throughput``
+   * - One frame of the top window with a pitch of -15 degrees
+     - 0 of 462,863 clocks (eye 0), 1 (eye 1), no underflow line
+     - ``make test TESTS=perf_throughput_pitch``
 
 In the same unit runs a fill-done reached the tag unit 4.5 clocks after its
 last beat on average and 35 clocks at most, and with reads of its sub-bank in
