@@ -371,7 +371,7 @@ int main(int argc, char** argv) {
   // RAMs on macros
   SinglePortModel m1_model{"macro ram_1rw 600x40", 600, 40, true};
   SinglePortModel m2_model{"macro ram_1rw 300x70", 300, 70, false};
-  TwoPortModel m3_model{"macro ram_1r1w 100x72", 100, 72, 3};
+  TwoPortModel m3_model{"macro ram_1r1w 200x72", 200, 72, 3};
   u128 m1_data = 0;
   u128 m2_data = 0;
   u128 m3_data = 0;
@@ -434,12 +434,12 @@ int main(int argc, char** argv) {
     put128(top->m2_wr_data, m2_data);
 
     top->m3_wr_en = chance(0.5);
-    top->m3_wr_addr = static_cast<CData>(below(100));
+    top->m3_wr_addr = static_cast<CData>(below(200));
     top->m3_wr_mask = static_cast<CData>(below(8));
     m3_data = random128(72);
     put128(top->m3_wr_data, m3_data);
     top->m3_rd_en = chance(0.6);
-    top->m3_rd_addr = chance(0.25) ? top->m3_wr_addr : static_cast<CData>(below(100));
+    top->m3_rd_addr = chance(0.25) ? top->m3_wr_addr : static_cast<CData>(below(200));
 
     if (async_low_cycles > 0) {
       --async_low_cycles;

@@ -36,13 +36,13 @@ module bat_wrappers_tb (
     input  logic [69:0] m2_wr_data,
     output logic [69:0] m2_rd_data,
 
-    // One-read one-write RAM on register files, 100 x 72
+    // One-read one-write RAM on register files, 200 x 72
     input  logic        m3_wr_en,
-    input  logic [ 6:0] m3_wr_addr,
+    input  logic [ 7:0] m3_wr_addr,
     input  logic [ 2:0] m3_wr_mask,
     input  logic [71:0] m3_wr_data,
     input  logic        m3_rd_en,
-    input  logic [ 6:0] m3_rd_addr,
+    input  logic [ 7:0] m3_rd_addr,
     output logic [71:0] m3_rd_data,
 
     // Flop FIFO, 5 x 8
@@ -156,7 +156,7 @@ module bat_wrappers_tb (
   );
 
   bat_ram_1r1w #(
-      .DEPTH (100),
+      .DEPTH (200),
       .WIDTH (72),
       .MASK_W(3)
   ) u_macro_1r1w (
