@@ -231,7 +231,9 @@ A bank queues the lookups of each request and reads a set's eight tags from
 one word of its tag RAM, deciding hit or miss in the next cycle. Each
 reference count is written once per cycle with the lookup's increment and
 every release's decrement merged, a rule that comes from a counterexample of
-the tag pipeline model. A count saturates the lookup at 63 references, so the
+the tag pipeline model. Releases are registered at the bank before they reach
+the counts, so a line becomes free one cycle after the filter's pop and never
+earlier, and a bank is idle only once its last release has been applied. A count saturates the lookup at 63 references, so the
 lookup waits. At most 1,024 misses (fewer in caches below 1,024 lines) lie
 between the frontier and the newest miss, and a lookup that would allocate
 beyond that window waits.

@@ -14,8 +14,9 @@ requirements and the plan (rows R), and a second time later from the same
 material (rows S1 to S4). Row S5 was found while the units were integrated,
 and rows P1 and P2 are counterexamples of the tag pipeline model described in
 the protocol model document. Rows T1 to T6 come from a review of the tag
-bank's replacement order and one-port tag RAM before they were built. Each row is a failing case worked through the
-plan, with its fix and the test or run that covers it. The runs are named as
+bank's replacement order and one-port tag RAM before they were built. Each
+row is a failing case worked through the plan, with its fix and the test or
+run that covers it. The runs are named as
 in ``dv/tests.list``. A run that fails is listed in the README's known
 issues.
 
@@ -209,7 +210,8 @@ issues.
      - The sequence is 5 bits, so the rank wraps after 32 bands. A line can
        still look new after 32 bands, which costs at most one refetch and is
        stated in the microarchitecture.
-     - perf_overfetch_ramp, top_w1280 runs; the wrap itself is not tested
+     - not covered, no run keeps a line unused for 32 bands and checks its
+       rank
    * - T3
      - A lookup read from the RAM while another waits in stage 1 can hold a
        stale row after the row buffer moves to another set, and its
@@ -240,6 +242,7 @@ issues.
      - If the pending flag of an allocation moved to a later stage, the next
        lookup of the set could take the same way again.
      - major
-     - The line state update was not pipelined, so pending is still set in
-       the allocation's own cycle.
+     - Only the releases were moved a stage earlier, into a register at the
+       bank. The increment and the pending flag of an allocation are still
+       written in the allocation's own cycle, so the next lookup sees them.
      - a_alloc_free_line in bat_tag_bank_chk and the tag bank proof

@@ -38,9 +38,9 @@ repository root. Task ``<proof>_<task>`` writes its work folder and log under
 ``build/formal/``. The target prints one line per task and the summary line
 ``formal: N passed, N failed``, and it fails unless every task returns PASS.
 A time-out, an error or an undecided result counts as a failure. Each task
-stops at its time limit, which is 180 seconds for the tag bank, 120 seconds
-for the tracker proof and 60 seconds for the others, so a run ends within nine
-minutes even when every task runs out of time.
+stops at its time limit, which is 180 seconds for each tag bank task, 120
+seconds for the tracker proof and 60 seconds for the others, so a run ends
+within twelve minutes even when every task runs out of time.
 
 3. Results
 ==========
@@ -61,6 +61,11 @@ minutes, depending on the load of the machine.
        queues 2 deep
      - abc pdr
      - Proved
+   * - ``bat_tag_bank_tag``
+     - ``bat_tag_bank``, SLOTS 16, with ``a_watch_tag`` and
+       ``a_watch_valid_known``
+     - abc bmc3
+     - Bounded, 12 cycles
    * - ``bat_tag_frontier_prove``
      - ``bat_tag_frontier``, WINDOW 16
      - smtbmc yices, k-induction of depth 4
@@ -90,8 +95,11 @@ minutes, depending on the load of the machine.
 
 The bank proof follows one freely chosen line with a seven-bit shadow of its
 reference count, a copy of its pending flag and the tile last allocated to
-it. With two sets the tag RAM's row buffer moves between sets, so the proof
-covers its write-back and forwarding. The properties are listed below.
+it. With two sets the tag RAM's row buffer moves between sets, so the tag
+properties cover its write-back and forwarding. PDR did not close them within
+the time limit, so they are compiled in only for the bounded task
+``bat_tag_bank_tag`` (define ``BAT_WATCH_TAG``), and the prove task holds the
+others. The properties are listed below.
 
 .. list-table::
    :header-rows: 1

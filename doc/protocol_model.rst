@@ -95,7 +95,9 @@ models.
 4. A lookup that waits keeps the references already taken by the earlier
    lanes of its pair.
 5. The filter releases references in request order. In the pipeline model the
-   oldest reference held is released first.
+   oldest reference held is released first. The bank registers releases for a
+   cycle before they reach the counts, which the model covers as a release
+   made one cycle later.
 6. In the pipeline model the count update is one of three variants, chosen by
    the constant VARIANT. Variant 0 is the architecture as written, where the
    lookup write-back and the filter release each write the count they read.

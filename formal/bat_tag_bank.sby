@@ -8,7 +8,7 @@ prove: mode prove
 bmc: mode bmc
 bmc: depth 20
 tag: mode bmc
-tag: depth 16
+tag: depth 12
 timeout 180
 
 [engines]

@@ -194,7 +194,7 @@ bind bat_tag_bank bat_tag_bank_formal #(
     .victim_way    (victim_way),
     .local_slot_s1 (local_slot_s1),
     .refs          (refs),
-    .release_lanes (release_lanes),
+    .release_lanes (release_q),
     .fill_valid    (fill_valid),
     .fill_slot     (fill_slot),
     .line_pending_q(line_pending_q),

@@ -423,11 +423,38 @@ module bat_tag_bank
   );
 
   assign miss_valid = miss_fifo_valid;
-  assign idle = (job_count == '0) && !valid_s1 && (miss_count == '0);
 
   // ===========================================================================
   // Line state update
   // ===========================================================================
+  // Releases are registered before they reach the counts, which takes the
+  // request queue's pop logic off the count update. A line then becomes free
+  // one cycle later, never earlier.
+  logic [NUM_CHANNELS-1:0] release_valid_q;
+  logic [NUM_CHANNELS-1:0][SLOT_W-1:0] release_slot_q;
+  bat_tag_release_t release_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= '0;
+    end else begin
+      release_valid_q <= release_lanes.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      if (release_lanes.valid[chan]) begin
+        release_slot_q[chan] <= release_lanes.slot[chan];
+      end
+    end
+  end
+
+  assign release_q.valid = release_valid_q;
+  assign release_q.slot = release_slot_q;
+
+  assign idle = (job_count == '0) && !valid_s1 && (miss_count == '0) && (release_valid_q == '0);
+
   // At most one lookup, three releases and one fill touch a bank's lines in a
   // cycle. Each touched count is written with the sum of every change to it,
   // so writes to the same line carry the same value.
@@ -449,7 +476,7 @@ module bat_tag_bank
       value = value + COUNT_W'(refs);
     end
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (release_lanes.valid[chan] && release_lanes.slot[chan][LOCAL_W-1:0] == line) begin
+      if (release_q.valid[chan] && release_q.slot[chan][LOCAL_W-1:0] == line) begin
         value = value - COUNT_W'(1);
       end
     end
@@ -458,7 +485,7 @@ module bat_tag_bank
 
   always_comb begin
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      release_local[chan] = release_lanes.slot[chan][LOCAL_W-1:0];
+      release_local[chan] = release_q.slot[chan][LOCAL_W-1:0];
       release_count[chan] = updated_count(release_local[chan], line_count_q[release_local[chan]]);
     end
     take_count = updated_count(local_slot_s1, set_count[way_s1]);
@@ -471,7 +498,7 @@ module bat_tag_bank
       end
     end else begin
       for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-        if (release_lanes.valid[chan]) begin
+        if (release_q.valid[chan]) begin
           line_count_q[release_local[chan]] <= release_count[chan];
         end
       end

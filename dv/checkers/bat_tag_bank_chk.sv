@@ -28,7 +28,7 @@ module bat_tag_bank_chk
     input logic               [        WAY_W-1:0]              victim_way,
     input logic               [      LOCAL_W-1:0]              local_slot_s1,
     input logic               [              1:0]              refs,
-    input bat_tag_release_t                                    release_lanes,
+    input bat_tag_release_t                                    release_q,
     input logic                                                fill_valid,
     input logic               [      LOCAL_W-1:0]              fill_slot,
     input logic               [        SLOTS-1:0]              line_valid_q,
@@ -184,14 +184,14 @@ module bat_tag_bank_chk
   for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_release
     a_release_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_lanes.valid[chan] |-> line_count_q[release_lanes.slot[chan][LOCAL_W-1:0]] != '0);
+      release_q.valid[chan] |-> line_count_q[release_q.slot[chan][LOCAL_W-1:0]] != '0);
   end
 
   a_releases_within_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (release_lanes.valid == 3'b111 && release_lanes.slot[0] == release_lanes.slot[1]
-      && release_lanes.slot[1] == release_lanes.slot[2])
-      |-> line_count_q[release_lanes.slot[0][LOCAL_W-1:0]] >= COUNT_W'(3));
+    (release_q.valid == 3'b111 && release_q.slot[0] == release_q.slot[1]
+      && release_q.slot[1] == release_q.slot[2])
+      |-> line_count_q[release_q.slot[0][LOCAL_W-1:0]] >= COUNT_W'(3));
 
   // A lookup and a release meeting on one line both land in its count. The
   // expected counts are formed at the clock edge and compared a cycle later.
@@ -210,17 +210,17 @@ module bat_tag_bank_chk
       take_last <= lookup_take;
       take_slot_last <= local_slot_s1;
       take_count_expected <= line_count_q[local_slot_s1] + COUNT_W'(refs) - COUNT_W'(drops_on(
-          release_lanes, local_slot_s1
+          release_q, local_slot_s1
       ));
       for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
         logic [LOCAL_W-1:0] slot;
-        slot = release_lanes.slot[chan][LOCAL_W-1:0];
-        drop_last[chan] <= release_lanes.valid[chan];
+        slot = release_q.slot[chan][LOCAL_W-1:0];
+        drop_last[chan] <= release_q.valid[chan];
         drop_slot_last[chan] <= slot;
         drop_count_expected[chan] <= line_count_q[slot]
             + ((lookup_take && local_slot_s1 == slot) ? COUNT_W'(refs) : '0)
             - COUNT_W'(drops_on(
-            release_lanes, slot
+            release_q, slot
         ));
       end
     end
@@ -258,9 +258,9 @@ module bat_tag_bank_chk
   for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_release_room
     a_release_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_lanes.valid[chan] |-> line_count_q[release_lanes.slot[chan][LOCAL_W-1:0]]
+      release_q.valid[chan] |-> line_count_q[release_q.slot[chan][LOCAL_W-1:0]]
         >= COUNT_W'(drops_on(
-        release_lanes, release_lanes.slot[chan][LOCAL_W-1:0]
+        release_q, release_q.slot[chan][LOCAL_W-1:0]
     )));
   end
 
@@ -300,7 +300,7 @@ module bat_tag_bank_chk
       row_flushes <= 0;
       write_with_merge <= 0;
     end else begin
-      if (lookup_take && drops_on(release_lanes, local_slot_s1) != '0) begin
+      if (lookup_take && drops_on(release_q, local_slot_s1) != '0) begin
         take_with_release <= take_with_release + 1;
       end
       if (alloc && alloc_last && alloc_set_last == local_slot_s1[LOCAL_W-1:WAY_W]) begin
