@@ -29,10 +29,11 @@ The pipeline model (``model/bat_tag_pipe.m``) follows one tag bank clock by
 clock. Stage 1 reads the set from the tag and count RAM, and stage 2 compares,
 allocates and writes back. The RAM returns the old word when a write and a
 read of the same set meet in one cycle. In each cycle a new lookup may be
-queued, the filter may release the oldest reference held, a fill may
-complete, and a band may end. Valid and pending are reset flops and are seen
-at once. Each way keeps the bands since its last use, saturating at 1, and a
-miss takes a free invalid way first, then a free way of the largest age. The
+queued, the filter may release the oldest reference held, and a fill may
+complete. Between two clocks a band may end. Valid and pending are reset
+flops and are seen at once. Each way keeps the bands since its last use,
+saturating at 1, and a miss takes a free invalid way first, then a free way
+of the largest age. The
 only stalls are the ones the architecture states: a lookup waits when no way
 is free or when the count is at its maximum, and it then reads the set again.
 
@@ -213,10 +214,10 @@ machine of 8 cores. A run that does not finish within 300 seconds fails.
      - about 500
      - below 1 s
    * - tag_pipe_v2
-     - Pipeline model, variant 2
+     - Pipeline model, variant 2, with line ages and the victim order
      - no error
-     - 237,328
-     - 6 s
+     - 1,276,400
+     - 61 s
 
 ``make model`` passes when the two message runs and variant 2 find no error
 and variants 0 and 1 end on the counterexample listed. The runs of variants

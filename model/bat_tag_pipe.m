@@ -80,15 +80,12 @@ end;
 -- One clock
 -- =============================================================================
 -- Inputs per cycle: a new lookup (TILES for none), the oldest held
--- reference released by the filter, a fill completing (WAYS for none), and
--- the end of a band, which ages every line. Ages only steer the victim in
--- variant 2, so the other variants keep their counterexamples.
-ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS; band_end : boolean do
+-- reference released by the filter, and a fill completing (WAYS for none).
+ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS do
   rule "clock"
     (arrive = TILES | inq_count < INQ)
     & (!release | held_count > 0)
     & (fill = WAYS | lines[fill].pending)
-    & (VARIANT = 2 | !band_end)
   ==>
   var before : set_t;
       view   : set_t;
@@ -198,14 +195,6 @@ ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS; band_end : boolean
       lines[fill].valid := true;
     endif;
 
-    if band_end then
-      for w : way_t do
-        if lines[w].age < AGE_MAX then
-          lines[w].age := lines[w].age + 1;
-        endif;
-      endfor;
-    endif;
-
     -- Pipeline advance
     if advance then
       if stage1.busy then
@@ -235,6 +224,22 @@ ruleset arrive : 0..TILES; release : boolean; fill : 0..WAYS; band_end : boolean
       inq_count := inq_count + 1;
     endif;
   end;
+end;
+
+-- =============================================================================
+-- Band end
+-- =============================================================================
+-- The end of a band ages every line between two clocks. Ages only steer the
+-- victim in variant 2, so the other variants keep their counterexamples.
+rule "band end"
+  VARIANT = 2
+==>
+begin
+  for w : way_t do
+    if lines[w].age < AGE_MAX then
+      lines[w].age := lines[w].age + 1;
+    endif;
+  endfor;
 end;
 
 -- =============================================================================
