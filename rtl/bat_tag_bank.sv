@@ -161,7 +161,7 @@ module bat_tag_bank
   always_ff @(posedge clk) begin
     if (issue) begin
       last_s1   <= issue_last;
-      stamp_s1 <= job_head.stamp;
+      stamp_s1  <= job_head.stamp;
       lookup_s1 <= issue_lookup;
       set_s1    <= issue_set;
     end
