@@ -269,6 +269,11 @@ are those with no reference and no fill pending, in the order below.
      - Among several ways of equal rank, the first at or after the way that
        follows the bank's last allocation
 
+The age order of the set's eight ways is compared when the lookup is issued
+and registered, with the stamp written by the lookup then leaving stage 1
+forwarded, so stage 1 only combines that order with the free ways. No other
+event writes a stamp, so the order stays exact while the lookup waits.
+
 A line read by the leading channel of the chromatic spread is read again by
 another channel in every band until the trailing channel has passed it, so
 its stamp stays young, and the lines whose last reader has passed are taken

@@ -227,8 +227,12 @@ issues.
        path from the RAM output through the tag compare to the RAM controls.
      - minor
      - The choice is combinational, the same path that already gated the
-       lookup issue. Its timing at the default size has not been measured.
-     - not covered, timing of the full-size bank not run
+       lookup issue. With the age compare in stage 1 the bank missed 450 MHz
+       by 768.4 ps at SLOTS 256 before placement (set_s1 to the alloc
+       output), so the age order is now compared at issue and registered.
+       That form has not been timed.
+     - make synth-unit UNIT=bat_tag_bank at SLOTS 256 with mock memories and
+       syn/sta_unit.tcl; the 2,048-slot run did not finish
    * - T5
      - The row buffer is written in a cycle in which the lookup in stage 1
        allocates into the same set and merges. If the written flag were set,

@@ -244,8 +244,8 @@ module bat_tag_bank
   // ===========================================================================
   logic [WAYS-1:0] set_valid;
   logic [WAYS-1:0] set_pending;
-  stamp_t [WAYS-1:0] set_age;
-  stamp_t oldest_age;
+  logic [WAYS-1:0][WAYS-1:0] older_s1;
+  logic [WAYS-1:0] aged_valid;
   logic [WAYS-1:0] invalid_free;
   logic [WAYS-1:0] oldest_free;
   count_t [WAYS-1:0] set_count;
@@ -269,7 +269,6 @@ module bat_tag_bank
     for (int way = 0; way < WAYS; way++) begin
       set_valid[way]   = line_valid_q[{set_s1, WAY_W'(way)}];
       set_pending[way] = line_pending_q[{set_s1, WAY_W'(way)}];
-      set_age[way]     = stamp_s1 - line_stamp_q[{set_s1, WAY_W'(way)}];
       set_count[way]   = line_count_q[{set_s1, WAY_W'(way)}];
       hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);
       free_vector[way] = (set_count[way] == '0) && !set_pending[way];
@@ -277,16 +276,16 @@ module bat_tag_bank
     invalid_free = free_vector & ~set_valid;
   end
 
-  // Oldest last use among the free valid ways
+  // Oldest last use among the free valid ways, from the age order of stage 0
   always_comb begin
-    oldest_age = '0;
+    aged_valid = free_vector & set_valid;
     for (int way = 0; way < WAYS; way++) begin
-      if (free_vector[way] && set_valid[way] && set_age[way] > oldest_age) begin
-        oldest_age = set_age[way];
+      oldest_free[way] = aged_valid[way];
+      for (int other = 0; other < WAYS; other++) begin
+        if (aged_valid[other] && older_s1[other][way]) begin
+          oldest_free[way] = 1'b0;
+        end
       end
-    end
-    for (int way = 0; way < WAYS; way++) begin
-      oldest_free[way] = free_vector[way] && set_valid[way] && (set_age[way] == oldest_age);
     end
     victim_pool = (invalid_free != '0) ? invalid_free : oldest_free;
   end
@@ -544,6 +543,36 @@ module bat_tag_bank
       end
     end else if (lookup_take) begin
       line_stamp_q[local_slot_s1] <= stamp_s1;
+    end
+  end
+
+
+  // ===========================================================================
+  // Stage 0: age order of the issued set
+  // ===========================================================================
+  // The order is taken at issue to keep the stamp read and compare off the
+  // victim choice. Only a lookup in stage 1 writes stamps, so the stamp it
+  // writes in the issue cycle is forwarded, and the order then holds while
+  // the issued lookup waits.
+  stamp_t [WAYS-1:0] issue_age;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      logic [LOCAL_W-1:0] line;
+      stamp_t last_use;
+      line = {issue_set, WAY_W'(way)};
+      last_use = (lookup_take && local_slot_s1 == line) ? stamp_s1 : line_stamp_q[line];
+      issue_age[way] = job_head.stamp - last_use;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int way = 0; way < WAYS; way++) begin
+        for (int other = 0; other < WAYS; other++) begin
+          older_s1[way][other] <= issue_age[way] > issue_age[other];
+        end
+      end
     end
   end
 
