@@ -240,7 +240,9 @@ A bank queues the lookups of each request and reads a set's eight tags from
 one word of its tag RAM, deciding hit or miss in the next cycle. Each
 reference count is written once per cycle with the lookup's increment and
 every release's decrement merged, a rule that comes from a counterexample of
-the tag pipeline model. A count saturates the lookup at 63 references, so the
+the tag pipeline model. Releases are registered at the bank before they reach
+the counts, so a line becomes free one cycle after the filter's pop and never
+earlier, and a bank is idle only once its last release has been applied. A count saturates the lookup at 63 references, so the
 lookup waits. At most 1,024 misses (fewer in caches below 1,024 lines) lie
 between the frontier and the newest miss, and a lookup that would allocate
 beyond that window waits.
@@ -275,6 +277,11 @@ are those with no reference and no fill pending, in the order below.
    * - 3
      - Among several ways of equal rank, the first at or after the way that
        follows the bank's last allocation
+
+The age order of the set's eight ways is compared when the lookup is issued
+and registered, with the stamp written by the lookup then leaving stage 1
+forwarded, so stage 1 only combines that order with the free ways. No other
+event writes a stamp, so the order stays exact while the lookup waits.
 
 A line read by the leading channel of the chromatic spread is read again by
 another channel in every band until the trailing channel has passed it, so

@@ -14,8 +14,9 @@ requirements and the plan (rows R), and a second time later from the same
 material (rows S1 to S4). Row S5 was found while the units were integrated,
 and rows P1 and P2 are counterexamples of the tag pipeline model described in
 the protocol model document. Rows T1 to T6 come from a review of the tag
-bank's replacement order and one-port tag RAM before they were built. Each row is a failing case worked through the
-plan, with its fix and the test or run that covers it. The runs are named as
+bank's replacement order and one-port tag RAM before they were built. Each
+row is a failing case worked through the plan, with its fix and the test or
+run that covers it. The runs are named as
 in ``dv/tests.list``. A run that fails is listed in the README's known
 issues.
 
@@ -264,7 +265,8 @@ was written.
      - The sequence is 5 bits, so the rank wraps after 32 bands. A line can
        still look new after 32 bands, which costs at most one refetch and is
        stated in the microarchitecture.
-     - perf_overfetch_ramp, top_w1280 runs; the wrap itself is not tested
+     - not covered, no run keeps a line unused for 32 bands and checks its
+       rank
    * - T3
      - A lookup read from the RAM while another waits in stage 1 can hold a
        stale row after the row buffer moves to another set, and its
@@ -280,8 +282,12 @@ was written.
        path from the RAM output through the tag compare to the RAM controls.
      - minor
      - The choice is combinational, the same path that already gated the
-       lookup issue. Its timing at the default size has not been measured.
-     - not covered, timing of the full-size bank not run
+       lookup issue. With the age compare in stage 1 the bank missed 450 MHz
+       by 768.4 ps at SLOTS 256 before placement (set_s1 to the alloc
+       output), so the age order is now compared at issue and registered.
+       That form has not been timed.
+     - make synth-unit UNIT=bat_tag_bank at SLOTS 256 with mock memories and
+       syn/sta_unit.tcl; the 2,048-slot run did not finish
    * - T5
      - The row buffer is written in a cycle in which the lookup in stage 1
        allocates into the same set and merges. If the written flag were set,
@@ -295,8 +301,9 @@ was written.
      - If the pending flag of an allocation moved to a later stage, the next
        lookup of the set could take the same way again.
      - major
-     - The line state update was not pipelined, so pending is still set in
-       the allocation's own cycle.
+     - Only the releases were moved a stage earlier, into a register at the
+       bank. The increment and the pending flag of an allocation are still
+       written in the allocation's own cycle, so the next lookup sees them.
      - a_alloc_free_line in bat_tag_bank_chk and the tag bank proof
    * - T1
      - An RGBA16F line whose first beat fails and whose second beat succeeds.

@@ -74,6 +74,12 @@ at a load average of about 30 on 8 cores.
      - abc pdr
      - Unbounded
      - Proved
+   * - ``bat_tag_bank_tag``
+     - ``bat_tag_bank``, SLOTS 16, with ``a_watch_tag`` and
+       ``a_watch_valid_known``
+     - abc bmc3
+     - 12 cycles
+     - No failure within the bound
    * - ``bat_tag_frontier_prove``
      - ``bat_tag_frontier``, WINDOW 16
      - smtbmc yices
@@ -126,8 +132,11 @@ at a load average of about 30 on 8 cores.
 
 The bank proof follows one freely chosen line with a seven-bit shadow of its
 reference count, a copy of its pending flag and the tile last allocated to
-it. With two sets the tag RAM's row buffer moves between sets, so the proof
-covers its write-back and forwarding. The properties are listed below.
+it. With two sets the tag RAM's row buffer moves between sets, so the tag
+properties cover its write-back and forwarding. PDR did not close them within
+the time limit, so they are compiled in only for the bounded task
+``bat_tag_bank_tag`` (define ``BAT_WATCH_TAG``), and the prove task holds the
+others. The properties are listed below.
 
 .. list-table::
    :header-rows: 1
