@@ -37,24 +37,41 @@ elab:
 # Simulation
 # =============================================================================
 # A test binary is rebuilt on every call, Verilator skips unchanged sources.
+# With COVERAGE=1 the build carries line and user coverage points, and a
+# writer bound into the test top saves them to $$BAT_COV_FILE at the end.
+COVERAGE       ?= 1
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_waivers.vlt \
+                  dv/coverage/bat_cov_dump.sv dv/coverage/bat_cov_dump.cpp
+
 build/%/Vtb: FORCE
 	@testf=""; \
 	for candidate in dv/unit/$*/test.f dv/top/$*/test.f; do \
 	  if [ -f "$$candidate" ]; then testf=$$candidate; break; fi; \
 	done; \
 	if [ -z "$$testf" ]; then echo "no test.f for test $*" >&2; exit 1; fi; \
+	top=$$(awk '$$1 == "--top-module" { print $$2 }' $$testf); \
+	if [ -z "$$top" ]; then echo "no --top-module in $$testf" >&2; exit 1; fi; \
 	mkdir -p build/$*; \
-	$(VERILATOR) $(VERILATOR_FLAGS) -Mdir build/$* -f $$testf > build/$*/build.log 2>&1 \
+	$(VERILATOR) $(VERILATOR_FLAGS) \
+	  $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top) \
+	  -Mdir build/$* -f $$testf > build/$*/build.log 2>&1 \
 	  || { tail -n 40 build/$*/build.log >&2; echo "build of $* failed" >&2; exit 1; }
 
+# Mutants are judged by pass or fail only, so their builds leave coverage out
+mutants: export COVERAGE = 0
+
+# make test writes build/cov/data/<run>.dat for every run when COVERAGE=1
 test:
-	python3 scripts/run_tests.py --jobs $(TEST_JOBS) $(if $(TESTS),--runs "$(TESTS)")
+	COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
+	  $(if $(TESTS),--runs "$(TESTS)")
 
 # =============================================================================
 # Code coverage
 # =============================================================================
+# make coverage merges and reports the data of the last make test, it does
+# not run the tests itself
 coverage:
-	python3 scripts/coverage.py --jobs $(TEST_JOBS) $(if $(TESTS),--runs "$(TESTS)")
+	python3 scripts/coverage.py $(if $(TESTS),--runs "$(TESTS)")
 
 # =============================================================================
 # Formal proofs, SymbiYosys at reduced sizes

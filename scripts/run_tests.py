@@ -14,6 +14,8 @@ import time
 TESTS_LIST = os.environ.get("BAT_TESTS_LIST", "dv/tests.list")
 KNOWN_LIST = os.environ.get("BAT_KNOWN_LIST", "dv/known_issues.list")
 RUN_TIMEOUT = int(os.environ.get("TEST_TIMEOUT", "900"))
+COVERAGE = os.environ.get("COVERAGE", "1") == "1"
+COVERAGE_DATA = "build/cov/data"
 
 
 def read_list(path, required):
@@ -47,10 +49,13 @@ def run(name, test, plusargs):
         plusargs = plusargs + [f"+seed={seed}"]
     command = [f"build/{test}/Vtb", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs
     log_path = f"build/{test}/{name}.log"
+    environment = dict(os.environ)
+    if COVERAGE:
+        environment["BAT_COV_FILE"] = os.path.abspath(f"{COVERAGE_DATA}/{name}.dat")
     started = time.time()
     try:
         result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=RUN_TIMEOUT)
+                                text=True, errors="replace", timeout=RUN_TIMEOUT, env=environment)
         output, code, reason = result.stdout, result.returncode, None
     except subprocess.TimeoutExpired as expired:
         output = expired.stdout or ""
@@ -94,6 +99,12 @@ def main():
         runs = [run_row for run_row in runs if run_row[0] in wanted]
     if not runs:
         sys.exit("test: no runs selected")
+
+    # Coverage data of the selected runs is written afresh or not at all
+    os.makedirs(COVERAGE_DATA, exist_ok=True)
+    for name, _, _ in runs:
+        if os.path.exists(f"{COVERAGE_DATA}/{name}.dat"):
+            os.remove(f"{COVERAGE_DATA}/{name}.dat")
 
     # Builds
     tests = sorted({test for _, test, _ in runs})

@@ -143,6 +143,7 @@ class FilterTest {
       }
     }
   }
+  ~FilterTest() { top_->final(); }
 
   int run(int requests);
 

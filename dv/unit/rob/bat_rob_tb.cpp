@@ -139,6 +139,7 @@ class RobTest {
     context_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vtb>(context_.get());
   }
+  ~RobTest() { top_->final(); }
 
   int run(int frames);
 

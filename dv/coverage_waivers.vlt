@@ -1,0 +1,30 @@
+`verilator_config
+// =============================================================================
+// coverage_waivers.vlt: code coverage exclusions with their reasons
+// =============================================================================
+
+// Benches and checkers
+// Line points inside checker functions give the assertion a side effect, so the testbench files carry none. Their cover properties are
+// user points, which this does not turn off.
+coverage_off -file "dv/*"
+
+// Packages
+// Types, widths and constants only, with no statements to count.
+coverage_off -file "rtl/bat_pkg.sv"
+coverage_off -file "rtl/bat_tag_pkg.sv"
+coverage_off -file "rtl/bat_walk_pkg.sv"
+
+// Generated constant tables
+// Each entry is a case arm reached only by its own index, so a hit count
+// measures the spread of the stimulus, not hand-written logic. The tables
+// come from scripts/gen_hom_seq.py, gen_recip_seed.py and gen_srgb_table.py.
+coverage_off -file "rtl/bat_hom_seq_pkg.sv"
+coverage_off -file "rtl/bat_recip_seed.sv"
+coverage_off -file "rtl/bat_srgb_table.sv"
+
+// Constant functions
+// Both are folded at elaboration, so their bodies never run in the model.
+// Function channel_of is called with a genvar channel only, and function
+// region_bases builds a constant table.
+coverage_off -file "rtl/bat_texstore.sv" -lines 32-39
+coverage_off -file "rtl/bat_rob.sv" -lines 86-92
