@@ -16,9 +16,12 @@ WAIVERS := rtl/bat_lint_waivers.vlt
 # =============================================================================
 # Common Verilator flags
 # =============================================================================
+# Code run once at start-up is compiled without optimisation, because GCC at
+# -O2 takes most of an hour on the coverage set-up function of a top build.
 VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert \
                    --x-assign unique --x-initial unique \
-                   -CFLAGS -O2 --prefix Vtb -o Vtb $(WAIVERS)
+                   -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
+                   --prefix Vtb -o Vtb $(WAIVERS)
 
 .PHONY: all lint test coverage elab model mutants synth synth-unit pnr clean FORCE
 
@@ -43,6 +46,13 @@ COVERAGE       ?= 1
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_waivers.vlt \
                   dv/coverage/bat_cov_dump.sv dv/coverage/bat_cov_dump.cpp
 
+# Top-level builds made without coverage, to keep compile time down
+#   perf, perf4096        same RTL as test top, they measure rates and bytes
+#   top_c256 to top_w4096 one parameter changed each, five of the values
+#                         are built with coverage by unit tests
+COVERAGE_LEFT_OUT := perf perf4096 top_c256 top_c1024 top_os64 top_os256 \
+                     top_p1 top_p4 top_w1280 top_w4096
+
 build/%/Vtb: FORCE
 	@testf=""; \
 	for candidate in dv/unit/$*/test.f dv/top/$*/test.f; do \
@@ -53,7 +63,8 @@ build/%/Vtb: FORCE
 	if [ -z "$$top" ]; then echo "no --top-module in $$testf" >&2; exit 1; fi; \
 	mkdir -p build/$*; \
 	$(VERILATOR) $(VERILATOR_FLAGS) \
-	  $(if $(filter 1,$(COVERAGE)),$(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top) \
+	  $(if $(filter 1,$(COVERAGE)),$(if $(filter $*,$(COVERAGE_LEFT_OUT)),, \
+	    $(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top)) \
 	  -Mdir build/$* -f $$testf > build/$*/build.log 2>&1 \
 	  || { tail -n 40 build/$*/build.log >&2; echo "build of $* failed" >&2; exit 1; }
 
@@ -71,7 +82,7 @@ test:
 # make coverage merges and reports the data of the last make test, it does
 # not run the tests itself
 coverage:
-	python3 scripts/coverage.py $(if $(TESTS),--runs "$(TESTS)")
+	python3 scripts/coverage.py --left-out "$(COVERAGE_LEFT_OUT)" $(if $(TESTS),--runs "$(TESTS)")
 
 # =============================================================================
 # Formal proofs, SymbiYosys at reduced sizes

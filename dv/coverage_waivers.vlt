@@ -26,5 +26,5 @@ coverage_off -file "rtl/bat_srgb_table.sv"
 // Both are folded at elaboration, so their bodies never run in the model.
 // Function channel_of is called with a genvar channel only, and function
 // region_bases builds a constant table.
-coverage_off -file "rtl/bat_texstore.sv" -lines 32-39
-coverage_off -file "rtl/bat_rob.sv" -lines 86-92
+coverage_off -file "rtl/bat_texstore.sv" -lines 33-38
+coverage_off -file "rtl/bat_rob.sv" -lines 88-93

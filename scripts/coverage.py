@@ -77,14 +77,19 @@ def read_cover_points(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--runs", default="", help="subset of run names")
+    parser.add_argument("--left-out", default="", help="tests built without coverage")
     args = parser.parse_args()
 
     # Data files of the selected runs
     runs = {fields[0]: fields[1] for fields in read_rows(TESTS_LIST)}
-    wanted = args.runs.split() or list(runs)
-    unknown = [name for name in wanted if name not in runs]
+    unknown = [name for name in args.runs.split() if name not in runs]
+    unknown += [test for test in args.left_out.split() if test not in runs.values()]
     if unknown:
-        fail(f"unknown run names {unknown}")
+        fail(f"unknown run or test names {unknown}")
+    left_out = sorted(name for name, test in runs.items() if test in args.left_out.split())
+    wanted = [name for name in args.runs.split() or runs if name not in left_out]
+    print(f"left out, built without coverage: {len(left_out)} runs of "
+          f"{', '.join(sorted(set(args.left_out.split())))}")
     problems = []
     for name in wanted:
         data = f"{DATA}/{name}.dat"
