@@ -305,3 +305,72 @@ The following are not exercised by a top-level run: mesh errors, a late
 vsync, line starts during a line, pose queue overflow outside a latch,
 submission queue overflow and retirement, the throughput and late-latch
 targets at the default panel, and the parameter sweep.
+
+7. Cover Points
+===============
+
+The events below are the places where two requests meet on one resource,
+or where a stimulus sits exactly on a boundary. Each is a named
+``cover property`` in a cover module of ``dv/checkers/`` that is bound like
+the checkers and built into every test holding its unit. ``make coverage``
+reads the hit counts from the merged coverage data, sums them over instances
+and runs, and fails on a point that was never hit unless
+``dv/coverage_known.list`` gives it with a reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``bat_tag_bank_cov.c_fill_lookup_one_set``
+     - A fill arrives while a lookup of the same set is in stage 1
+   * - ``bat_tag_bank_cov.c_fill_alloc_one_set``
+     - A fill arrives in the cycle a miss allocates a line of the same set
+   * - ``bat_tag_bank_cov.c_fill_hit_one_line``
+     - A lookup takes a reference on a pending line in the cycle of its fill
+   * - ``bat_tag_bank_cov.c_release_hit_one_line``
+     - A lookup hits a line in the cycle a request releases it
+   * - ``bat_tag_bank_cov.c_release_then_alloc_one_line``
+     - A miss allocates the line whose last reference was released in the
+       cycle before, the earliest allocation of a released line
+   * - ``bat_tag_bank_cov.c_error_fill_refs_waiting``
+     - An error fill reaches a line that holds references of waiting requests
+   * - ``bat_tag_bank_cov.c_error_fill_hit_one_line``
+     - A lookup hits a pending line in the cycle its error fill arrives
+   * - ``bat_tag_map_cov.c_step_over_two_texels``
+     - The two pixels of a pair are more than two texels apart in u or v
+   * - ``bat_tag_map_cov.c_pair_split``
+     - A pair is split into two requests
+   * - ``bat_tag_map_cov.c_u_on_tile_edge``, ``c_v_on_tile_edge``
+     - A sample lies exactly on a tile edge (texel index a multiple of 4,
+       zero fraction)
+   * - ``bat_tag_map_cov.c_u_across_tiles``, ``c_v_across_tiles``
+     - A bilinear footprint spans two tiles
+   * - ``bat_tag_map_cov.c_left_edge``, ``c_right_edge``, ``c_top_edge``,
+       ``c_bottom_edge``
+     - A footprint straddles the first or last texel row or column, half
+       inside the buffer
+   * - ``bat_tag_map_cov.c_outside_buffer``
+     - A footprint lies wholly outside the buffer
+   * - ``bat_pose_queue_cov.c_push_in_latch``
+     - A pose is written in the cycle of a slice latch
+   * - ``bat_pose_queue_cov.c_push_in_latch_full``
+     - As above, with eight poses in the queue
+   * - ``bat_pose_queue_cov.c_push_in_latch_drop``
+     - As above, and the latch frees no entry, so the oldest pose is dropped
+   * - ``bat_regs_cov.c_mesh_swap_mid_frame``
+     - A mesh swap is requested while a mesh is in use in an enabled frame
+   * - ``bat_regs_cov.c_mesh_swap_at_frame_start``
+     - A mesh swap is requested in the frame-start cycle
+   * - ``bat_walk_cov.c_early_vsync_walking``
+     - An early vsync arrives while the walker sends pairs of a band
+   * - ``bat_walk_cov.c_abandon_walking``
+     - A band abandonment arrives while the walker sends pairs
+   * - ``bat_rob_cov.c_early_vsync_mid_band``
+     - An early vsync arrives after a line that is not the last of its band
+   * - ``bat_rob_cov.c_early_vsync_mid_line``
+     - An early vsync arrives while a line of a band is being sent
+   * - ``bat_rob_cov.c_early_vsync_line_pending``
+     - An early vsync arrives with a line start queued
+   * - ``bat_vxform_chk.c_take_hbuf_invalid``
+     - A corner request is taken while its homography buffer is invalid

@@ -15,6 +15,12 @@ dv/checkers/bat_texstore_chk.sv
 dv/checkers/bat_top_chk.sv
 dv/checkers/bat_vxform_chk.sv
 dv/checkers/bat_walk_chk.sv
+dv/checkers/bat_pose_queue_cov.sv
+dv/checkers/bat_regs_cov.sv
+dv/checkers/bat_rob_cov.sv
+dv/checkers/bat_tag_bank_cov.sv
+dv/checkers/bat_tag_map_cov.sv
+dv/checkers/bat_walk_cov.sv
 --top-module bat_top
 -CFLAGS -I../../dv/top
 -CFLAGS -I../../dv/model

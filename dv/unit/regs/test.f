@@ -4,6 +4,8 @@ rtl/bat_sub_queue.sv
 rtl/bat_counters.sv
 rtl/bat_regs.sv
 dv/checkers/bat_regs_chk.sv
+dv/checkers/bat_pose_queue_cov.sv
+dv/checkers/bat_regs_cov.sv
 dv/unit/regs/bat_regs_tb.sv
 --top-module bat_regs_tb
 -CFLAGS -I../../sw

@@ -1,6 +1,7 @@
 -f rtl/bat_common.f
 rtl/bat_rob.sv
 dv/checkers/bat_rob_chk.sv
+dv/checkers/bat_rob_cov.sv
 --top-module bat_rob
 -CFLAGS -I../../dv/unit/filter
 dv/unit/rob/bat_rob_tb.cpp

@@ -1,6 +1,7 @@
 -f rtl/bat_common.f
 rtl/bat_rob.sv
 dv/checkers/bat_rob_chk.sv
+dv/checkers/bat_rob_cov.sv
 --top-module bat_rob
 -GPIX_PER_CLK=4
 -CFLAGS -DBAT_PIX_PER_CLK=4

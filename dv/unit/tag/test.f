@@ -10,6 +10,8 @@ dv/checkers/bat_fifo_chk.sv
 dv/checkers/bat_tag_bank_chk.sv
 dv/checkers/bat_tag_frontier_chk.sv
 dv/checkers/bat_tag_chk.sv
+dv/checkers/bat_tag_bank_cov.sv
+dv/checkers/bat_tag_map_cov.sv
 --top-module bat_tag
 -CFLAGS -I../../dv/model
 dv/unit/tag/bat_tag_tb.cpp

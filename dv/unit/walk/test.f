@@ -7,6 +7,7 @@ rtl/bat_walk.sv
 dv/checkers/bat_fifo_chk.sv
 dv/checkers/bat_mesh_chk.sv
 dv/checkers/bat_walk_chk.sv
+dv/checkers/bat_walk_cov.sv
 dv/unit/walk/bat_walk_tb.sv
 --top-module bat_walk_tb
 -CFLAGS -I../../dv/model
