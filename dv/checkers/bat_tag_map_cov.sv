@@ -40,7 +40,7 @@ module bat_tag_map_cov
   endfunction
 
   function automatic edge_t texel_of(logic signed [COORD_W-1:0] coord);
-    return edge_t'(coord[COORD_W-1:COORD_FRAC]);
+    return edge_t'($signed(coord[COORD_W-1:COORD_FRAC]));
   endfunction
 
   function automatic logic straddles(logic signed [COORD_W-1:0] coord, edge_t texel);
