@@ -372,5 +372,12 @@ and runs, and fails on a point that was never hit unless
      - An early vsync arrives while a line of a band is being sent
    * - ``bat_rob_cov.c_early_vsync_line_pending``
      - An early vsync arrives with a line start queued
+   * - ``bat_unpack_cov.c_half_negative``, ``c_half_infinite``,
+       ``c_half_not_a_number``
+     - An RGBA16F fill beat holds a negative value, an infinity or a NaN
+   * - ``bat_unpack_cov.c_half_shifted_down``, ``c_half_scaled_up``,
+       ``c_half_saturated``
+     - An RGBA16F fill beat holds a value with exponent 8 or less, 9 to 14,
+       or 15 to 30
    * - ``bat_vxform_chk.c_take_hbuf_invalid``
      - A corner request is taken while its homography buffer is invalid

@@ -28,3 +28,9 @@ coverage_off -file "rtl/bat_srgb_table.sv"
 // region_bases builds a constant table.
 coverage_off -file "rtl/bat_texstore.sv" -lines 33-38
 coverage_off -file "rtl/bat_rob.sv" -lines 88-93
+
+// Blocks that end in a return
+// The line counter of such a block sits after the return and never counts,
+// although the block runs. The half-float classes of these lines are counted
+// by the cover points of dv/checkers/bat_unpack_cov.sv instead.
+coverage_off -file "rtl/bat_unpack.sv" -lines 67-76

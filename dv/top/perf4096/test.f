@@ -21,6 +21,7 @@ dv/checkers/bat_rob_cov.sv
 dv/checkers/bat_tag_bank_cov.sv
 dv/checkers/bat_tag_map_cov.sv
 dv/checkers/bat_walk_cov.sv
+dv/checkers/bat_unpack_cov.sv
 --top-module bat_top
 -GCACHE_LINES=4096
 -CFLAGS -I../../dv/top

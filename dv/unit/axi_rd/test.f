@@ -5,6 +5,7 @@ rtl/bat_axi_tracker.sv
 rtl/bat_axi_rd.sv
 dv/checkers/bat_axi_rd_chk.sv
 dv/checkers/bat_axi_tracker_chk.sv
+dv/checkers/bat_unpack_cov.sv
 dv/unit/axi_rd/bat_axi_rd_tb.sv
 --top-module bat_axi_rd_tb
 dv/unit/axi_rd/bat_axi_rd_tb.cpp
