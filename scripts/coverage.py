@@ -109,7 +109,16 @@ def main():
     for path in (merged, info, units_info):
         if os.path.exists(path):
             os.remove(path)
-    tool(["verilator_coverage", "--write", merged, *found])
+
+    # Each test top names its instances differently, so the hierarchy key is
+    # dropped before the merge to sum a point over every test that holds it
+    os.makedirs(f"{WORK}/flat", exist_ok=True)
+    flat = []
+    for path in found:
+        flat.append(f"{WORK}/flat/{os.path.basename(path)}")
+        with open(path, errors="replace") as source, open(flat[-1], "w") as target:
+            target.write(re.sub("\001h\002[^'\001]*", "", source.read()))
+    tool(["verilator_coverage", "--write", merged, *flat])
     tool(["verilator_coverage", "--write-info", info, merged])
     tool(["lcov", *LCOV_RC, "--extract", info, "rtl/*", "--output-file", units_info])
     tool(["genhtml", *LCOV_RC, "--quiet", "--output-directory", f"{WORK}/html", units_info])
@@ -126,7 +135,9 @@ def main():
     print(f"\n{'unit':<24} {'lines':>11} {'line %':>7} {'branches':>11} {'branch %':>8}")
     for unit in expected:
         if unit not in units:
-            if not args.runs.split():
+            if unit in known:
+                print(f"KNOWN {unit}: {known[unit]}")
+            elif not args.runs.split():
                 problems.append(f"{unit}: no coverage points in the data")
             continue
         record = units[unit]
