@@ -1,41 +1,88 @@
 .. =============================================================================
-.. coverage.rst: RTL line and branch coverage
+.. coverage.rst: RTL line and branch coverage and cover points
 .. =============================================================================
 
 =========================
 Belfort-ATW Code Coverage
 =========================
 
-1. Flow
-=======
+1. Method
+=========
 
-The command ``make coverage`` measures line and branch coverage of the RTL
-over the runs of ``dv/tests.list``. It runs ``scripts/coverage.py``, which
-builds each test named in the list again with Verilator coverage into
-``build/cov/<test>/`` and leaves the normal ``build/<test>/`` folders alone.
-The build uses the common Verilator flags of the Makefile and adds
-``--coverage-line`` and ``--coverage-user``. Toggle coverage is off.
+Every test of ``dv/tests.list`` is built once, with Verilator line and user
+coverage, by ``make test``. The build adds ``--coverage-line``,
+``--coverage-user``, the exclusions of ``dv/coverage_waivers.vlt`` and a small
+writer module that is bound into the top module of the test. The writer is
+called from the ``final`` block and saves the counters to the file named by
+``BAT_COV_FILE``, which ``scripts/run_tests.py`` sets to
+``build/cov/data/<run>.dat`` for each run. A run that stops before
+``final()`` writes no file. ``make test COVERAGE=0`` builds without coverage
+and writes no data.
 
-The benches do not write coverage data themselves, so the flow binds a small
-writer module into the top module of each test. It writes the counters from
-the ``final`` block and also every 4,096 cycles in a unit test and every
-262,144 cycles in a top-level test, because the ``filter`` and ``rob`` benches
-never call ``final()``. Cycles run after the last periodic write of those two
-benches are not counted, which can only lower their figures. Benches and
-checkers are built with coverage off, so only RTL files carry points.
+The ten top-level builds of ``COVERAGE_LEFT_OUT`` in the Makefile are built
+without coverage, because their coverage builds would add compile time
+without adding function. They are given below with their reasons, and their
+runs are left out of the figures.
 
-Each run writes ``build/cov/data/<run>.dat``. The flow merges the files with
-``verilator_coverage -write build/cov/merged.dat``, writes annotated sources to
-``build/cov/annotated/`` and prints the table to the terminal and to
-``build/cov/report.txt``. The lines and branches not reached are listed per
-file in ``build/cov/missed.txt``.
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Reason
+   * - ``perf``, ``perf4096``
+     - Same RTL and parameters as test ``top``. Their runs measure rates and
+       bytes on the default panel.
+   * - ``top_c256``, ``top_c1024``, ``top_os64``, ``top_os256``, ``top_p1``,
+       ``top_p4``, ``top_w1280``, ``top_w4096``
+     - One parameter changed each. Tests ``tag_small`` (CACHE_LINES 256),
+       ``axi_rd`` (OUTSTANDING 64 and 256), ``rob_p1`` and ``rob_p4``
+       (PIX_PER_CLK 1 and 4) build their units at five of these values with
+       coverage. CACHE_LINES 1,024 and MAX_WIDTH 1,280 and 4,096 have no
+       coverage build, and generate branches that only a left-out build
+       elaborates are not counted.
+
+``make coverage`` does not run any test. It takes the data files of the runs
+in the list and hands them to the standard tools in the order below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Tool
+     - Output
+   * - Hierarchy key removed
+     - ``scripts/coverage.py``
+     - ``build/cov/flat/<run>.dat``
+   * - Merge
+     - ``verilator_coverage --write``
+     - ``build/cov/merged.dat``
+   * - Tracefile
+     - ``verilator_coverage --write-info``
+     - ``build/cov/merged.info``
+   * - RTL files only
+     - ``lcov --extract 'rtl/*'``
+     - ``build/cov/rtl.info``
+   * - Per-file table
+     - ``lcov --list``
+     - Terminal
+   * - Annotated sources
+     - ``genhtml``
+     - ``build/cov/html/index.html``
+
+Each run already sums a point over the instances of its own model, but the
+instance path differs from one test top to another (``TOP.bat_top.u_regs``
+against ``TOP.bat_regs_tb.u_regs``). The hierarchy key is therefore removed
+from every data file before the merge, so that a point is summed over every
+run that holds it and appears once in the tracefile. The per-unit figures
+are the LH/LF and BRH/BRF counts of the tracefile written by lcov.
+``scripts/coverage.py`` only compares them with the target and reads the user
+points of the merged data file.
 
 2. Counting Rules
 =================
 
-A point is counted once per source position. Hits are summed over every
-instance and every run, so a line reached by one eye in one test counts as
-reached. The two figures are defined below.
+The two figures are defined by the lcov tracefile that
+``verilator_coverage`` writes.
 
 .. list-table::
    :header-rows: 1
@@ -43,32 +90,50 @@ reached. The two figures are defined below.
    * - Figure
      - Definition
    * - Lines
-     - Source lines inside the statement blocks of Verilator line points. A
-       line counts as reached only when every block that holds it was
-       entered at least once.
+     - Source lines that hold a Verilator line point, each statement block
+       spreading its point over the lines it spans. A line is reached when
+       one of its points was hit in any instance and any run.
    * - Branches
-     - Both arms of every ``if`` statement and every ``?:`` operator, each
-       arm counted on its own. A missing ``else`` still counts as an arm.
+     - The two arms of every ``?:`` operator, and every point of a line that
+       holds more than one, such as an ``if`` and its ``else`` on one line.
+       The arms of an ``if`` whose blocks sit on lines of their own are
+       counted as lines.
 
 Code that no build elaborates carries no points and is absent from both
-counts. This applies to generate branches for parameter values that no
-measured build uses.
+counts, as are generate branches for parameter values that no test uses.
 
-The flow fails when a unit or the total is below 90% in either figure, when a
-build or a run outside ``dv/known_issues.list`` fails, when a run writes no
-coverage file, or when an RTL file carries no points at all.
+``make coverage`` fails on any of the events below. It prints the table
+first, so that every shortfall is seen in one run.
+
+* A run of the list has no data file, or a data file older than its test
+  binary.
+* ``verilator_coverage``, ``lcov`` or ``genhtml`` returns an error, or a line
+  of the tracefile or of the merged data file cannot be parsed.
+* An RTL file that is not excluded carries no points.
+* A unit is below 90% of its lines or of its branches and is not listed in
+  ``dv/coverage_known.list``.
+* A cover point was never hit and is not listed in
+  ``dv/coverage_known.list``.
+
+A file or cover point listed in ``dv/coverage_known.list`` is printed as
+KNOWN with its figure and reason and does not fail the target, in the same
+way as a run listed in ``dv/known_issues.list`` does for ``make test``.
 
 3. Exclusions
 =============
 
-Every exclusion sits in ``dv/coverage_waivers`` with its reason. The files
-left out of the table are given below.
+Every exclusion is a ``coverage_off`` line of ``dv/coverage_waivers.vlt``
+with its reason written above it. They are listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - File
+   * - Excluded
      - Reason
+   * - ``dv/*``
+     - Testbenches, checkers and cover modules. A line point inside a checker
+       function gives the assertion a side effect. The cover properties are
+       user points and are not affected.
    * - ``rtl/bat_pkg.sv``, ``rtl/bat_tag_pkg.sv``, ``rtl/bat_walk_pkg.sv``
      - Types, widths and constants only, with no statements to count
    * - ``rtl/bat_hom_seq_pkg.sv``, ``rtl/bat_recip_seed.sv``,
@@ -76,30 +141,39 @@ left out of the table are given below.
      - Generated constant tables, in which each entry is a case arm reached
        only by its own index, so a hit count measures the spread of the
        stimulus rather than hand-written logic
+   * - ``rtl/bat_texstore.sv`` lines 33 to 38
+     - Function ``channel_of``, called with a genvar channel only and folded
+       to a constant at elaboration
+   * - ``rtl/bat_rob.sv`` lines 88 to 93
+     - Function ``region_bases``, which builds a constant table at
+       elaboration
 
-Compile time under coverage is several minutes per top-level build on a
-loaded machine, so only test ``top`` at the default parameters is measured at
-the top level. Test ``perf``, test ``perf4096`` and the eight parameter
-variants ``top_c256``, ``top_c1024``, ``top_os64``, ``top_os256``,
-``top_p1``, ``top_p4``, ``top_w1280`` and ``top_w4096`` are left out. Generate
-branches that only those variants elaborate are therefore not counted.
+The two line ranges follow the sources. They must be moved whenever the
+lines above them change.
 
-Two line ranges are waived because Verilator folds the functions that hold
-them at elaboration, so their bodies never run in the model. They are the
-body of ``channel_of`` in ``rtl/bat_texstore.sv``, which is only called with
-a genvar, and the body of ``region_bases`` in ``rtl/bat_rob.sv``, which
-builds a constant table.
+Verilator 5.052 places the line counter of a block that ends in a
+``return`` after the return, so such a block never counts although it runs.
+The half-float conversion of ``rtl/bat_unpack.sv`` (lines 67 to 76) is made
+of such blocks and is excluded, and its six input classes are counted by the
+cover points of ``bat_unpack_cov`` instead. The saturation blocks of
+``sat_rounded`` and ``sat_corner`` in ``rtl/bat_vxform.sv`` and of
+``round_coord`` in ``rtl/bat_walk_interp.sv`` have the same form. They are
+not excluded and are reported as missed, because no cover point yet shows
+whether they run.
 
 4. Measured Coverage
 ====================
 
-The table below comes from the unit-test runs of one ``make coverage`` run.
-The builds of test ``axi_rd`` and test ``top`` had not finished compiling
-when the table was taken, so the files reached only through them
-(``bat_axi_rd.sv``, ``bat_axi_tracker.sv``, ``bat_eye.sv``, ``bat_top.sv`` and
-``bat_unpack.sv``) are shown as not measured, and the top-level runs add no
-hits to the other files yet. The thirteen failing ``tag`` and ``tag_small``
-runs of Section 6 are included up to the cycle at which they stopped.
+The figures below were measured by ``make test`` and then ``make coverage``
+on this branch, over the 93 runs of the 16 tests built with coverage (every
+line of ``dv/tests.list`` outside ``COVERAGE_LEFT_OUT``). The data comes
+from two calls of ``make test TESTS=...``: one for the unit tests, and a
+later one for tests ``top``, ``axi_rd``, ``tag`` and ``tag_small`` after the
+last change to their cover modules. ``make coverage`` merged the 93 data
+files. Every run passed except ``top_accuracy_c16`` and
+``top_accuracy_c64``, which fail as listed in ``dv/known_issues.list`` and
+still write their data. ``make coverage`` passed. File ``rtl/bat_top.sv``
+carries no points (section 7) and is absent from the table.
 
 .. list-table::
    :header-rows: 1
@@ -110,223 +184,352 @@ runs of Section 6 are included up to the cycle at which they stopped.
      - Branches reached
      - Branch %
    * - ``bat_axi_rd.sv``
-     - not measured
-     - 
-     - not measured
-     - 
+     - 98/98
+     - 100.0
+     - 384/384
+     - 100.0
    * - ``bat_axi_tracker.sv``
-     - not measured
-     - 
-     - not measured
-     - 
+     - 37/37
+     - 100.0
+     - 109/109
+     - 100.0
    * - ``bat_counters.sv``
-     - 132/132
+     - 139/139
      - 100.0
-     - 9/10
-     - 90.0
+     - 27/28
+     - 96.4
    * - ``bat_eye.sv``
-     - not measured
-     - 
-     - not measured
-     - 
+     - 12/12
+     - 100.0
+     - 24/24
+     - 100.0
    * - ``bat_fifo.sv``
-     - 29/29
+     - 63/63
      - 100.0
-     - 38/38
-     - 100.0
+     - 893/896
+     - 99.7
    * - ``bat_filter.sv``
-     - 36/36
+     - 111/111
      - 100.0
-     - 42/42
+     - 286/286
      - 100.0
    * - ``bat_homography.sv``
-     - 105/105
+     - 133/133
      - 100.0
-     - 20/20
+     - 52/52
      - 100.0
    * - ``bat_mesh.sv``
-     - 100/100
+     - 162/162
      - 100.0
-     - 48/48
+     - 61/61
      - 100.0
    * - ``bat_mul.sv``
-     - 3/3
+     - 13/13
      - 100.0
-     - 6/6
-     - 100.0
+     - 292/304
+     - 96.1
    * - ``bat_pose_queue.sv``
-     - 21/21
+     - 44/44
      - 100.0
-     - 18/18
+     - 24/24
      - 100.0
    * - ``bat_ram_1r1w.sv``
-     - 3/3
+     - 7/7
      - 100.0
-     - 4/4
+     - 180/180
      - 100.0
    * - ``bat_ram_1rw.sv``
-     - 1/1
+     - 5/5
      - 100.0
      - 4/4
      - 100.0
    * - ``bat_recip.sv``
-     - 10/10
+     - 37/37
      - 100.0
-     - 20/20
+     - 26/26
      - 100.0
    * - ``bat_regs.sv``
-     - 139/140
-     - 99.3
-     - 34/34
+     - 193/194
+     - 99.5
+     - 60/60
      - 100.0
    * - ``bat_reset_sync.sv``
-     - 1/1
+     - 5/5
      - 100.0
      - 2/2
      - 100.0
    * - ``bat_rob.sv``
-     - 67/67
+     - 131/131
      - 100.0
-     - 39/40
-     - 97.5
+     - 51/52
+     - 98.1
    * - ``bat_seq.sv``
-     - 81/81
+     - 159/159
      - 100.0
-     - 50/54
-     - 92.6
+     - 62/66
+     - 93.9
    * - ``bat_sub_queue.sv``
-     - 27/27
+     - 58/58
      - 100.0
-     - 26/26
+     - 30/30
      - 100.0
    * - ``bat_tag.sv``
-     - 72/72
+     - 93/93
      - 100.0
-     - 18/18
+     - 35/35
      - 100.0
    * - ``bat_tag_bank.sv``
-     - 80/80
+     - 139/139
      - 100.0
-     - 56/56
+     - 1448/1448
      - 100.0
    * - ``bat_tag_frontier.sv``
-     - 13/13
-     - 100.0
-     - 12/12
-     - 100.0
-   * - ``bat_tag_map.sv``
-     - 107/107
-     - 100.0
      - 26/26
      - 100.0
-   * - ``bat_tag_miss.sv``
-     - 17/17
+     - 66/66
      - 100.0
-     - 16/16
+   * - ``bat_tag_map.sv``
+     - 128/128
+     - 100.0
+     - 43/43
+     - 100.0
+   * - ``bat_tag_miss.sv``
+     - 39/39
+     - 100.0
+     - 22/22
      - 100.0
    * - ``bat_tag_queue.sv``
-     - 12/12
+     - 16/16
      - 100.0
-     - 4/4
+     - 46/46
      - 100.0
    * - ``bat_texstore.sv``
      - 1/1
      - 100.0
-     - 0/0
+     - 2/2
      - 100.0
-   * - ``bat_top.sv``
-     - not measured
-     - 
-     - not measured
-     - 
    * - ``bat_unpack.sv``
-     - not measured
-     - 
-     - not measured
-     - 
+     - 30/30
+     - 100.0
+     - 7/7
+     - 100.0
    * - ``bat_vxform.sv``
-     - 57/61
-     - 93.4
-     - 46/48
-     - 95.8
+     - 116/122
+     - 95.1
+     - 78/80
+     - 97.5
    * - ``bat_walk.sv``
-     - 119/119
+     - 191/191
      - 100.0
-     - 74/76
-     - 97.4
+     - 481/484
+     - 99.4
    * - ``bat_walk_corner.sv``
-     - 27/27
+     - 69/69
      - 100.0
-     - 14/14
+     - 30/30
      - 100.0
    * - ``bat_walk_interp.sv``
-     - 198/200
-     - 99.0
-     - 77/78
-     - 98.7
-   * - Total
-     - 1458/1465
-     - 99.5
-     - 703/714
-     - 98.5
+     - 280/283
+     - 98.9
+     - 151/152
+     - 99.3
 
-5. Units Below Target
-=====================
-
-No measured unit is below 90% in either figure. The unit ``bat_counters.sv``
-sits exactly at 90.0% of its branches. The points not reached are listed
-below with the stimulus that would reach them.
+Every unit meets 90% of its lines and of its branches. The points that no
+run reaches are listed below. Each can be read in
+``build/cov/html/index.html``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit and line
      - Point not reached
-     - Stimulus that reaches it
    * - ``bat_counters.sv`` 83
-     - Saturation of a counter at all ones
-     - A run of test ``regs`` long enough to fill a counter, or a counter
-       preset near its top
+     - Saturation of an event counter
+   * - ``bat_fifo.sv`` 182 to 184
+     - A push that bypasses the RAM while a RAM read is in flight
+   * - ``bat_mul.sv`` 73, 90, 102
+     - A multiplier stage with its enable low
    * - ``bat_regs.sv`` 750
-     - Default arm of the setup read region decode
-     - None. The arm sits under the mapped test, and the decode marks an
-       address as mapped only in the four named regions.
+     - Default arm of the set-up read region decode
    * - ``bat_rob.sv`` 289
-     - Zero-beat line in the last-beat count
-     - A run of test ``rob`` with a line width of zero beats
+     - A line of zero beats
    * - ``bat_seq.sv`` 56, 134, 287, 388
-     - Saturation of a counter, display line count and offset, and the
-       wrap of the slice counter
-     - A run of test ``seq`` that holds the display line count at all ones
-       or runs the slice counter to its last value
-   * - ``bat_vxform.sv`` 325 to 327, 421 to 423
-     - Positive saturation of the rounded matrix entry and of the corner
-       coordinate
-     - A run of test ``vxform`` with poses large enough to overflow on the
-       positive side
-   * - ``bat_walk.sv`` 179, 335
-     - A frame with no blocks to start, and one arm of the next-state
-       selection at the end of a frame
-     - A run of test ``walk`` with a zero-block frame, or with a frame or a
-       skip pending when a frame ends
-   * - ``bat_walk_interp.sv`` 493 to 495
-     - Positive clamp of an interpolated coordinate
-     - A run of test ``walk`` with a mesh that maps past the top limit
+     - Saturation of a cycle counter, of the display line count and of the
+       latch offset, and the last value of the slice counter
+   * - ``bat_vxform.sv`` 325 to 328, 421 to 424
+     - Saturation blocks that end in a return (section 3)
+   * - ``bat_walk.sv`` 335, 340
+     - A flush that ends with no frame pending, and a skip that waits for
+       the front band
+   * - ``bat_walk_interp.sv`` 493 to 496
+     - Saturation block that ends in a return (section 3)
 
-The cover point at line 57 of the vector transform checker is not hit by
-any run.
-
-6. Known Issues
+5. Cover Points
 ===============
 
-The table of Section 4 was taken before the full run finished, so the files
-reached only through the ``axi_rd`` and ``top`` builds are not measured, and
-``make coverage`` has not yet completed a run over every test. The target is
-therefore not part of CI.
+The cover points and the events they mark are listed in the Belfort-ATW
+Top-Level Test Plan, section 7. Their hit counts in the run of section 4,
+summed over instances and runs, are given below.
 
-While the table was taken, thirteen ``tag`` and ``tag_small`` runs stopped on
-assertion ``a_release_update`` in the coverage build only. The tag bank's
-count update read the released slot of a channel that its combinational
-loop had not yet assigned in that evaluation. The update now takes the slot
-from the release input directly, and ``tag_error`` and ``tag_walk_s1`` pass
-under coverage (``make coverage TESTS="tag_error tag_walk_s1"``).
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hits
+   * - ``bat_pose_queue_cov.c_push_in_latch``
+     - 191
+   * - ``bat_pose_queue_cov.c_push_in_latch_drop``
+     - 1
+   * - ``bat_pose_queue_cov.c_push_in_latch_full``
+     - 22
+   * - ``bat_regs_cov.c_mesh_swap_at_frame_start``
+     - 34
+   * - ``bat_regs_cov.c_mesh_swap_mid_frame``
+     - 1,179
+   * - ``bat_rob_cov.c_early_vsync_line_pending``
+     - 0
+   * - ``bat_rob_cov.c_early_vsync_mid_band``
+     - 43
+   * - ``bat_rob_cov.c_early_vsync_mid_line``
+     - 12
+   * - ``bat_tag_bank_cov.c_error_fill_hit_one_line``
+     - 14
+   * - ``bat_tag_bank_cov.c_error_fill_refs_waiting``
+     - 1,537
+   * - ``bat_tag_bank_cov.c_fill_alloc_one_set``
+     - 446
+   * - ``bat_tag_bank_cov.c_fill_hit_one_line``
+     - 850
+   * - ``bat_tag_bank_cov.c_fill_lookup_one_set``
+     - 12,896
+   * - ``bat_tag_bank_cov.c_release_hit_one_line``
+     - 26,590
+   * - ``bat_tag_bank_cov.c_release_then_alloc_one_line``
+     - 3,317
+   * - ``bat_tag_map_cov.c_bottom_edge``
+     - 16,076
+   * - ``bat_tag_map_cov.c_left_edge``
+     - 7,227
+   * - ``bat_tag_map_cov.c_outside_buffer``
+     - 425,171
+   * - ``bat_tag_map_cov.c_pair_split``
+     - 96,982
+   * - ``bat_tag_map_cov.c_right_edge``
+     - 13,865
+   * - ``bat_tag_map_cov.c_step_over_two_texels``
+     - 282,632
+   * - ``bat_tag_map_cov.c_top_edge``
+     - 15,122
+   * - ``bat_tag_map_cov.c_u_across_tiles``
+     - 1,822,936
+   * - ``bat_tag_map_cov.c_u_on_tile_edge``
+     - 165,553
+   * - ``bat_tag_map_cov.c_v_across_tiles``
+     - 1,306,545
+   * - ``bat_tag_map_cov.c_v_on_tile_edge``
+     - 176,841
+   * - ``bat_unpack_cov.c_half_infinite``
+     - 15,507
+   * - ``bat_unpack_cov.c_half_negative``
+     - 81,821
+   * - ``bat_unpack_cov.c_half_not_a_number``
+     - 47,870
+   * - ``bat_unpack_cov.c_half_saturated``
+     - 81,612
+   * - ``bat_unpack_cov.c_half_scaled_up``
+     - 80,719
+   * - ``bat_unpack_cov.c_half_shifted_down``
+     - 81,777
+   * - ``bat_vxform_chk.c_take_hbuf_invalid``
+     - 0
+   * - ``bat_walk_cov.c_abandon_walking``
+     - 109
+   * - ``bat_walk_cov.c_early_vsync_walking``
+     - 494
+
+Two points are never hit. Both are listed in ``dv/coverage_known.list`` and
+in the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reason
+   * - ``bat_rob_cov.c_early_vsync_line_pending``
+     - It needs a line start queued behind a busy line in the cycle of an
+       early vsync. The reorder buffer bench drains its queued starts before
+       it sends an early vsync, and no top-level run places a late line
+       start there.
+   * - ``bat_vxform_chk.c_take_hbuf_invalid``
+     - The vector transform bench drives every homography buffer valid, and
+       no top-level run takes a corner request on an invalid buffer.
+
+6. Cost
+=======
+
+The machine has eight cores and was shared with other work at a load
+average of 15 to 36 while these figures were taken, so wall-clock times are
+long and vary. CPU times (user) vary less and are given where they were
+measured. Every figure below comes from ``make test``, from
+``make build/top/Vtb``, from a Verilator call with the flags of
+``make build/top/Vtb COVERAGE=0``, or from one run of a test binary under
+``/usr/bin/time``, on this branch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Without coverage
+     - With coverage
+   * - Build of test ``top``, same compiler flags, overlapping in time
+     - 375 s wall, 217 s CPU
+     - 571 s wall, 357 s CPU
+   * - Build of test ``axi_rd``, start-up code at -O2
+     - 522 s wall
+     - Stopped after 38 minutes, one file still compiling
+   * - Build of test ``axi_rd``, start-up code at -O0
+     - Not measured
+     - 254 s and 272 s wall in ``make test``
+   * - Run ``top_smoke``
+     - 4.3 s CPU
+     - 7.3 s CPU
+   * - Run ``top_edges``
+     - 5.0 s CPU
+     - 6.9 s CPU
+   * - Runs ``filter_s3``, ``regs_random_1``, ``seq_random_1``,
+       ``texstore_s1``, ``rob_s1``
+     - 5.1, 7.4, 5.1, 4.8 and 0.4 s CPU
+     - 2.7, 7.8, 5.1, 2.4 and 0.4 s CPU
+
+The builds without coverage in this table used the earlier flags, with the
+start-up code also compiled at -O2, except the ``top`` pair, which used the
+flags of the Makefile for both. At the top level a coverage build costs
+about 65% more CPU time and a run about 40% to 70% more, which includes the
+cover modules. The unit runs differ in both directions by up to a factor of
+two, more than any cost of coverage, so no cost can be read from them.
+
+The 93 runs with coverage took 1,240 s for the unit tests (15 builds one at
+a time, then the runs two at a time), 373 s for 28 top-level runs two at a
+time, and 852 s to rebuild tests ``top``, ``axi_rd``, ``tag`` and
+``tag_small`` and run their 53 runs again, two builds and four runs at a
+time. A run of the whole list with coverage against one without was
+started, and both were stopped, after 42 and 34 minutes at a load average
+near 30, before either had finished its builds. The whole-list comparison was
+therefore not measured, and the cost of CI with coverage on its own machine
+is not known yet.
+
+7. Known Shortfalls
+===================
+
+The shortfalls below are reported by ``make coverage`` as KNOWN or are
+limits of the method. They are also in the known issues of the README.
+
+* ``rtl/bat_top.sv`` holds only instances and continuous assignments, which
+  Verilator line coverage does not count, so it has no line or branch
+  figure.
+* Code that only the builds of ``COVERAGE_LEFT_OUT`` elaborate is not
+  counted, in particular CACHE_LINES 1,024 and MAX_WIDTH 1,280 and 4,096.
+* Blocks that end in a ``return`` are never counted (section 3). The
+  saturation blocks of ``bat_vxform.sv`` and ``bat_walk_interp.sv`` show as
+  missed whether or not they ran.
+* The two cover points of section 5 are never hit.
