@@ -164,8 +164,9 @@ def main():
             print(f"KNOWN {name}: {known[name]}")
         else:
             problems.append(f"cover point {name} never hit")
-    for name in sorted(set(known) - set(points) - set(expected)):
-        problems.append(f"{KNOWN_LIST} names {name}, which is no unit or cover point")
+    if not args.runs.split():
+        for name in sorted(set(known) - set(points) - set(expected)):
+            problems.append(f"{KNOWN_LIST} names {name}, which is no unit or cover point")
 
     for problem in problems:
         print(f"coverage: {problem}")
