@@ -17,7 +17,7 @@ WAIVERS := rtl/bat_lint_waivers.vlt
 # Common Verilator flags
 # =============================================================================
 # Code run once at start-up is compiled without optimisation, because GCC at
-# -O2 takes most of an hour on the coverage set-up function of a top build.
+# -O2 took over half an hour on the coverage set-up function of one build.
 VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert \
                    --x-assign unique --x-initial unique \
                    -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
@@ -41,7 +41,7 @@ elab:
 # =============================================================================
 # A test binary is rebuilt on every call, Verilator skips unchanged sources.
 # With COVERAGE=1 the build carries line and user coverage points, and a
-# writer bound into the test top saves them to $$BAT_COV_FILE at the end.
+# writer bound into the test top saves them to BAT_COV_FILE at the end.
 COVERAGE       ?= 1
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_waivers.vlt \
                   dv/coverage/bat_cov_dump.sv dv/coverage/bat_cov_dump.cpp
