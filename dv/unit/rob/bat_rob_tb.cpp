@@ -139,6 +139,7 @@ class RobTest {
     context_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vtb>(context_.get());
   }
+  ~RobTest() { top_->final(); }
 
   int run(int frames);
   void args(int argc, char** argv) { context_->commandArgs(argc, argv); }
