@@ -230,7 +230,8 @@ issues.
        lookup issue. With the age compare in stage 1 the bank missed 450 MHz
        by 768.4 ps at SLOTS 256 before placement (set_s1 to the alloc
        output), so the age order is now compared at issue and registered.
-       That form has not been timed.
+       That form has 328.6 ps of slack at SLOTS 256, and the default size
+       has not been timed.
      - make synth-unit UNIT=bat_tag_bank at SLOTS 256 with mock memories and
        syn/sta_unit.tcl; the 2,048-slot run did not finish
    * - T5
