@@ -22,12 +22,10 @@ coverage_off -file "rtl/bat_hom_seq_pkg.sv"
 coverage_off -file "rtl/bat_recip_seed.sv"
 coverage_off -file "rtl/bat_srgb_table.sv"
 
-// Constant functions
-// Both are folded at elaboration, so their bodies never run in the model.
-// Function channel_of is called with a genvar channel only, and function
-// region_bases builds a constant table.
-coverage_off -file "rtl/bat_texstore.sv" -lines 33-38
-coverage_off -file "rtl/bat_rob.sv" -lines 88-93
+// Constant function
+// Function line_bases builds a constant table, folded at elaboration, so its
+// body never runs in the model.
+coverage_off -file "rtl/bat_rob.sv" -lines 86-92
 
 // Blocks that end in a return
 // The line counter of such a block sits after the return and never counts,
