@@ -108,8 +108,15 @@ module bat_walk
 
   // The corner path may already wait at band b + 2 while the interpolator
   // still works on band b or b + 1, so that position is also restarted.
+  // The test front <= b + 2 is made as front - 2 <= b, which keeps the adder
+  // off the path from the abandon input to the claim and mesh read outputs.
+  logic                  front_band_low;
+  logic [BAND_CNT_W-1:0] front_band_back;
+
+  assign front_band_low = (front_band_q < BAND_CNT_W'(2));
+  assign front_band_back = front_band_q - BAND_CNT_W'(2);
   assign abandon_hit = rob_walk_abandon && (band_active || (state_q == WALK_DONE))
-                    && (front_band_q <= BAND_CNT_W'(rob_walk_abandon_band) + BAND_CNT_W'(2));
+                    && (front_band_low || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band)));
 
   assign stop_request = seq_walk_frame_start || seq_walk_early_vsync || abandon_hit;
 
