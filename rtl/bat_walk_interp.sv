@@ -49,6 +49,8 @@ module bat_walk_interp
   typedef logic signed [LANE_W-1:0] lane_t;
   typedef logic signed [DIST_W-1:0] dist_t;
   typedef logic signed [ROUNDED_W-1:0] rounded_t;
+  typedef logic signed [COORD_W-1:0] coord_t;
+  typedef coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] pair_coord_t;
 
   localparam rounded_t COORD_MAX = rounded_t'((1 <<< (COORD_W - 1)) - 1);
   localparam rounded_t COORD_MIN = rounded_t'(-(1 <<< (COORD_W - 1)));
@@ -455,7 +457,7 @@ module bat_walk_interp
   // ===========================================================================
   pair_tag_t [OUT_STAGES:1] out_tag_q;
   pair_tag_t issue_tag;
-  logic signed [COORD_W-1:0] coord_s1[PIXELS][NUM_CHANNELS][AXES];
+  pair_coord_t coord_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -514,7 +516,9 @@ module bat_walk_interp
   // ===========================================================================
   // Output stages 2 to 4: distance to the buffer edge
   // ===========================================================================
-  logic signed [COORD_W-1:0] coord_q[OUT_STAGES:2][PIXELS][NUM_CHANNELS][AXES];
+  // Packed, so that synthesis keeps the coordinate delay line in flops
+  // instead of inferring one wide memory from it.
+  pair_coord_t [OUT_STAGES:2] coord_q;
   dist_t edge_s2[PIXELS][NUM_CHANNELS][4];
   dist_t edge_s3[PIXELS][NUM_CHANNELS][2];
   dist_t dist_s4[PIXELS][NUM_CHANNELS];
