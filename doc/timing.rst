@@ -318,8 +318,8 @@ what was not measured.
    * - ``bat_eye``
      - Not run, for the same reason as ``bat_top``
    * - ``bat_tag``
-     - Not finished. The synthesis at CACHE_LINES 8,192 had reached
-       technology mapping after 40 minutes when the figures were collected
+     - Not finished. The synthesis at CACHE_LINES 8,192 was still in
+       technology mapping after 60 minutes and was stopped
    * - Every unit
      - Not placed or routed, so no figure includes wires, the clock tree or
        hold timing
