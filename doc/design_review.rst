@@ -21,9 +21,10 @@ in ``dv/tests.list``. A run that fails is listed in the README's known
 issues.
 
 Rows Q1 to Q3 and C3 to C5 come from a review of the memory organisation
-of the one-port FIFOs, band store, mesh ring and read tracker, made from the
-specification, the microarchitecture and a short proposal before that RTL
-was written.
+of the one-port FIFOs, band store, mesh ring and read tracker, and rows X1 to
+X5 from the same review of the texel store's sub-banks and write queue, made
+from the specification, the microarchitecture and a short proposal before
+that RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +307,7 @@ was written.
        bank. The increment and the pending flag of an allocation are still
        written in the allocation's own cycle, so the next lookup sees them.
      - a_alloc_free_line in bat_tag_bank_chk and the tag bank proof
-   * - T1
+   * - X1
      - An RGBA16F line whose first beat fails and whose second beat succeeds.
        If the second beat were queued with its own texels, they would land
        after the border in rows 2 and 3, and requests waiting for the line
@@ -318,7 +319,7 @@ was written.
      - texstore_s1, texstore_s2 (error on either beat, meeting reads),
        top_fill_error_16f; a_error_fills_whole_line in bat_axi_rd_chk,
        a_error_done_full_mask in bat_texstore_chk
-   * - T2
+   * - X2
      - A lane that is not read returns an old or never written word. In
        four-state simulation, and with RAM models that return X after an idle
        cycle, a texel of zero weight multiplies X by zero and the pixel
@@ -328,7 +329,7 @@ was written.
        was not read to zero before the multiply.
      - filter_s1, filter_s2, filter_s3 (noise on every lane not read);
        a_lane_enable_needed in bat_filter_chk
-   * - T3
+   * - X3
      - If the texel store read came one or more cycles after the pop, stalled
        cycles would still carry reads, the write queue would pass its peak of
        7 entries and a beat could be lost.
@@ -339,7 +340,7 @@ was written.
        to filter_s3 (random stalls); a_read_with_pop and
        a_no_pop_while_stalled in bat_filter_chk, a_no_read_while_stalled and
        a_queue_peak in bat_texstore_chk
-   * - T4
+   * - X4
      - A fill-done sent two or more cycles after its last beat would find its
        queue entry retired and wait for the next retirement of that entry.
        After the last miss of a frame none comes, so the frontier and the
@@ -349,7 +350,7 @@ was written.
        master sends it, and its record is tagged in that cycle.
      - texstore_s1, texstore_s2, top_first_proof; a_done_with_last_write in
        bat_axi_rd_chk, a_done_with_beat in bat_texstore_chk
-   * - T5
+   * - X5
      - At CACHE_LINES of 1,024 and below a sub-bank holds 4,096 bits or
        fewer, which the RAM wrapper keeps in flops, so the swept small caches
        build their texel store in flops (786,432 bits per eye at 1,024).
