@@ -145,6 +145,12 @@ Row M016 left the table because it did not build (its part-select fell
 outside the vector), and row M031 was drawn in its place. The anchor column
 was added to every row, computed on the file each row was drawn from.
 
+Row M004 left the table because its line is gone: the tag bank's forward
+register it faulted was replaced by the row buffer of the one-port tag RAM.
+Row M032 was drawn in its place. The line of row M001, the reset branch of
+the next-band mark, now resets the last-use stamp that replaced the mark, and
+the row was anchored there with the test run that reads the victim order.
+
 5. Table
 ========
 
@@ -155,25 +161,24 @@ anchoring.
    :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
    :widths: 6, 12, 22, 8, 40, 40, 16, 10
 
-   "M001","bat_tag","rtl/bat_tag_bank.sv:472","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:06ce77ee"
-   "M002","bat_tag","rtl/bat_tag_bank.sv:428","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
-   "M003","bat_tag","rtl/bat_tag_bank.sv:129","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
-   "M004","bat_tag","rtl/bat_tag_bank.sv:302","control","forward_valid_q <= 1'b0;","forward_valid_q <= 1'b1;","tag_walk_s1",""
+   "M001","bat_tag","rtl/bat_tag_bank.sv:540","control","if (!rst_n) begin","if (rst_n) begin","tag_small_chroma","2:4a6dc6e9"
+   "M002","bat_tag","rtl/bat_tag_bank.sv:496","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
+   "M003","bat_tag","rtl/bat_tag_bank.sv:131","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
    "M005","bat_tag","rtl/bat_tag_map.sv:233","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
    "M006","bat_tag","rtl/bat_tag_map.sv:164","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_random_c16",""
-   "M008","bat_walk","rtl/bat_walk_interp.sv:215","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
-   "M009","bat_walk","rtl/bat_walk_interp.sv:108","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
-   "M010","bat_walk","rtl/bat_walk.sv:658","data","assign work_waiting = (bands_open_q != '0)","assign work_waiting = (bands_open_q == '0)","walk_random_c16",""
+   "M008","bat_walk","rtl/bat_walk_interp.sv:217","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
+   "M009","bat_walk","rtl/bat_walk_interp.sv:110","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
+   "M010","bat_walk","rtl/bat_walk.sv:665","data","assign work_waiting = (bands_open_q != '0)","assign work_waiting = (bands_open_q == '0)","walk_random_c16",""
    "M011","bat_mesh","rtl/bat_mesh.sv:307","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1",""
    "M012","bat_mesh","rtl/bat_mesh.sv:275","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1",""
    "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:128","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1","1:6201cfd4"
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
-   "M015","bat_filter","rtl/bat_filter.sv:182","control","if (needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank))) begin","if (!(needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank)))) begin","filter_s1",""
-   "M017","bat_filter","rtl/bat_filter.sv:169","data","&& !tag_filter_req.samp[pix][chan].outside[texel];","&& tag_filter_req.samp[pix][chan].outside[texel];","filter_s1",""
-   "M018","bat_rob","rtl/bat_rob.sv:193","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
-   "M019","bat_rob","rtl/bat_rob.sv:189","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
-   "M020","bat_rob","rtl/bat_rob.sv:138","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
+   "M015","bat_filter","rtl/bat_filter.sv:185","control","if (needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank))) begin","if (!(needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank)))) begin","filter_s1",""
+   "M017","bat_filter","rtl/bat_filter.sv:171","data","&& !tag_filter_req.samp[pix][chan].outside[texel];","&& tag_filter_req.samp[pix][chan].outside[texel];","filter_s1",""
+   "M018","bat_rob","rtl/bat_rob.sv:189","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
+   "M019","bat_rob","rtl/bat_rob.sv:185","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
+   "M020","bat_rob","rtl/bat_rob.sv:135","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
    "M021","bat_regs","rtl/bat_regs.sv:485","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:83","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
    "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
@@ -184,4 +189,5 @@ anchoring.
    "M028","bat_vxform","rtl/bat_vxform.sv:343","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
-   "M031","bat_filter","rtl/bat_filter.sv:164","data","assign y_low = samp_y_low + 3'(DY);","assign y_low = samp_y_low - 3'(DY);","filter_s1",""
+   "M031","bat_filter","rtl/bat_filter.sv:166","data","assign y_low = samp_y_low + 3'(DY);","assign y_low = samp_y_low - 3'(DY);","filter_s1",""
+   "M032","bat_tag","rtl/bat_tag_bank.sv:308","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
