@@ -914,6 +914,18 @@ error are counted, and the new frame starts as in section 8.2. A vsync that
 arrives later than usual needs no action, because the previous frame has then
 sent all its lines.
 
+8.8 Where the Targets Apply
+---------------------------
+
+The throughput target (no underflow) and the overfetch target (DRAM bytes
+per frame at most 1.25 times the unique 64-byte lines touched) are stated for
+the 32-bit formats, whose 64-byte tiles the bandwidth budget assumes, at the
+default CACHE_LINES of 8,192, for scale up to 1.2, rotation deltas up to 15
+degrees and memory latency between 300 and 600 cycles. RGBA16F moves 128 bytes
+per tile, and the swept caches of 256 to 4,096 lines hold less than one tile
+row of a full-width band, so their figures are measured and reported. The
+overfetch target holds for every active width up to MAX_WIDTH.
+
 9. Arithmetic
 =============
 
