@@ -316,8 +316,9 @@ module bat_tag_bank
   assign hit = (hit_vector != '0);
   assign refs = REFS_W'(lookup_s1.chan_mask[0]) + REFS_W'(lookup_s1.chan_mask[1])
       + REFS_W'(lookup_s1.chan_mask[2]);
-  assign count_room = ({1'b0, set_count[hit_way]} + (COUNT_W + 1)'(refs))
-      <= (COUNT_W + 1)'(COUNT_MAX);
+  // A miss takes a free way, so only a hit can find its count full
+  assign count_room = !hit || (({1'b0, set_count[hit_way]} + (COUNT_W + 1)'(refs))
+      <= (COUNT_W + 1)'(COUNT_MAX));
 
   logic result_push_ready;
   logic miss_push_ready;

@@ -255,7 +255,7 @@ module bat_texstore
   assign entry_after_head = ~((QUEUE_DEPTH'(1) << queue_head_q) - QUEUE_DEPTH'(1));
 
   for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
-    assign entry_sub[entry] = SUB_BANKS'(1) << entry_slot_q[entry][ADDR_W-1-:SUB_W];
+    assign entry_sub[entry]  = SUB_BANKS'(1) << entry_slot_q[entry][ADDR_W-1-:SUB_W];
     assign entry_addr[entry] = entry_slot_q[entry][SUB_ADDR_W-1:0];
   end
 
