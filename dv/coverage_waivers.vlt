@@ -14,6 +14,14 @@ coverage_off -file "rtl/bat_pkg.sv"
 coverage_off -file "rtl/bat_tag_pkg.sv"
 coverage_off -file "rtl/bat_walk_pkg.sv"
 
+// RAM macro selection
+// The package picks a macro by constant functions folded at elaboration, and
+// the tile wrappers hold only the macro instance chosen by a generate case,
+// so none of the three has a statement to count.
+coverage_off -file "rtl/bat_ram_pkg.sv"
+coverage_off -file "rtl/bat_ram_sp_tile.sv"
+coverage_off -file "rtl/bat_ram_rf_tile.sv"
+
 // Generated constant tables
 // Each entry is a case arm reached only by its own index, so a hit count
 // measures the spread of the stimulus, not hand-written logic. The tables
