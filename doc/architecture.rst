@@ -35,15 +35,19 @@ reset synchronizer.
      |  +--------+   +----------+   +-+--------+   +------------+  +-----+ |
      |  |bat_mesh|-->| bat_walk |-->| bat_tag  |-->| bat_filter |->| rob |-+--> vid
      |  +---+----+   +----------+   +--+----^--+   +-----^------+  +-----+ |
-     |      |                  misses  |    | fills      | texels          |
+     |      |                  misses  |    | fill done  | texels          |
      |      |                          |    |     +------+-------+         |
-     |      |                          |    |     | bat_texstore |         |
-     +------|--------------------------|----|-----+------^-------+---------+
-            | mesh rows                |    |            | tile writes
-         +--v--------------------------v----+------------+--+
+     |      |                          |    +-----| bat_texstore |         |
+     +------|--------------------------|----------+------^-------+---------+
+            | mesh rows                |                 | tile writes, fill done
+         +--v--------------------------v-----------------+--+
          |                  bat_axi_rd                      |
          +------------------------+-------------------------+
                                   | AXI4 512-bit read
+
+A fill's completion passes from the AXI read master through the texel store,
+which holds it back until every write of the fill has reached its sub-bank,
+and then on to the tag unit's frontier.
 
 2. Unit Interfaces
 ==================
