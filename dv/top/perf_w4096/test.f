@@ -1,5 +1,7 @@
 -f rtl/bat_top.f
+-f dv/macros/macros.f
 dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_fifo_banks_chk.sv
 dv/checkers/bat_axi_rd_chk.sv
 dv/checkers/bat_axi_tracker_chk.sv
 dv/checkers/bat_filter_chk.sv
@@ -15,6 +17,13 @@ dv/checkers/bat_texstore_chk.sv
 dv/checkers/bat_top_chk.sv
 dv/checkers/bat_vxform_chk.sv
 dv/checkers/bat_walk_chk.sv
+dv/checkers/bat_pose_queue_cov.sv
+dv/checkers/bat_regs_cov.sv
+dv/checkers/bat_rob_cov.sv
+dv/checkers/bat_tag_bank_cov.sv
+dv/checkers/bat_tag_map_cov.sv
+dv/checkers/bat_walk_cov.sv
+dv/checkers/bat_unpack_cov.sv
 --top-module bat_top
 -GMAX_WIDTH=4096
 -CFLAGS -I../../dv/top
