@@ -20,7 +20,7 @@ module bat_tag_bank_cov
     input logic                                        alloc,
     input logic                                        lookup_take,
     input logic             [LOCAL_W-1:0]              local_slot_s1,
-    input bat_tag_release_t                            release_lanes,
+    input bat_tag_release_t                            release_q,
     input logic                                        fill_valid,
     input logic             [LOCAL_W-1:0]              fill_slot,
     input logic                                        fill_error,
@@ -56,16 +56,17 @@ module bat_tag_bank_cov
   // ===========================================================================
   // Release against a lookup or an allocation on one line
   // ===========================================================================
+  // Releases reach the counts from the bank's release register
   c_release_hit_one_line :
   cover property (@(posedge clk) disable iff (!rst_n) lookup_take && hit && released(
-      release_lanes, local_slot_s1
+      release_q, local_slot_s1
   ));
 
   // A line is free only once its count reads zero, so the earliest allocation
-  // of a released line is in the next cycle
+  // of a released line is in the cycle after the release register applies it
   c_release_then_alloc_one_line :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && released(
-      $past(release_lanes), local_slot_s1
+      $past(release_q), local_slot_s1
   ));
 
   // ===========================================================================
