@@ -146,7 +146,7 @@ below, for eye 0 and eye 1.
      - 15-degree roll, spread 8
      - 2
      - 0, 0
-     - 3,445, 3,470
+     - 3,474, 3,506
      - met
    * - ``perf_both_s8_pitch``
      - -15-degree pitch at the top, spread 8
@@ -158,7 +158,7 @@ below, for eye 0 and eye 1.
      - 15-degree yaw, spread 8
      - 1
      - 0, 0
-     - 8,850, 11,220
+     - 8,816, 11,170
      - met
    * - ``perf_both_s8_combined``
      - 15 degrees of roll, -15 of pitch and 15 of yaw at the top, spread 8
@@ -170,13 +170,13 @@ below, for eye 0 and eye 1.
      - 15-degree roll, spread ramped to 8 at the edge
      - 1
      - 0, 0
-     - 399, 389
+     - 397, 389
      - met
    * - ``perf_both_s8_ramp``
      - Roll ramped from 13.5 to 15 degrees across the slices, spread 8
      - 1
      - 0, 0
-     - 1,715, 1,716
+     - 1,715, 1,709
      - met
    * - ``perf_both_stalls``
      - 15-degree roll, no spread, ARREADY stalls and R gaps
@@ -188,14 +188,14 @@ below, for eye 0 and eye 1.
      - 15-degree roll, no spread, RGBA16F
      - 1
      - 1, 1
-     - 3,028, 3,092
+     - 3,526, 3,209
      - missed
    * - ``perf_throughput_16f_ramp``
      - Roll ramped from 13.5 to 15 degrees across the slices, no spread,
        RGBA16F, a new buffer before every frame
      - 2
-     - 14, 14
-     - 15,110, 15,123
+     - 15, 16
+     - 15,409, 15,741
      - missed
 
 Each figure was measured by ``make test TESTS=<run>`` with the run named in its
@@ -205,12 +205,11 @@ panel. The memory-stall run peaked at 337 reads outstanding, against 474 to
 495 in the runs without stalls. In ``perf_both_16f`` active line 0 of the
 cold frame is sent black on both eyes and every other line is exact. In
 ``perf_throughput_16f_ramp``, where every frame starts with a cleared cache
-and the pose changes from one slice to the next as in ``perf_latch``, the
-first line of each of slices 1 to 7 is sent black on both eyes in both
-frames, and every other line is exact. Its overfetch is 1.121 to 1.125. Both
-runs stay in the test list as known issues. The Interface Specification
-states no throughput target and therefore does not say whether the target
-applies to RGBA16F.
+and the pose changes from one slice to the next as in ``perf_latch``, 15 and 16
+lines per eye are sent black over the two frames, and every other line is
+exact. Its overfetch is 1.015 to 1.016. Both runs stay in the test list as
+known issues. The throughput target is stated for the 32-bit formats
+(Interface Specification, section 8.8), and these runs hold RGBA16F to it.
 
 3. Late Latch
 =============
@@ -270,64 +269,60 @@ another delta.
      - Eye 1
      - Measured by
    * - No spread
-     - 1.095
-     - 1.094
+     - 1.001
+     - 1.001
      - ``make test TESTS=perf_overfetch_s0``
    * - Spread of 2 texels
-     - 1.080
-     - 1.079
+     - 1.003
+     - 1.003
      - ``make test TESTS=perf_overfetch_s2``
    * - Spread of 8 texels
-     - 1.352
-     - 1.346
+     - 1.055
+     - 1.050
      - ``make test TESTS=perf_overfetch_s8``
    * - No spread, roll ramped from 13.5 to 15 degrees across the slices
-     - 1.129
-     - 1.127
+     - 1.015
+     - 1.015
      - ``make test TESTS=perf_overfetch_ramp``
    * - Spread ramped from 0 at the centre to 8 texels at the edge
-     - 1.159
-     - 1.156
+     - 1.009
+     - 1.009
      - ``make test TESTS=perf_both_edge8``
    * - Spread of 8 texels, roll ramped from 13.5 to 15 degrees across the
        slices
-     - 1.462
-     - 1.465
+     - 1.160
+     - 1.155
      - ``make test TESTS=perf_both_s8_ramp``
    * - Spread of 8 texels, -15-degree pitch at the top, no roll
-     - 1.136
-     - 1.136
+     - 1.000
+     - 1.000
      - ``make test TESTS=perf_both_s8_pitch``
    * - Spread of 8 texels, 15-degree yaw, no roll
-     - 1.160
-     - 1.154
+     - 1.000
+     - 1.000
      - ``make test TESTS=perf_both_s8_yaw``
    * - Spread of 8 texels, roll, pitch and yaw combined at the top
-     - 1.121
-     - 1.127
+     - 1.000
+     - 1.000
      - ``make test TESTS=perf_both_s8_combined``
    * - No spread, ARREADY stalls and R gaps
-     - 1.096
-     - 1.095
+     - 1.001
+     - 1.001
      - ``make test TESTS=perf_both_stalls``
    * - No spread, RGBA16F
-     - 1.095
-     - 1.093
+     - 1.001
+     - 1.001
      - ``make test TESTS=perf_both_16f``
 
-The target is met in every case but the uniform 8-texel spread under the
-roll. With the same roll in every slice that case gives 1.352 and 1.346 in
-``perf_overfetch_s8``, with about 1,750 TAG_STALLS per eye, and 1.348 on both
-eyes in the cold frame of ``perf_throughput_s8``. With the roll ramped across
-the slices it gives 1.462 and 1.465 in ``perf_both_s8_ramp``, and a single run
-of the same case over two frames with a new buffer before each, outside the
-test list, gave 1.462 to 1.467 in both frames. The runs
-``perf_overfetch_s8`` and ``perf_both_s8_ramp`` stay in the test list as
-known issues. The same spread under the pitch or the yaw, or ramped from the
-centre to the edge under the roll, stays at or below 1.160. The warm
-second frame of ``perf_throughput_s8``, which keeps the cache of the first,
-reads 1.449 and 1.439 times its unique tiles. That figure is reported and not
-checked (section 8). The cold frames of ``perf_latch`` give 1.125 to 1.128.
+The target is met in every case. The victim order by last-use band keeps
+the lines of the leading channel until the trailing channel has read them,
+so the worst case, the uniform 8-texel spread with the roll ramped across the
+slices, gives 1.160 and 1.155. Before that order was built, the same cases
+gave 1.352 and 1.346 (``perf_overfetch_s8``) and 1.462 and 1.465
+(``perf_both_s8_ramp``). The warm second frame of ``perf_throughput_s8``,
+which keeps the cache of the first, reads 1.053 and 1.050 times its unique
+tiles. That figure is reported and not checked (section 8). The frames of
+``perf_latch`` give 1.015 on both eyes.
 
 4.1 Window of 4,096 Pixels
 --------------------------
@@ -356,9 +351,8 @@ listed below.
      - 0
      - ``make test TESTS=perf_w4096_overfetch``
 
-The run holds the overfetch target and meets it. The Interface Specification
-states no overfetch or throughput target, so it does not say whether the
-targets apply at MAX_WIDTH 4,096. The run does not check the throughput,
+The run holds the overfetch target, which applies at every active width up
+to MAX_WIDTH (Interface Specification, section 8.8). The run does not check the throughput,
 because its line period was chosen for the run and not taken from a specified
 panel.
 
@@ -377,24 +371,24 @@ comparison and are not a target of the default build. They are listed below.
      - Eye 1
      - Measured by
    * - No spread
-     - 1.177
-     - 1.177
+     - 1.027
+     - 1.025
      - ``make test TESTS=perf4096_overfetch_s0``
    * - Spread of 2 texels
-     - 1.169
-     - 1.166
+     - 1.073
+     - 1.072
      - ``make test TESTS=perf4096_overfetch_s2``
    * - Spread of 8 texels
-     - 1.836
-     - 1.834
+     - 1.655
+     - 1.659
      - ``make test TESTS=perf4096_overfetch_s8``
    * - No spread, roll ramped from 13.5 to 15 degrees across the slices
-     - 1.257
-     - 1.254
+     - 1.125
+     - 1.123
      - ``make test TESTS=perf4096_overfetch_ramp``
 
-At 4,096 lines the ratio exceeds 1.25 with a spread of 8 texels and with the
-ramped roll, so both of those runs fail their check.
+At 4,096 lines the ratio exceeds 1.25 with a spread of 8 texels (1.655 and
+1.659), so that run fails its check and is listed as a known issue.
 
 6. Geometric Accuracy
 =====================
@@ -451,6 +445,6 @@ every checker bound.
 
 The test list holds no measured run in RGBA8 sRGB or RGB10A2, at the other
 parameter values of the sweep except MAX_WIDTH 4,096, of throughput at
-MAX_WIDTH 4,096, or of RGBA16F with a chromatic spread. The overfetch checks hold only frames that start with a cleared
-cache, so a frame that keeps the cache of the previous one is reported and not
+MAX_WIDTH 4,096, or of RGBA16F with a chromatic spread. The overfetch checks
+hold only frames that start with a cleared cache, so a frame that keeps the cache of the previous one is reported and not
 checked. The figures above therefore say nothing about those cases.
