@@ -145,6 +145,12 @@ Row M016 left the table because it did not build (its part-select fell
 outside the vector), and row M031 was drawn in its place. The anchor column
 was added to every row, computed on the file each row was drawn from.
 
+Row M007 is caught by walk_mesh_errors rather than by walk_random_c16. With
+16-pixel cells the right vertex of a block always has zero weight, and since
+the mesh ring was moved to one-port RAMs it returns the validity of that
+unused vertex as the held word of the last read, so only a run with invalid
+vertices shows the fault.
+
 Row M004 left the table because its line is gone: the tag bank's forward
 register it faulted was replaced by the row buffer of the one-port tag RAM.
 Row M032 was drawn in its place. The line of row M001, the reset branch of
@@ -166,7 +172,7 @@ anchoring.
    "M003","bat_tag","rtl/bat_tag_bank.sv:131","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
    "M005","bat_tag","rtl/bat_tag_map.sv:233","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
    "M006","bat_tag","rtl/bat_tag_map.sv:164","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
-   "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_random_c16",""
+   "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
    "M008","bat_walk","rtl/bat_walk_interp.sv:217","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
    "M009","bat_walk","rtl/bat_walk_interp.sv:110","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
    "M010","bat_walk","rtl/bat_walk.sv:665","data","assign work_waiting = (bands_open_q != '0)","assign work_waiting = (bands_open_q == '0)","walk_random_c16",""
