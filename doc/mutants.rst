@@ -145,11 +145,11 @@ Row M016 left the table because it did not build (its part-select fell
 outside the vector), and row M031 was drawn in its place. The anchor column
 was added to every row, computed on the file each row was drawn from.
 
-Row M007 is caught by walk_mesh_errors rather than by walk_random_c16. With
-16-pixel cells the right vertex of a block always has zero weight, and since
-the mesh ring was moved to one-port RAMs it returns the validity of that
-unused vertex as the held word of the last read, so only a run with invalid
-vertices shows the fault.
+Row M007 is caught by walk_mesh_errors. Since the mesh ring moved to one-port
+RAMs, walk_random_c16 no longer shows the fault. With 16-pixel cells the right
+vertex of a block has zero weight and its validity is not used, so the fault
+shows only where that vertex is invalid, which the mesh-error run provides.
+Why the ring change removed it from walk_random_c16 was not traced.
 
 Row M004 left the table because its line is gone: the tag bank's forward
 register it faulted was replaced by the row buffer of the one-port tag RAM.
