@@ -164,15 +164,11 @@ whether they run.
 4. Measured Coverage
 ====================
 
-The figures below were measured by ``make test`` and then ``make coverage``
-on this branch, over the 93 runs of the 16 tests built with coverage (every
-line of ``dv/tests.list`` outside ``COVERAGE_LEFT_OUT``). The data comes
-from two calls of ``make test TESTS=...``: one for the unit tests, and a
-later one for tests ``top``, ``axi_rd``, ``tag`` and ``tag_small`` after the
-last change to their cover modules. ``make coverage`` merged the 93 data
-files. Every run passed except ``top_accuracy_c16`` and
-``top_accuracy_c64``, which fail as listed in ``dv/known_issues.list`` and
-still write their data. ``make coverage`` passed. File ``rtl/bat_top.sv``
+The figures below were measured by ``make -k test coverage`` in a fresh clone
+of the integrated design, over the 95 runs of the tests built with coverage
+(every line of ``dv/tests.list`` outside ``COVERAGE_LEFT_OUT``). Every run
+passed except the three runs of ``dv/known_issues.list``, none of which is
+built with coverage, and ``make coverage`` passed. File ``rtl/bat_top.sv``
 carries no points (section 7) and is absent from the table.
 
 .. list-table::
@@ -184,14 +180,14 @@ carries no points (section 7) and is absent from the table.
      - Branches reached
      - Branch %
    * - ``bat_axi_rd.sv``
-     - 98/98
+     - 103/103
      - 100.0
-     - 384/384
+     - 402/402
      - 100.0
    * - ``bat_axi_tracker.sv``
-     - 37/37
+     - 45/45
      - 100.0
-     - 109/109
+     - 139/139
      - 100.0
    * - ``bat_counters.sv``
      - 139/139
@@ -204,14 +200,19 @@ carries no points (section 7) and is absent from the table.
      - 24/24
      - 100.0
    * - ``bat_fifo.sv``
-     - 63/63
+     - 64/64
      - 100.0
-     - 893/896
+     - 976/979
      - 99.7
-   * - ``bat_filter.sv``
-     - 111/111
+   * - ``bat_fifo_banks.sv``
+     - 15/15
      - 100.0
-     - 286/286
+     - 168/168
+     - 100.0
+   * - ``bat_filter.sv``
+     - 115/115
+     - 100.0
+     - 296/296
      - 100.0
    * - ``bat_homography.sv``
      - 133/133
@@ -219,9 +220,9 @@ carries no points (section 7) and is absent from the table.
      - 52/52
      - 100.0
    * - ``bat_mesh.sv``
-     - 162/162
+     - 175/175
      - 100.0
-     - 61/61
+     - 73/73
      - 100.0
    * - ``bat_mul.sv``
      - 13/13
@@ -234,14 +235,14 @@ carries no points (section 7) and is absent from the table.
      - 24/24
      - 100.0
    * - ``bat_ram_1r1w.sv``
-     - 7/7
+     - 20/20
      - 100.0
-     - 180/180
+     - 14/14
      - 100.0
    * - ``bat_ram_1rw.sv``
-     - 5/5
+     - 14/14
      - 100.0
-     - 4/4
+     - 137/137
      - 100.0
    * - ``bat_recip.sv``
      - 37/37
@@ -254,14 +255,14 @@ carries no points (section 7) and is absent from the table.
      - 60/60
      - 100.0
    * - ``bat_reset_sync.sv``
-     - 5/5
+     - 7/7
      - 100.0
      - 2/2
      - 100.0
    * - ``bat_rob.sv``
-     - 131/131
+     - 134/134
      - 100.0
-     - 51/52
+     - 53/54
      - 98.1
    * - ``bat_seq.sv``
      - 159/159
@@ -274,14 +275,14 @@ carries no points (section 7) and is absent from the table.
      - 30/30
      - 100.0
    * - ``bat_tag.sv``
-     - 93/93
+     - 98/98
      - 100.0
-     - 35/35
+     - 37/37
      - 100.0
    * - ``bat_tag_bank.sv``
-     - 139/139
+     - 177/177
      - 100.0
-     - 1448/1448
+     - 1896/1896
      - 100.0
    * - ``bat_tag_frontier.sv``
      - 26/26
@@ -304,9 +305,14 @@ carries no points (section 7) and is absent from the table.
      - 46/46
      - 100.0
    * - ``bat_texstore.sv``
-     - 1/1
+     - 67/67
      - 100.0
-     - 2/2
+     - 166/166
+     - 100.0
+   * - ``bat_texstore_lane.sv``
+     - 24/24
+     - 100.0
+     - 62/62
      - 100.0
    * - ``bat_unpack.sv``
      - 30/30
@@ -335,8 +341,10 @@ carries no points (section 7) and is absent from the table.
      - 99.3
 
 Every unit meets 90% of its lines and of its branches. The points that no
-run reaches are listed below. Each can be read in
-``build/cov/html/index.html``.
+run reached in the measurement before the memory and cache changes are listed
+below, with their line numbers of that time. Several of those files changed
+since, so the lines may have moved, and the list was not checked again. The
+current list is in ``build/cov/html/index.html``.
 
 .. list-table::
    :header-rows: 1

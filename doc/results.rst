@@ -343,8 +343,8 @@ listed below.
      - Eye 1
      - Measured by
    * - Overfetch of the cold frame
-     - 1.130
-     - 1.131
+     - 1.006
+     - 1.005
      - ``make test TESTS=perf_w4096_overfetch``
    * - UNDERFLOW_LINES, reported only
      - 0
