@@ -333,10 +333,8 @@ vsync cannot land in the new frame's band of the same number. The abandoned
 band's queued requests still pass the tag unit and filter and return their
 references, but their writes are dropped.
 
-With PIX_PER_CLK of 4 the pixel pipeline still runs at one pair per clock and
-the formatter sends two pairs per beat, so that build reaches half the
-stream's peak rate. The two texel-store bank groups of that build are not
-built.
+The band store takes one write per pair lane and clock (section 9), each
+with its own pixel mask, and the formatter sends PIX_PER_CLK pixels per beat.
 
 6. Texel Store
 ==============
@@ -634,3 +632,119 @@ bit per entry naming the copy that holds the record. An issue writes the copy
 that the beat of that cycle does not read, so issues and beats never wait for
 each other. ``bat_axi_tracker_chk`` asserts that the two never use one copy
 in a cycle.
+
+9. Pixel Rate
+=============
+
+9.1 Pair Lanes
+--------------
+
+The pixel pipeline carries PIX_PER_CLK pixels per clock as pair lanes. A pair
+lane is one ``bat_pair_t`` record and everything that the tag unit, texel
+store and filter build for it. The lanes of one clock form a group, which
+moves through every interface as one transfer with one valid and one ready.
+The lane records of a group carry the same band, line and flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Pair lanes
+     - Pixels per lane
+     - Pixels of lane g in group m
+     - xpair of lane g
+   * - 1
+     - 1
+     - 1
+     - 2m or 2m + 1, held in slot 0
+     - m
+   * - 2
+     - 1
+     - 2
+     - 2m and 2m + 1
+     - m
+   * - 4
+     - 2
+     - 2
+     - 4m + 2g and 4m + 2g + 1
+     - 2m + g
+
+With one pixel per clock the pixel's coordinates, samples and result always
+sit in slot 0 of its record, and pix_valid gives its position, 01 for the
+even pixel and 10 for the odd one. Slot 1 is not built. An empty marker has
+pix_valid 00 in every lane.
+
+9.2 Walk Order
+--------------
+
+The interpolator produces one group per clock. Inside a block of 16 by 4
+pixels the groups go down each group column over the four lines before
+moving right, as the pairs do with two pixels per clock. A block therefore
+takes 64, 32 or 16 clocks for one, two or four pixels per clock. With four
+pixels per clock the corner path must issue a corner column every 16 clocks
+to keep its lead of two blocks, which is 12 corner requests of both eyes to
+the shared vertex transform in that time.
+
+9.3 Tag Unit
+------------
+
+Each pair lane has its own 12 tag lanes (channel and tile class), with their
+own runs and releases, and the mapper maps every lane of the group in the
+same clock. A bank job holds the references of one request to that bank,
+one per pair lane and channel (``LANE_REFS``, index lane times 3 plus
+channel), and references to one tile are merged into one lookup, so a job
+has at most 6 lookups and the bank still checks one per clock. A pop of the
+request queue releases up to 6 references per bank, and the bank merges them
+with the lookup's increment into one write per count. The request queue
+stores one entry per group, holding only the built lanes and slots.
+
+A pair lane is split as with two pixels per clock, and each lane decides on
+its own. A group in which any lane splits goes out as two requests, the
+first with slot 0 of every lane and the second with slot 1 of the split
+lanes and no pixel of the others. The split counts once in STEP_STALLS, as
+it does for one pair. With one pixel per clock a footprint is 2 by 2 texels
+and never splits.
+
+9.4 Texel Store
+---------------
+
+Each pair lane reads its own bank group, and every fill writes every group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Bank groups
+     - Banks per channel slice
+     - Bank of texel (x, y)
+     - Footprint read without conflict
+   * - 1
+     - 1
+     - 4
+     - 2 (y mod 2) + (x mod 2)
+     - One pixel, 2 by 2 texels
+   * - 2
+     - 1
+     - 16
+     - 4 (y mod 4) + (x mod 4)
+     - One pair, up to 4 by 4 texels
+   * - 4
+     - 2
+     - 16 per group
+     - 4 (y mod 4) + (x mod 4)
+     - Two pairs, up to 4 by 4 texels each
+
+With one pixel per clock a bank holds four texels of each line, those with
+the same x mod 2 and y mod 2. It is built as two one-port RAMs of 32 bits,
+one for tile rows 0 and 1 and one for rows 2 and 3, so each half beat of an
+RGBA16F fill writes whole words. A read takes one texel from one of them.
+The sub-banks, write queue, stall and fill-done rules of section 6 apply to
+every bank group unchanged, with a lane being one channel, bank and RAM.
+
+9.5 Filter and Reorder Buffer
+-----------------------------
+
+The filter builds one pixel datapath per built slot, so 1, 2 or 4 of them,
+and pops one group per clock. It writes one ``bat_rob_write_t`` per pair
+lane in the same clock, and the band store places each by its xpair and
+pix_valid.

@@ -1137,11 +1137,14 @@ from memory only when its weight is nonzero, it is inside, and the pixel
 channel is valid. An outside texel takes the border color. A texel with zero
 weight contributes nothing.
 
-A pixel pair is pixels 2m and 2m + 1 of one line, for every PIX_PER_CLK. A
-pair is split into two requests, one per pixel, when in any valid channel
+A pixel pair is pixels 2m and 2m + 1 of one line. With PIX_PER_CLK of 2 or
+4 a pair is split into two requests, one per pixel, when in any valid channel
 the texels with nonzero weight of both pixels together, inside or outside the
-buffer, span more than 4 texels in x or in y. Each split counts once in STEP_STALLS. A split
-pair gives the same pixels as an unsplit one.
+buffer, span more than 4 texels in x or in y. With PIX_PER_CLK of 4 the two
+pairs of pixels 4m to 4m + 3 are decided separately, and the four pixels take
+two clocks when either pair splits. Each such split counts once in
+STEP_STALLS. With PIX_PER_CLK of 1 no pixel is split and STEP_STALLS stays
+zero. A split gives the same pixels as no split.
 
 9.12 Filter and Output
 ----------------------

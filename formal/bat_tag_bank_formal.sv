@@ -16,7 +16,7 @@ module bat_tag_bank_formal
     input logic                                         lookup_take,
     input logic             [   WAY_W-1:0]              victim_way,
     input logic             [ LOCAL_W-1:0]              local_slot_s1,
-    input logic             [         1:0]              refs,
+    input logic             [         2:0]              refs,
     input bat_tag_release_t                             release_lanes,
     input logic                                         fill_valid,
     input logic             [ LOCAL_W-1:0]              fill_slot,

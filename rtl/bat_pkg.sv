@@ -205,6 +205,24 @@ package bat_pkg;
   } bat_corner_t;
 
   // ===========================================================================
+  // Pixel rate: PIX_PER_CLK pixels per clock travel as pair lanes
+  // ===========================================================================
+  // PIX_PER_CLK 4: two pair lanes, lane g of group m holds pixels 4m + 2g and
+  //                4m + 2g + 1, with xpair 2m + g
+  // PIX_PER_CLK 2: one pair lane, pixels 2m and 2m + 1, xpair m
+  // PIX_PER_CLK 1: one pair lane of one pixel, held in slot 0 of the record,
+  //                with pix_valid 01 for pixel 2m and 10 for pixel 2m + 1
+  localparam int MAX_PAIR_LANES = 2;
+
+  function automatic int pair_lanes(int pix_per_clk);
+    return (pix_per_clk > 2) ? 2 : 1;
+  endfunction
+
+  function automatic int lane_pixels(int pix_per_clk);
+    return (pix_per_clk < 2) ? 1 : 2;
+  endfunction
+
+  // ===========================================================================
   // Walker to tag unit: one pixel pair
   // ===========================================================================
   typedef struct packed {

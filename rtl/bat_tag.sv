@@ -165,16 +165,21 @@ module bat_tag
       new_blue = new_run[2*TAG_BANKS+bank];
       equal = mapped.chan_equal[bank];
 
+      jobs[bank] = '0;
       jobs[bank].stamp = band_seq_q;
       jobs[bank].lookup[0].valid = new_red;
       jobs[bank].lookup[0].tile = mapped.lane_tile[bank];
-      jobs[bank].lookup[0].chan_mask = {new_blue && equal[1], new_green && equal[0], new_red};
+      jobs[bank].lookup[0].ref_mask = LANE_REFS'({
+        new_blue && equal[1], new_green && equal[0], new_red
+      });
       jobs[bank].lookup[1].valid = new_green && !(new_red && equal[0]);
       jobs[bank].lookup[1].tile = mapped.lane_tile[TAG_BANKS+bank];
-      jobs[bank].lookup[1].chan_mask = {new_blue && equal[2] && !(new_red && equal[1]), 2'b10};
+      jobs[bank].lookup[1].ref_mask = LANE_REFS'({
+        new_blue && equal[2] && !(new_red && equal[1]), 2'b10
+      });
       jobs[bank].lookup[2].valid = new_blue && !(new_red && equal[1]) && !(new_green && equal[2]);
       jobs[bank].lookup[2].tile = mapped.lane_tile[2*TAG_BANKS+bank];
-      jobs[bank].lookup[2].chan_mask = 3'b100;
+      jobs[bank].lookup[2].ref_mask = LANE_REFS'(3'b100);
       job_mask[bank] = new_red || new_green || new_blue;
     end
   end

@@ -39,7 +39,7 @@ module bat_tag_bank
   localparam int WAY_W = $clog2(WAYS);
   localparam int SETS = SLOTS / WAYS;
   localparam int SET_W = $clog2(SETS);
-  localparam int REFS_W = 2;
+  localparam int REFS_W = $clog2(LANE_REFS + 1);
   localparam int JOB_W = $bits(bat_tag_job_t);
   localparam int RESULT_W = $bits(bat_tag_result_t);
   localparam int MISS_REC_W = $bits(bat_tag_bank_miss_t);
@@ -314,8 +314,7 @@ module bat_tag_bank
   end
 
   assign hit = (hit_vector != '0);
-  assign refs = REFS_W'(lookup_s1.chan_mask[0]) + REFS_W'(lookup_s1.chan_mask[1])
-      + REFS_W'(lookup_s1.chan_mask[2]);
+  assign refs = REFS_W'($countones(lookup_s1.ref_mask));
   // A miss takes a free way, so only a hit can find its count full
   assign count_room = !hit || (({1'b0, set_count[hit_way]} + (COUNT_W + 1)'(refs))
       <= (COUNT_W + 1)'(COUNT_MAX));
@@ -369,7 +368,7 @@ module bat_tag_bank
   always_comb begin
     result_next = partial_q;
     for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (lookup_s1.valid && lookup_s1.chan_mask[chan]) begin
+      if (lookup_s1.valid && lookup_s1.ref_mask[chan]) begin
         result_next.slot[chan] = slot_s1;
       end
     end
@@ -438,7 +437,7 @@ module bat_tag_bank
     if (!rst_n) begin
       release_valid_q <= '0;
     end else begin
-      release_valid_q <= release_lanes.valid;
+      release_valid_q <= release_lanes.valid[NUM_CHANNELS-1:0];
     end
   end
 
@@ -450,8 +449,11 @@ module bat_tag_bank
     end
   end
 
-  assign release_q.valid = release_valid_q;
-  assign release_q.slot = release_slot_q;
+  always_comb begin
+    release_q = '0;
+    release_q.valid[NUM_CHANNELS-1:0] = release_valid_q;
+    release_q.slot[NUM_CHANNELS-1:0] = release_slot_q;
+  end
 
   assign idle = (job_count == '0) && !valid_s1 && (miss_count == '0) && (release_valid_q == '0);
 

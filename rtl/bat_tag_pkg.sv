@@ -14,7 +14,9 @@ package bat_tag_pkg;
   localparam int TILE_W = 11;
   localparam int COUNT_W = 6;
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
-  localparam int JOB_LOOKUPS = NUM_CHANNELS;
+  // A bank's references of one request, index pair lane * 3 + channel
+  localparam int LANE_REFS = NUM_CHANNELS * MAX_PAIR_LANES;
+  localparam int JOB_LOOKUPS = LANE_REFS;
   localparam int CHAN_PAIRS = 3;  // channel pairs 01, 02, 12
   localparam int TEXELS = 4;  // footprint texels 00, 10, 01, 11
   // Band sequence kept per line as its last use, wraps after 32 bands
@@ -49,11 +51,11 @@ package bat_tag_pkg;
     logic [TAG_BANKS-1:0][CHAN_PAIRS-1:0] chan_equal;
   } bat_tag_mapped_t;
 
-  // One tile lookup and the channels that take a reference
+  // One tile lookup and the references that it takes
   typedef struct packed {
-    logic                    valid;
-    bat_tile_t               tile;
-    logic [NUM_CHANNELS-1:0] chan_mask;
+    logic                 valid;
+    bat_tile_t            tile;
+    logic [LANE_REFS-1:0] ref_mask;
   } bat_tag_lookup_t;
 
   typedef struct packed {
@@ -61,7 +63,7 @@ package bat_tag_pkg;
     bat_tag_lookup_t [JOB_LOOKUPS-1:0] lookup;
   } bat_tag_job_t;
 
-  typedef struct packed {logic [NUM_CHANNELS-1:0][SLOT_W-1:0] slot;} bat_tag_result_t;
+  typedef struct packed {logic [LANE_REFS-1:0][SLOT_W-1:0] slot;} bat_tag_result_t;
 
   // Request waiting for its bank results
   typedef struct packed {
@@ -80,8 +82,8 @@ package bat_tag_pkg;
 
   // Release of one bank's lanes after a filter pop
   typedef struct packed {
-    logic [NUM_CHANNELS-1:0]             valid;
-    logic [NUM_CHANNELS-1:0][SLOT_W-1:0] slot;
+    logic [LANE_REFS-1:0]             valid;
+    logic [LANE_REFS-1:0][SLOT_W-1:0] slot;
   } bat_tag_release_t;
 
 endpackage

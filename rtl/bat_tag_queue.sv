@@ -83,8 +83,9 @@ module bat_tag_queue
 
   always_comb begin
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
-      release_lanes[bank].valid = release_valid_q[bank];
-      release_lanes[bank].slot  = release_slot_q[bank];
+      release_lanes[bank] = '0;
+      release_lanes[bank].valid[NUM_CHANNELS-1:0] = release_valid_q[bank];
+      release_lanes[bank].slot[NUM_CHANNELS-1:0] = release_slot_q[bank];
     end
   end
 

@@ -27,7 +27,7 @@ module bat_tag_bank_chk
     input logic                                                lookup_take,
     input logic               [        WAY_W-1:0]              victim_way,
     input logic               [      LOCAL_W-1:0]              local_slot_s1,
-    input logic               [              1:0]              refs,
+    input logic               [              2:0]              refs,
     input bat_tag_release_t                                    release_q,
     input logic                                                fill_valid,
     input logic               [      LOCAL_W-1:0]              fill_slot,
@@ -189,7 +189,7 @@ module bat_tag_bank_chk
 
   a_releases_within_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (release_q.valid == 3'b111 && release_q.slot[0] == release_q.slot[1]
+    (release_q.valid[2:0] == 3'b111 && release_q.slot[0] == release_q.slot[1]
       && release_q.slot[1] == release_q.slot[2])
       |-> line_count_q[release_q.slot[0][LOCAL_W-1:0]] >= COUNT_W'(3));
 
