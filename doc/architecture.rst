@@ -323,18 +323,40 @@ hit and victim decision, the same path that already gated the lookup issue.
 5. Reorder Buffer
 =================
 
-The band store holds two bands of four lines by MAX_WIDTH pixels. Each band
-buffer has its own one-port RAMs, one per pixel position of a word, so that a
-pair write never needs a write mask. A word holds max(2, PIX_PER_CLK) pixels. Writes carry their band
-number and frame epoch and are dropped unless that band of the current frame
-owns the buffer. A write of an abandoned band therefore cannot land in the
-band that reuses its buffer, and a write of a frame cut short by an early
-vsync cannot land in the new frame's band of the same number. The abandoned
-band's queued requests still pass the tag unit and filter and return their
-references, but their writes are dropped.
+The band store holds two bands of four lines by MAX_WIDTH pixels. A word
+holds one beat of PIX_PER_CLK pixels. Each band buffer has its own one-port
+RAMs, one per pixel position of a word, so that no write needs a write mask.
+Writes carry their band number and frame epoch and are dropped unless that
+band of the current frame owns the buffer. A write of an abandoned band
+therefore cannot land in the band that reuses its buffer, and a write of a
+frame cut short by an early vsync cannot land in the new frame's band of the
+same number. The abandoned band's queued requests still pass the tag unit
+and filter and return their references, but their writes are dropped.
 
-The band store takes one write per pair lane and clock (section 9), each
-with its own pixel mask, and the formatter sends PIX_PER_CLK pixels per beat.
+The filter writes one group per clock, a ``bat_rob_write_t`` per pair lane
+(section 9), and every pixel of a group lands in one word. The table below
+gives the word and the RAM column of each pixel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Word of a write
+     - Column of slot s in lane g
+   * - 1
+     - 2 xpair + pix_valid[1]
+     - 0, from slot 0
+   * - 2
+     - xpair
+     - s
+   * - 4
+     - xpair / 2, from a lane that holds a pixel
+     - 2g + s
+
+A column is written when its pixel is valid in pix_valid. Band, line, epoch
+and the last-of-band flag are taken from lane 0, and ``bat_rob_chk`` asserts
+that every lane of a group carries the same values. The formatter reads one
+word per beat.
 
 6. Texel Store
 ==============

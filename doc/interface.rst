@@ -43,7 +43,7 @@ builds, passes lint and runs the top-level tests.
    * - PIX_PER_CLK
      - 2
      - 1, 2, 4
-     - Pixels per video beat
+     - Pixels per video beat, and pixels per clock of each eye's pipeline
    * - MAX_WIDTH
      - 2880
      - 1280, 2880, 4096

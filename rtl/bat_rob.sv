@@ -5,8 +5,9 @@
 module bat_rob
   import bat_pkg::*;
 #(
-    parameter int PIX_PER_CLK = 2,
-    parameter int MAX_WIDTH   = 2880
+    parameter  int PIX_PER_CLK = 2,
+    parameter  int MAX_WIDTH   = 2880,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,9 +25,9 @@ module bat_rob
     input logic              seq_rob_line_start,
     input logic [LINE_W-1:0] seq_rob_line,
 
-    // Filter writes
-    input logic           filter_rob_write_valid,
-    input bat_rob_write_t filter_rob_write,
+    // Filter writes, one record per pair lane
+    input logic                            filter_rob_write_valid,
+    input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
 
     // Band ownership
     input  logic              walk_rob_band_start,
@@ -54,22 +55,18 @@ module bat_rob
   // ===========================================================================
   // Band store geometry
   // ===========================================================================
-  // A word holds two pixels, or one beat when a beat is wider, so a filter
-  // write touches one word and a beat never spans two words.
+  // A word holds one beat, PIX_PER_CLK pixels, so the writes of a group touch
+  // one word and every beat reads exactly one word.
   localparam int BUFFERS = 2;
-  localparam int WORD_PIX = (PIX_PER_CLK > 2) ? PIX_PER_CLK : 2;
-  localparam int BEATS_PER_WORD = WORD_PIX / PIX_PER_CLK;
-  localparam int PAIRS_PER_WORD = WORD_PIX / 2;
+  localparam int LANE_PIX = lane_pixels(PIX_PER_CLK);
+  localparam int WORD_PIX = PIX_PER_CLK;
   localparam int WORD_W = WORD_PIX * PIXEL_W;
   localparam int BEAT_W = PIX_PER_CLK * PIXEL_W;
   localparam int WORDS_PER_LINE = MAX_WIDTH / WORD_PIX;
   localparam int BUFFER_DEPTH = BAND_LINES * WORDS_PER_LINE;
   localparam int ADDR_W = $clog2(BUFFER_DEPTH);
-  localparam int WORD_IDX_W = XPAIR_W;
+  localparam int WORD_IDX_W = XPOS_W;
   localparam int PIX_SHIFT = $clog2(PIX_PER_CLK);
-  localparam int BEAT_SEL_W = (BEATS_PER_WORD > 1) ? $clog2(BEATS_PER_WORD) : 1;
-  localparam int PAIR_SEL_W = (PAIRS_PER_WORD > 1) ? $clog2(PAIRS_PER_WORD) : 1;
-  localparam int PAIR_SHIFT = $clog2(PAIRS_PER_WORD);
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int LAST_LINE_OF_BAND = BAND_LINES - 1;
@@ -102,31 +99,37 @@ module bat_rob
     BUF_COMPLETE = 2'd2
   } buf_state_e;
 
-  buf_state_e [   BUFFERS-1:0]             buf_state_q;
-  logic       [   BUFFERS-1:0][BAND_W-1:0] buf_band_q;
-  logic       [   BUFFERS-1:0]             buf_free_deferred_q;
-  logic       [   BUFFERS-1:0]             buf_free_now;
-  logic       [   BUFFERS-1:0]             buf_claim;
-  logic       [   BUFFERS-1:0]             buf_complete;
-  logic                                    abandon_valid_q;
-  logic       [    BAND_W-1:0]             abandon_through_q;
+  buf_state_e     [   BUFFERS-1:0]             buf_state_q;
+  logic           [   BUFFERS-1:0][BAND_W-1:0] buf_band_q;
+  logic           [   BUFFERS-1:0]             buf_free_deferred_q;
+  logic           [   BUFFERS-1:0]             buf_free_now;
+  logic           [   BUFFERS-1:0]             buf_claim;
+  logic           [   BUFFERS-1:0]             buf_complete;
+  logic                                        abandon_valid_q;
+  logic           [    BAND_W-1:0]             abandon_through_q;
 
   // ===========================================================================
   // Filter write
   // ===========================================================================
-  logic                                    write_buf;
-  logic                                    write_owned;
-  logic                                    write_in_line;
-  logic                                    ram_wr_en;
-  logic       [    ADDR_W-1:0]             ram_wr_addr;
-  logic       [  WORD_PIX-1:0]             ram_wr_mask;
-  logic       [    WORD_W-1:0]             ram_wr_data;
-  logic       [WORD_IDX_W-1:0]             write_word;
+  // The lanes of a group share band, line and flags, which are read from
+  // lane 0, and each lane brings its own pixel mask.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bat_rob_write_t                              write_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        write_buf;
+  logic                                        write_owned;
+  logic                                        write_in_line;
+  logic                                        write_any_pixel;
+  logic                                        ram_wr_en;
+  logic           [    ADDR_W-1:0]             ram_wr_addr;
+  logic           [  WORD_PIX-1:0]             ram_wr_mask;
+  logic           [    WORD_W-1:0]             ram_wr_data;
+  logic           [WORD_IDX_W-1:0]             write_word;
 
   // Frame epoch
   // A write from a frame cut short by an early vsync carries the old parity
   // and is dropped, even when its band number owns a buffer again.
-  logic                                    epoch_q;
+  logic                                        epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,29 +139,49 @@ module bat_rob
     end
   end
 
-  assign write_buf = filter_rob_write.band[0];
+  assign write_head = filter_rob_write[0];
+  assign write_buf = write_head.band[0];
   assign write_owned = (buf_state_q[write_buf] == BUF_CLAIMED)
-      && (buf_band_q[write_buf] == filter_rob_write.band)
-      && (filter_rob_write.epoch == epoch_q);
-  assign write_word = WORD_IDX_W'(filter_rob_write.xpair >> PAIR_SHIFT);
-  assign write_in_line = (write_word < WORD_IDX_W'(WORDS_PER_LINE));
-  assign ram_wr_addr = LINE_BASE[filter_rob_write.line] + ADDR_W'(write_word);
-  assign ram_wr_en = filter_rob_write_valid && write_owned && write_in_line
-      && !filter_rob_write.empty && (filter_rob_write.pix_valid != '0);
-  assign ram_wr_data = {PAIRS_PER_WORD{filter_rob_write.pixel}};
+      && (buf_band_q[write_buf] == write_head.band)
+      && (write_head.epoch == epoch_q);
 
-  if (PAIRS_PER_WORD > 1) begin : g_wide_mask
-    always_comb begin
-      ram_wr_mask = '0;
-      ram_wr_mask[2*filter_rob_write.xpair[PAIR_SEL_W-1:0]+:2] = filter_rob_write.pix_valid;
-    end
-  end else begin : g_pair_mask
-    assign ram_wr_mask = filter_rob_write.pix_valid;
+  // Word of the group
+  if (PIX_PER_CLK == 1) begin : g_word_pixel
+    assign write_word = {write_head.xpair, write_head.pix_valid[1]};
+  end else if (PAIR_LANES == 1) begin : g_word_pair
+    assign write_word = WORD_IDX_W'(write_head.xpair);
+  end else begin : g_word_group
+    // A lane without pixels may carry any xpair, so the word is taken from
+    // a lane that writes
+    logic [XPAIR_W-1:0] lead_xpair;
+
+    assign lead_xpair = (write_head.pix_valid != '0) ? write_head.xpair : filter_rob_write[1].xpair;
+    assign write_word = WORD_IDX_W'(lead_xpair >> 1);
   end
+
+  assign write_in_line = (write_word < WORD_IDX_W'(WORDS_PER_LINE));
+  assign ram_wr_addr   = LINE_BASE[write_head.line] + ADDR_W'(write_word);
+
+  // Column data and mask, column c from lane c / LANE_PIX
+  for (genvar column = 0; column < WORD_PIX; column++) begin : g_write_column
+    localparam int LANE = column / LANE_PIX;
+    localparam int SLOT = column % LANE_PIX;
+
+    assign ram_wr_data[column*PIXEL_W+:PIXEL_W] = filter_rob_write[LANE].pixel[SLOT];
+    if (PIX_PER_CLK == 1) begin : g_one
+      assign ram_wr_mask[column] = (filter_rob_write[LANE].pix_valid != '0);
+    end else begin : g_slot
+      assign ram_wr_mask[column] = filter_rob_write[LANE].pix_valid[SLOT];
+    end
+  end
+
+  assign write_any_pixel = (ram_wr_mask != '0);
+  assign ram_wr_en = filter_rob_write_valid && write_owned && write_in_line
+      && !write_head.empty && write_any_pixel;
 
   for (genvar index = 0; index < BUFFERS; index++) begin : g_complete
     assign buf_complete[index] = filter_rob_write_valid && write_owned
-        && (write_buf == 1'(index)) && filter_rob_write.last_of_band;
+        && (write_buf == 1'(index)) && write_head.last_of_band;
     assign buf_claim[index] = walk_rob_band_start && (walk_rob_band[0] == 1'(index))
         && !(abandon_valid_q && (walk_rob_band <= abandon_through_q));
   end
@@ -246,7 +269,6 @@ module bat_rob
   logic [     XPOS_W-1:0] gen_beat_q;
   logic [     XPOS_W-1:0] gen_last_beat_q;
   logic [     ADDR_W-1:0] gen_addr_q;
-  logic [ BEAT_SEL_W-1:0] gen_beat_sel_q;
   logic                   gen_last;
   logic                   gen_read;
   logic [     XPOS_W-1:0] line_beats;
@@ -259,7 +281,7 @@ module bat_rob
   assign gen_issue  = gen_active_q && out_credit;
   assign gen_last   = (gen_beat_q == gen_last_beat_q);
   assign gen_done   = gen_issue && gen_last;
-  assign gen_read   = gen_issue && !gen_black_q && (gen_beat_sel_q == '0);
+  assign gen_read   = gen_issue && !gen_black_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,16 +310,13 @@ module bat_rob
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_beat_q     <= '0;
-      gen_beat_sel_q <= '0;
-      gen_addr_q     <= '0;
+      gen_beat_q <= '0;
+      gen_addr_q <= '0;
     end else if (pending_take) begin
-      gen_beat_q     <= '0;
-      gen_beat_sel_q <= '0;
-      gen_addr_q     <= LINE_BASE[pending_line_q[1:0]];
+      gen_beat_q <= '0;
+      gen_addr_q <= LINE_BASE[pending_line_q[1:0]];
     end else if (gen_issue) begin
-      gen_beat_q     <= gen_beat_q + 1'b1;
-      gen_beat_sel_q <= (BEATS_PER_WORD > 1) ? gen_beat_sel_q + 1'b1 : '0;
+      gen_beat_q <= gen_beat_q + 1'b1;
       if (gen_read) begin
         gen_addr_q <= gen_addr_q + 1'b1;
       end
@@ -418,53 +437,37 @@ module bat_rob
     logic [BEAT_W-1:0] data;
   } out_beat_t;
 
-  logic                       s1_black_q;
-  logic                       s1_tuser_q;
-  logic                       s1_tlast_q;
-  logic                       s1_first_q;
-  logic      [    LINE_W-1:0] s1_line_q;
-  logic      [BEAT_SEL_W-1:0] s1_beat_sel_q;
-  logic      [    WORD_W-1:0] word_hold_q;
-  logic                       s1_read_q;
-  logic      [    WORD_W-1:0] s1_word;
-  out_beat_t                  s1_beat;
+  logic                   s1_black_q;
+  logic                   s1_tuser_q;
+  logic                   s1_tlast_q;
+  logic                   s1_first_q;
+  logic      [LINE_W-1:0] s1_line_q;
+  out_beat_t              s1_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
-      s1_read_q  <= 1'b0;
     end else begin
       s1_valid_q <= gen_issue;
-      s1_read_q  <= gen_read;
     end
   end
 
   always_ff @(posedge clk) begin
     if (gen_issue) begin
-      s1_black_q    <= gen_black_q;
-      s1_tuser_q    <= (gen_line_q == '0) && (gen_beat_q == '0);
-      s1_tlast_q    <= gen_last;
-      s1_first_q    <= (gen_beat_q == '0);
-      s1_line_q     <= gen_line_q;
-      s1_beat_sel_q <= gen_beat_sel_q;
+      s1_black_q <= gen_black_q;
+      s1_tuser_q <= (gen_line_q == '0) && (gen_beat_q == '0);
+      s1_tlast_q <= gen_last;
+      s1_first_q <= (gen_beat_q == '0);
+      s1_line_q  <= gen_line_q;
     end
   end
-
-  // The word of a two-beat read is kept for its second beat
-  always_ff @(posedge clk) begin
-    if (s1_read_q) begin
-      word_hold_q <= ram_rd_data;
-    end
-  end
-
-  assign s1_word = s1_read_q ? ram_rd_data : word_hold_q;
 
   always_comb begin
     s1_beat.tuser = s1_tuser_q;
     s1_beat.tlast = s1_tlast_q;
     s1_beat.first = s1_first_q;
     s1_beat.line  = s1_line_q;
-    s1_beat.data  = s1_black_q ? '0 : s1_word[BEAT_W*s1_beat_sel_q+:BEAT_W];
+    s1_beat.data  = s1_black_q ? '0 : ram_rd_data;
   end
 
   // ===========================================================================

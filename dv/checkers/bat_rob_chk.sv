@@ -5,10 +5,14 @@
 module bat_rob_chk
   import bat_pkg::*;
 #(
-    parameter int PIX_PER_CLK = 2
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
+
+    input logic                            filter_rob_write_valid,
+    input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
 
     input logic              walk_rob_band_start,
     input logic [BAND_W-1:0] walk_rob_band,
@@ -70,6 +74,51 @@ module bat_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n) vid_tvalid && vid_tuser |-> !line_open_q);
 
   // ===========================================================================
+  // Filter write groups
+  // ===========================================================================
+  a_empty_has_no_pixel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_rob_write_valid && filter_rob_write[0].empty |-> filter_rob_write[0].pix_valid == '0);
+
+  if (PIX_PER_CLK == 1) begin : g_one_pixel
+    a_one_pixel_per_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid |-> filter_rob_write[0].pix_valid != 2'b11);
+  end
+
+  for (genvar lane = 1; lane < PAIR_LANES; lane++) begin : g_lane
+    bat_rob_write_t head;
+    bat_rob_write_t record;
+
+    assign head   = filter_rob_write[0];
+    assign record = filter_rob_write[lane];
+
+    a_group_fields_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid |-> record.band == head.band && record.line == head.line
+        && record.epoch == head.epoch && record.empty == head.empty
+        && record.last_of_band == head.last_of_band);
+
+    a_empty_lane_has_no_pixel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && record.empty |-> record.pix_valid == '0);
+
+    // Lane g of group m holds pair 2m + g
+    a_lane_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && record.pix_valid != '0 |-> record.xpair[0] == 1'(lane));
+
+    a_head_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && head.pix_valid != '0 |-> head.xpair[0] == 1'b0);
+
+    a_lanes_share_word :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && head.pix_valid != '0 && record.pix_valid != '0
+        |-> head.xpair[XPAIR_W-1:1] == record.xpair[XPAIR_W-1:1]);
+  end
+
+  // ===========================================================================
   // Output queue credit
   // ===========================================================================
   a_out_push_accepted :
@@ -129,6 +178,8 @@ bind bat_rob bat_rob_chk #(
 ) u_bat_rob_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .filter_rob_write_valid (filter_rob_write_valid),
+    .filter_rob_write       (filter_rob_write),
     .walk_rob_band_start    (walk_rob_band_start),
     .walk_rob_band          (walk_rob_band),
     .rob_walk_buf_free      (rob_walk_buf_free),

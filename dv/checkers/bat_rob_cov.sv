@@ -4,15 +4,20 @@
 
 module bat_rob_cov
   import bat_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_n,
-    input bat_frame_cfg_t              frame_cfg,
-    input logic                        seq_rob_early_vsync,
-    input logic                        pending_valid_q,
-    input logic                        gen_active_q,
-    input logic                        gen_black_q,
-    input logic           [LINE_W-1:0] gen_line_q
+#(
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            ram_wr_en,
+    input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
+    input bat_frame_cfg_t                  frame_cfg,
+    input logic                            seq_rob_early_vsync,
+    input logic                            pending_valid_q,
+    input logic                            gen_active_q,
+    input logic                            gen_black_q,
+    input logic           [    LINE_W-1:0] gen_line_q
 );
 
   localparam logic [1:0] LAST_LINE = 2'(BAND_LINES - 1);
@@ -31,6 +36,25 @@ module bat_rob_cov
   c_early_vsync_line_pending :
   cover property (@(posedge clk) disable iff (!rst_n) seq_rob_early_vsync && pending_valid_q);
 
+  // ===========================================================================
+  // Written groups
+  // ===========================================================================
+  if (PIX_PER_CLK == 1) begin : g_one_pixel
+    c_write_odd_pixel :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en && filter_rob_write[0].pix_valid == 2'b10);
+  end
+
+  if (PAIR_LANES > 1) begin : g_two_lanes
+    c_write_second_lane_alone :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en && filter_rob_write[0].pix_valid == '0);
+
+    c_write_split_lanes :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en && filter_rob_write[0].pix_valid == 2'b01 && filter_rob_write[1].pix_valid == 2'b01);
+  end
+
 endmodule
 
-bind bat_rob bat_rob_cov u_bat_rob_cov (.*);
+bind bat_rob bat_rob_cov #(.PIX_PER_CLK(PIX_PER_CLK)) u_bat_rob_cov (.*);

@@ -26,7 +26,10 @@ namespace {
 // Interface layouts
 // =============================================================================
 constexpr int kPix = BAT_PIX_PER_CLK;
+constexpr int kLanes = kPix > 2 ? 2 : 1;  // pair lanes of a group
 constexpr int kPixelW = 30;
+constexpr int kWriteW = 89;  // one bat_rob_write_t
+constexpr int kWriteWords = (kLanes * kWriteW + 31) / 32;
 constexpr int kBandLines = 4;
 constexpr uint64_t kNever = ~uint64_t(0);
 
@@ -109,17 +112,29 @@ struct FrameSetup {
   bool burst;                 // three line starts in a row on one line
 };
 
+struct LaneWrite {
+  uint32_t pix_valid;
+  uint32_t xpair;
+  uint32_t pixel[2];
+};
+
+// One group: lane records sharing band, line and flags
 struct Write {
   uint64_t due;
   uint32_t frame;
   bool epoch;
   bool last_of_band;
   bool empty;
-  uint32_t pix_valid;
   uint32_t band;
   uint32_t line;
-  uint32_t xpair;
-  uint32_t pixel[2];
+  LaneWrite lane[kLanes];
+};
+
+// Renderer work: a pixel, pair or group of one line and its lane masks
+struct RenderItem {
+  uint32_t line;
+  uint32_t unit;
+  uint32_t mask[kLanes];
 };
 
 struct LineRecord {
@@ -167,20 +182,33 @@ class RobTest {
     bat_put(&top_->eye_buf[0], buf_.at("valid").lsb, 1, valid);
   }
 
+  // Fields that a record does not use are left random: the pixels outside
+  // pix_valid, slot 1 at one pixel per clock, and the xpair of a lane with no
+  // pixel now and then
   void drive_write(const Write* write) {
-    for (int word = 0; word < 3; ++word) top_->filter_rob_write[word] = rng_();
+    for (int word = 0; word < kWriteWords; ++word) top_->filter_rob_write[word] = rng_();
     top_->filter_rob_write_valid = write != nullptr;
     if (!write) return;
     uint32_t* words = &top_->filter_rob_write[0];
-    bat_put(words, wr_.at("epoch").lsb, 1, write->epoch);
-    bat_put(words, wr_.at("last_of_band").lsb, 1, write->last_of_band);
-    bat_put(words, wr_.at("empty").lsb, 1, write->empty);
-    bat_put(words, wr_.at("pix_valid").lsb, 2, write->pix_valid);
-    bat_put(words, wr_.at("band").lsb, 10, write->band);
-    bat_put(words, wr_.at("line").lsb, 2, write->line);
-    bat_put(words, wr_.at("xpair").lsb, 12, write->xpair);
-    if (write->pix_valid & 1) bat_put(words, wr_.at("pixel0").lsb, kPixelW, write->pixel[0]);
-    if (write->pix_valid & 2) bat_put(words, wr_.at("pixel1").lsb, kPixelW, write->pixel[1]);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const LaneWrite& record = write->lane[lane];
+      int base = lane * kWriteW;
+      bat_put(words, base + wr_.at("epoch").lsb, 1, write->epoch);
+      bat_put(words, base + wr_.at("last_of_band").lsb, 1, write->last_of_band);
+      bat_put(words, base + wr_.at("empty").lsb, 1, write->empty);
+      bat_put(words, base + wr_.at("pix_valid").lsb, 2, record.pix_valid);
+      bat_put(words, base + wr_.at("band").lsb, 10, write->band);
+      bat_put(words, base + wr_.at("line").lsb, 2, write->line);
+      if (record.pix_valid != 0 || rand(4) != 0) {
+        bat_put(words, base + wr_.at("xpair").lsb, 12, record.xpair);
+      }
+      if (kPix == 1) {
+        if (record.pix_valid) bat_put(words, base + wr_.at("pixel0").lsb, kPixelW, record.pixel[0]);
+      } else {
+        if (record.pix_valid & 1) bat_put(words, base + wr_.at("pixel0").lsb, kPixelW, record.pixel[0]);
+        if (record.pix_valid & 2) bat_put(words, base + wr_.at("pixel1").lsb, kPixelW, record.pixel[1]);
+      }
+    }
   }
 
   // ===========================================================================
@@ -207,6 +235,46 @@ class RobTest {
     }
   }
 
+  // Work of one line as the filter would write it. Pairs split now and then
+  // into their even and odd pixel. A group of two pair lanes is written
+  // whole, split as the tag unit splits it (slot 0 of every lane, then slot 1
+  // of the split lanes), or one lane at a time.
+  void plan_line(uint32_t line) {
+    if (kPix == 1) {
+      for (uint32_t x = 0; x < width_; ++x) render_queue_.push_back({line, x / 2, {1u << (x % 2)}});
+      return;
+    }
+    uint32_t units = width_ / (2 * kLanes);
+    for (uint32_t unit = 0; unit < units; ++unit) {
+      RenderItem whole{line, unit, {}};
+      for (int lane = 0; lane < kLanes; ++lane) whole.mask[lane] = 3;
+      uint32_t choice = rand(40);
+      if (choice == 0 && kLanes == 1) {
+        render_queue_.push_back({line, unit, {1}});
+        render_queue_.push_back({line, unit, {2}});
+      } else if (choice == 0) {
+        uint32_t split = 1 + rand(3);
+        RenderItem first{line, unit, {}};
+        RenderItem second{line, unit, {}};
+        for (int lane = 0; lane < kLanes; ++lane) {
+          bool lane_split = (split >> lane) & 1;
+          first.mask[lane] = lane_split ? 1 : 3;
+          second.mask[lane] = lane_split ? 2 : 0;
+        }
+        render_queue_.push_back(first);
+        render_queue_.push_back(second);
+      } else if (choice == 1 && kLanes > 1) {
+        for (int lane = 0; lane < kLanes; ++lane) {
+          RenderItem single{line, unit, {}};
+          single.mask[lane] = 3;
+          render_queue_.push_back(single);
+        }
+      } else {
+        render_queue_.push_back(whole);
+      }
+    }
+  }
+
   void render_step(bool band_start_allowed) {
     top_->walk_rob_band_start = 0;
     top_->walk_rob_band = rng_() & 1023;
@@ -222,17 +290,7 @@ class RobTest {
       top_->walk_rob_band = render_current_;
       claimed_[render_current_] = cycle_;
       render_queue_.clear();
-      uint32_t pairs = width_ / 2;
-      for (uint32_t line = 0; line < kBandLines; ++line) {
-        for (uint32_t xpair = 0; xpair < pairs; ++xpair) {
-          if (rand(40) == 0) {
-            render_queue_.push_back((line << 16) | xpair | (1u << 30));
-            render_queue_.push_back((line << 16) | xpair | (2u << 30));
-          } else {
-            render_queue_.push_back((line << 16) | xpair | (3u << 30));
-          }
-        }
-      }
+      for (uint32_t line = 0; line < kBandLines; ++line) plan_line(line);
       std::shuffle(render_queue_.begin(), render_queue_.end(), rng_);
       return;
     }
@@ -243,20 +301,30 @@ class RobTest {
         return;
       }
       if (!chance(setup_.render_pct) || render_queue_.empty()) return;
-      uint32_t item = render_queue_.front();
+      RenderItem item = render_queue_.front();
       render_queue_.pop_front();
       Write write{};
       write.due = cycle_ + 6 + rand(4);
       write.band = render_current_;
       write.frame = render_frame_;
       write.epoch = render_epoch_;
-      write.line = (item >> 16) & 3;
-      write.xpair = item & 0xFFFF;
-      write.pix_valid = item >> 30;
+      write.line = item.line;
       write.last_of_band = render_queue_.empty();
       uint32_t global_line = render_current_ * kBandLines + write.line;
-      write.pixel[0] = pixel_value(render_frame_, render_current_, global_line, write.xpair * 2);
-      write.pixel[1] = pixel_value(render_frame_, render_current_, global_line, write.xpair * 2 + 1);
+      for (int lane = 0; lane < kLanes; ++lane) {
+        LaneWrite& record = write.lane[lane];
+        record.pix_valid = item.mask[lane];
+        record.xpair = item.unit * kLanes + lane;
+        uint32_t first_x = record.xpair * 2;
+        if (kPix == 1) {
+          record.pixel[0] = pixel_value(render_frame_, render_current_, global_line,
+                                        first_x + (record.pix_valid >> 1));
+          record.pixel[1] = 0;
+        } else {
+          record.pixel[0] = pixel_value(render_frame_, render_current_, global_line, first_x);
+          record.pixel[1] = pixel_value(render_frame_, render_current_, global_line, first_x + 1);
+        }
+      }
       if (!delay_.empty()) write.due = std::max(write.due, delay_.back().due);
       delay_.push_back(write);
       if (render_queue_.empty()) render_active_ = false;
@@ -329,7 +397,7 @@ class RobTest {
   bool epoch_ = false;         // frame parity as the reorder buffer keeps it
   bool render_epoch_ = false;
   uint32_t render_wait_ = 0;
-  std::deque<uint32_t> render_queue_;
+  std::deque<RenderItem> render_queue_;
   std::deque<Write> delay_;
   std::map<uint32_t, uint64_t> complete_at_;
   std::map<uint32_t, uint64_t> claimed_;
