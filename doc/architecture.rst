@@ -54,7 +54,10 @@ and then on to the tag unit's frontier.
 
 Every interface below uses a packed structure of ``bat_pkg``. A valid and
 ready pair transfers in a cycle where both are high. Interfaces marked push
-have no ready, and the receiver accepts one transfer per cycle.
+have no ready, and the receiver accepts one transfer per cycle. From the
+walker to the reorder buffer the pixel pipeline moves one group per transfer,
+an array of one record per pair lane under one valid (section 9). The
+table below lists the interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +103,7 @@ have no ready, and the receiver accepts one transfer per cycle.
      - Internal to the eye
    * - walk
      - tag
-     - ``bat_pair_t``
+     - ``bat_pair_t`` per pair lane
      - Valid and ready
    * - tag
      - axi_rd
@@ -129,12 +132,13 @@ have no ready, and the receiver accepts one transfer per cycle.
        last beats
    * - tag
      - filter
-     - ``bat_request_t``
+     - ``bat_request_t`` per pair lane
      - Valid and ready; valid only when the fill frontier has passed the
        request's miss number
    * - filter
      - texstore
-     - read enable, and one enable and one slot per channel and bank
+     - read enable, and one enable and one slot per pair lane, channel and
+       bank
      - Data one cycle later
    * - texstore
      - filter
@@ -142,7 +146,7 @@ have no ready, and the receiver accepts one transfer per cycle.
      - Level, registered; the filter pops no request while it is high
    * - filter
      - rob
-     - ``bat_rob_write_t``
+     - ``bat_rob_write_t`` per pair lane
      - Push
    * - rob
      - walk
