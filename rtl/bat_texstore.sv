@@ -5,7 +5,9 @@
 module bat_texstore
   import bat_pkg::*;
 #(
-    parameter int CACHE_LINES = 4096
+    parameter  int CACHE_LINES = 4096,
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,22 +26,36 @@ module bat_texstore
     output bat_fill_done_t texstore_tag_fill_done,
 
     // Filter reads, data one cycle after the enable
-    input logic                                                    filter_texstore_rd_en,
-    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0]             filter_texstore_rd_lane,
+    input logic filter_texstore_rd_en,
+    input logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
+    input logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // No read may enter in a cycle with the stall high
-    output logic                                                   texstore_filter_rd_stall,
-    output logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] texstore_filter_rd_data
+    output logic texstore_filter_rd_stall,
+    output logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] texstore_filter_rd_data
 );
 
   localparam int ADDR_W = $clog2(CACHE_LINES);
   localparam int SUB_BANKS = 4;
   localparam int SUB_W = $clog2(SUB_BANKS);
   localparam int SUB_ADDR_W = ADDR_W - SUB_W;
-  localparam int LANES = NUM_CHANNELS * TEXSTORE_BANKS;
+
+  // ===========================================================================
+  // Bank organisation
+  // ===========================================================================
+  // With one pixel per clock a bank holds the texels of one x mod 2 and
+  // y mod 2, two to a word, with rows 0 and 1 in one RAM and rows 2 and 3 in
+  // the other. A lane is then one channel, bank and RAM.
+  localparam bit NARROW = (PIX_PER_CLK == 1);
+  localparam int STORE_BANKS = NARROW ? 4 : TEXSTORE_BANKS;
+  localparam int HALVES = NARROW ? 2 : 1;
+  localparam int WORD_TEXELS = NARROW ? 2 : 1;
+  localparam int WORD_W = WORD_TEXELS * LIN_W;
+  localparam int WORDS = STORE_BANKS * HALVES;
+  localparam int GROUP_LANES = NUM_CHANNELS * WORDS;
+  localparam int LANES = PAIR_LANES * GROUP_LANES;
 
   // ===========================================================================
   // Queue sizes
@@ -59,20 +75,55 @@ module bat_texstore
     $fatal(1, "bat_texstore: CACHE_LINES must be a power of two from 8 to 2^SLOT_W");
   end
 
-  // ===========================================================================
-  // Beat unpacked by lane, lane = channel * 16 + bank
-  // ===========================================================================
-  logic [LANES-1:0] push_pending;
-  logic [LANES-1:0][LIN_W-1:0] push_texel;
-
-  for (genvar bank = 0; bank < TEXSTORE_BANKS; bank++) begin : g_push
-    assign push_pending[bank] = axi_texstore_fill.texel_mask[bank];
-    assign push_pending[TEXSTORE_BANKS+bank] = axi_texstore_fill.texel_mask[bank];
-    assign push_pending[2*TEXSTORE_BANKS+bank] = axi_texstore_fill.texel_mask[bank];
-    assign push_texel[bank] = axi_texstore_fill.texel[bank].red;
-    assign push_texel[TEXSTORE_BANKS+bank] = axi_texstore_fill.texel[bank].green;
-    assign push_texel[2*TEXSTORE_BANKS+bank] = axi_texstore_fill.texel[bank].blue;
+  if (PIX_PER_CLK != 1 && PIX_PER_CLK != 2 && PIX_PER_CLK != 4) begin : g_bad_rate
+    $fatal(1, "bat_texstore: PIX_PER_CLK must be 1, 2 or 4");
   end
+
+  // Tile texel 4y + x held in texel k of a word
+  function automatic int word_texel(int word, int texel);
+    int bank;
+    int half;
+    if (!NARROW) begin
+      return word;
+    end
+    bank = word % STORE_BANKS;
+    half = word / STORE_BANKS;
+    return 4 * (bank / 2 + 2 * half) + bank % 2 + 2 * texel;
+  endfunction
+
+  // ===========================================================================
+  // Beat unpacked by lane, lane = group * GROUP_LANES + channel * WORDS + word
+  // ===========================================================================
+  // Every group takes every beat, so the data is stored once per entry. A
+  // word is pending when its texels are in the mask, and the fill masks
+  // never split a word.
+  logic [GROUP_LANES-1:0] push_pending_group;
+  logic [LANES-1:0] push_pending;
+  logic [GROUP_LANES-1:0][WORD_W-1:0] push_texel;
+
+  for (genvar column = 0; column < GROUP_LANES; column++) begin : g_push
+    localparam int CHANNEL = column / WORDS;
+    localparam int WORD = column % WORDS;
+
+    logic [WORD_TEXELS-1:0] word_mask;
+
+    for (genvar texel = 0; texel < WORD_TEXELS; texel++) begin : g_texel
+      localparam int TILE_TEXEL = word_texel(WORD, texel);
+
+      assign word_mask[texel] = axi_texstore_fill.texel_mask[TILE_TEXEL];
+      if (CHANNEL == 0) begin : g_red
+        assign push_texel[column][texel*LIN_W+:LIN_W] = axi_texstore_fill.texel[TILE_TEXEL].red;
+      end else if (CHANNEL == 1) begin : g_green
+        assign push_texel[column][texel*LIN_W+:LIN_W] = axi_texstore_fill.texel[TILE_TEXEL].green;
+      end else begin : g_blue
+        assign push_texel[column][texel*LIN_W+:LIN_W] = axi_texstore_fill.texel[TILE_TEXEL].blue;
+      end
+    end
+
+    assign push_pending_group[column] = |word_mask;
+  end
+
+  assign push_pending = {PAIR_LANES{push_pending_group}};
 
   // ===========================================================================
   // Write queue
@@ -80,7 +131,7 @@ module bat_texstore
   logic [QUEUE_DEPTH-1:0] entry_valid_q;
   logic [QUEUE_DEPTH-1:0][LANES-1:0] entry_pending_q;
   logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] entry_slot_q;
-  logic [QUEUE_DEPTH-1:0][LANES-1:0][LIN_W-1:0] entry_texel_q;
+  logic [QUEUE_DEPTH-1:0][GROUP_LANES-1:0][WORD_W-1:0] entry_texel_q;
   logic [QUEUE_DEPTH-1:0] entry_done_q;
   logic [QUEUE_DEPTH-1:0][DONE_INDEX_W-1:0] entry_record_q;
 
@@ -260,29 +311,56 @@ module bat_texstore
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    localparam int CHANNEL = lane / TEXSTORE_BANKS;
-    localparam int BANK = lane % TEXSTORE_BANKS;
+    localparam int GROUP = lane / GROUP_LANES;
+    localparam int COLUMN = lane % GROUP_LANES;
+    localparam int CHANNEL = COLUMN / WORDS;
+    localparam int WORD = COLUMN % WORDS;
 
-    logic                              lane_rd_en;
-    logic [QUEUE_DEPTH-1:0]            lane_pending;
-    logic [QUEUE_DEPTH-1:0][LIN_W-1:0] lane_data;
+    logic                               lane_rd_en;
+    logic [     ADDR_W-1:0]             lane_rd_addr;
+    logic [     WORD_W-1:0]             lane_rd_data;
+    logic [QUEUE_DEPTH-1:0]             lane_pending;
+    logic [QUEUE_DEPTH-1:0][WORD_W-1:0] lane_data;
 
-    assign lane_rd_en = filter_texstore_rd_en && filter_texstore_rd_lane[CHANNEL][BANK];
+    // Read port lanes of this word, at most one of them enabled
+    if (WORD_TEXELS == 1) begin : g_one_texel
+      assign lane_rd_en   = filter_texstore_rd_en && filter_texstore_rd_lane[GROUP][CHANNEL][WORD];
+      assign lane_rd_addr = filter_texstore_rd_slot[GROUP][CHANNEL][WORD][ADDR_W-1:0];
+    end else begin : g_two_texels
+      localparam int TEXEL_LOW = word_texel(WORD, 0);
+      localparam int TEXEL_HIGH = word_texel(WORD, 1);
+
+      logic high_enabled;
+
+      assign high_enabled = filter_texstore_rd_lane[GROUP][CHANNEL][TEXEL_HIGH];
+      assign lane_rd_en = filter_texstore_rd_en
+          && (filter_texstore_rd_lane[GROUP][CHANNEL][TEXEL_LOW] || high_enabled);
+      assign lane_rd_addr = high_enabled
+          ? filter_texstore_rd_slot[GROUP][CHANNEL][TEXEL_HIGH][ADDR_W-1:0]
+          : filter_texstore_rd_slot[GROUP][CHANNEL][TEXEL_LOW][ADDR_W-1:0];
+    end
+
+    for (genvar texel = 0; texel < WORD_TEXELS; texel++) begin : g_rd_texel
+      assign texstore_filter_rd_data[GROUP][CHANNEL][word_texel(
+          WORD, texel
+      )] = lane_rd_data[texel*LIN_W+:LIN_W];
+    end
 
     for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry_lane
       assign lane_pending[entry] = entry_pending_q[entry][lane];
-      assign lane_data[entry]    = entry_texel_q[entry][lane];
+      assign lane_data[entry]    = entry_texel_q[entry][COLUMN];
     end
 
     bat_texstore_lane #(
         .CACHE_LINES(CACHE_LINES),
-        .QUEUE_DEPTH(QUEUE_DEPTH)
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .WIDTH      (WORD_W)
     ) u_lane (
         .clk             (clk),
         .rst_n           (rst_n),
         .rd_en           (lane_rd_en),
-        .rd_addr         (filter_texstore_rd_slot[CHANNEL][BANK][ADDR_W-1:0]),
-        .rd_data         (texstore_filter_rd_data[CHANNEL][BANK]),
+        .rd_addr         (lane_rd_addr),
+        .rd_data         (lane_rd_data),
         .entry_pending   (lane_pending),
         .entry_after_head(entry_after_head),
         .entry_sub       (entry_sub),

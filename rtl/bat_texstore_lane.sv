@@ -7,6 +7,7 @@ module bat_texstore_lane
 #(
     parameter  int CACHE_LINES = 8192,
     parameter  int QUEUE_DEPTH = 8,
+    parameter  int WIDTH       = LIN_W,
     localparam int ADDR_W      = $clog2(CACHE_LINES),
     localparam int SUB_BANKS   = 4,
     localparam int SUB_W       = $clog2(SUB_BANKS),
@@ -18,14 +19,14 @@ module bat_texstore_lane
     // Read, data one cycle after the enable
     input  logic              rd_en,
     input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ LIN_W-1:0] rd_data,
+    output logic [ WIDTH-1:0] rd_data,
 
     // Queued writes of this lane, entries in queue order from the head
     input  logic [QUEUE_DEPTH-1:0]                 entry_pending,
     input  logic [QUEUE_DEPTH-1:0]                 entry_after_head,
     input  logic [QUEUE_DEPTH-1:0][ SUB_BANKS-1:0] entry_sub,
     input  logic [QUEUE_DEPTH-1:0][SUB_ADDR_W-1:0] entry_addr,
-    input  logic [QUEUE_DEPTH-1:0][     LIN_W-1:0] entry_data,
+    input  logic [QUEUE_DEPTH-1:0][     WIDTH-1:0] entry_data,
     output logic [QUEUE_DEPTH-1:0]                 entry_written
 );
 
@@ -39,7 +40,7 @@ module bat_texstore_lane
   logic [SUB_W-1:0] rd_sub_q;
   logic [SUB_BANKS-1:0] sub_write;
   logic [SUB_BANKS-1:0][QUEUE_DEPTH-1:0] sub_pick;
-  logic [SUB_BANKS-1:0][LIN_W-1:0] sub_rd_data;
+  logic [SUB_BANKS-1:0][WIDTH-1:0] sub_rd_data;
 
   assign rd_sub = rd_addr[ADDR_W-1-:SUB_W];
 
@@ -51,7 +52,7 @@ module bat_texstore_lane
     logic [QUEUE_DEPTH-1:0] candidate_late;
     logic                   read_hit;
     logic [ SUB_ADDR_W-1:0] write_addr;
-    logic [      LIN_W-1:0] write_data;
+    logic [      WIDTH-1:0] write_data;
     logic                   ram_en;
     logic [ SUB_ADDR_W-1:0] ram_addr;
 
@@ -87,7 +88,7 @@ module bat_texstore_lane
 
     bat_ram_1rw #(
         .DEPTH(SUB_LINES),
-        .WIDTH(LIN_W)
+        .WIDTH(WIDTH)
     ) u_ram (
         .clk    (clk),
         .en     (ram_en),

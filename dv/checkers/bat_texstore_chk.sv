@@ -10,7 +10,15 @@ module bat_texstore_chk
     parameter  int STALL_LEVEL   = 6,
     parameter  int DONE_DEPTH    = 8,
     parameter  int HEAD_WAIT     = 16,
-    localparam int LANES         = NUM_CHANNELS * TEXSTORE_BANKS,
+    parameter  int PIX_PER_CLK   = 2,
+    localparam int PAIR_LANES    = pair_lanes(PIX_PER_CLK),
+    localparam bit NARROW        = (PIX_PER_CLK == 1),
+    localparam int STORE_BANKS   = NARROW ? 4 : TEXSTORE_BANKS,
+    localparam int HALVES        = NARROW ? 2 : 1,
+    localparam int GROUP_TEXELS  = NUM_CHANNELS * TEXSTORE_BANKS,
+    localparam int GROUP_LANES   = NUM_CHANNELS * STORE_BANKS * HALVES,
+    localparam int LANES         = PAIR_LANES * GROUP_LANES,
+    localparam int TEXEL_LANES   = PAIR_LANES * GROUP_TEXELS,
     localparam int ADDR_W        = $clog2(CACHE_LINES),
     localparam int QUEUE_INDEX_W = $clog2(QUEUE_DEPTH),
     localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
@@ -25,10 +33,12 @@ module bat_texstore_chk
     input logic texstore_tag_fill_done_valid,
     input bat_fill_done_t texstore_tag_fill_done,
     input logic filter_texstore_rd_en,
-    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane,
-    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
+    input logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane,
+    input logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0]
+        filter_texstore_rd_slot,
     input logic texstore_filter_rd_stall,
-    input logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] texstore_filter_rd_data,
+    input logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0]
+        texstore_filter_rd_data,
     input logic [QUEUE_COUNT_W-1:0] queue_count_q,
     input logic [QUEUE_INDEX_W-1:0] queue_head_q,
     input logic [DONE_COUNT_W-1:0] done_count_q,
@@ -54,11 +64,69 @@ module bat_texstore_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_texstore_fill_valid |-> 32'(axi_texstore_fill.slot) < CACHE_LINES);
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_range
+  // ===========================================================================
+  // Read lanes, index group * 48 + channel * 16 + bank
+  // ===========================================================================
+  logic [TEXEL_LANES-1:0] read_lane;
+  logic [TEXEL_LANES-1:0][SLOT_W-1:0] read_slot;
+  logic [TEXEL_LANES-1:0][LIN_W-1:0] read_data;
+
+  assign read_lane = filter_texstore_rd_lane;
+  assign read_slot = filter_texstore_rd_slot;
+  assign read_data = texstore_filter_rd_data;
+
+  // Physical lane of a texel lane, from the bank rule of the pixel rate
+  function automatic int physical_lane(int texel_lane);
+    int group;
+    int channel;
+    int x;
+    int y;
+    group   = texel_lane / GROUP_TEXELS;
+    channel = (texel_lane % GROUP_TEXELS) / TEXSTORE_BANKS;
+    x       = texel_lane % 4;
+    y       = (texel_lane % TEXSTORE_BANKS) / 4;
+    if (!NARROW) begin
+      return texel_lane;
+    end
+    return group * GROUP_LANES + channel * STORE_BANKS * HALVES + (y / 2) * STORE_BANKS
+        + 2 * (y % 2) + x % 2;
+  endfunction
+
+  for (genvar lane = 0; lane < TEXEL_LANES; lane++) begin : g_lane_range
     a_read_slot_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-      filter_texstore_rd_en && filter_texstore_rd_lane[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS]
-        |-> 32'(filter_texstore_rd_slot[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS]) < CACHE_LINES);
+      filter_texstore_rd_en && read_lane[lane] |-> 32'(read_slot[lane]) < CACHE_LINES);
+  end
+
+  // With one pixel per clock a physical bank serves one texel per read, and
+  // a fill writes whole words of two texels
+  if (NARROW) begin : g_narrow
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+      for (genvar bank = 0; bank < STORE_BANKS; bank++) begin : g_bank
+        logic [3:0] bank_lanes;
+
+        for (genvar index = 0; index < 4; index++) begin : g_index
+          localparam int X = bank % 2 + 2 * (index % 2);
+          localparam int Y = bank / 2 + 2 * (index / 2);
+
+          assign bank_lanes[index] = filter_texstore_rd_lane[0][channel][4*Y+X];
+        end
+
+        a_one_lane_per_bank :
+        assert property (@(posedge clk) disable iff (!rst_n) filter_texstore_rd_en |-> $onehot0(
+            bank_lanes
+        ));
+      end
+    end
+
+    for (genvar texel = 0; texel < TEXSTORE_BANKS; texel++) begin : g_word_mask
+      if (texel % 4 < 2) begin : g_low_x
+        a_mask_whole_word :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          axi_texstore_fill_valid
+            |-> axi_texstore_fill.texel_mask[texel] == axi_texstore_fill.texel_mask[texel+2]);
+      end
+    end
   end
 
   // The fill-done comes with the last beat of its fill
@@ -122,15 +190,15 @@ module bat_texstore_chk
   // A slot is known once a beat has written it. The queued count of a lane
   // and slot rises with each beat and falls as the write lands. A read
   // expects the last beat's data and must find nothing queued.
-  logic [LIN_W-1:0] shadow[LANES][CACHE_LINES];
-  logic known[LANES][CACHE_LINES];
-  int unsigned queued[LANES][CACHE_LINES];
+  logic [LIN_W-1:0] shadow[TEXEL_LANES][CACHE_LINES];
+  logic known[TEXEL_LANES][CACHE_LINES];
+  int unsigned queued[TEXEL_LANES][CACHE_LINES];
   int unsigned queued_total;
 
   logic read_pending_q;
-  logic [LANES-1:0] expect_known_q;
-  logic [LANES-1:0][LIN_W-1:0] expect_data_q;
-  logic [LANES-1:0] lane_match;
+  logic [TEXEL_LANES-1:0] expect_known_q;
+  logic [TEXEL_LANES-1:0][LIN_W-1:0] expect_data_q;
+  logic [TEXEL_LANES-1:0] lane_match;
   logic read_clear_q;
   logic done_clear_q;
   logic done_order_q;
@@ -175,11 +243,9 @@ module bat_texstore_chk
       // Reads, checked against the state before this clock
       read_pending_q = filter_texstore_rd_en;
       read_clear_q   = 1'b1;
-      for (int lane = 0; lane < LANES; lane++) begin
-        automatic int   channel = lane / TEXSTORE_BANKS;
-        automatic int   bank = lane % TEXSTORE_BANKS;
-        automatic int   slot = 32'(filter_texstore_rd_slot[channel][bank]) % CACHE_LINES;
-        automatic logic used = filter_texstore_rd_en && filter_texstore_rd_lane[channel][bank];
+      for (int lane = 0; lane < TEXEL_LANES; lane++) begin
+        automatic int   slot = 32'(read_slot[lane]) % CACHE_LINES;
+        automatic logic used = filter_texstore_rd_en && read_lane[lane];
         expect_known_q[lane] = used && known[lane][slot];
         expect_data_q[lane]  = shadow[lane][slot];
         if (used && queued[lane][slot] != 0) begin
@@ -192,7 +258,7 @@ module bat_texstore_chk
       if (texstore_tag_fill_done_valid) begin
         automatic int slot = 32'(texstore_tag_fill_done.slot) % CACHE_LINES;
         done_clear_q = 1'b1;
-        for (int lane = 0; lane < LANES; lane++) begin
+        for (int lane = 0; lane < TEXEL_LANES; lane++) begin
           if (queued[lane][slot] != 0) begin
             done_clear_q = 1'b0;
           end
@@ -203,10 +269,10 @@ module bat_texstore_chk
         end
       end
 
-      // Writes landed this clock
-      for (int lane = 0; lane < LANES; lane++) begin
+      // Writes landed this clock, a word write lands both of its texels
+      for (int lane = 0; lane < TEXEL_LANES; lane++) begin
         for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-          if (lane_written[lane][entry]) begin
+          if (lane_written[physical_lane(lane)][entry]) begin
             automatic int slot = 32'(entry_slot_q[entry]) % CACHE_LINES;
             if (queued[lane][slot] != 0) begin
               queued[lane][slot] = queued[lane][slot] - 1;
@@ -219,8 +285,8 @@ module bat_texstore_chk
       // New beat and fill-done
       if (axi_texstore_fill_valid) begin
         automatic int slot = 32'(axi_texstore_fill.slot) % CACHE_LINES;
-        for (int lane = 0; lane < LANES; lane++) begin
-          automatic int channel = lane / TEXSTORE_BANKS;
+        for (int lane = 0; lane < TEXEL_LANES; lane++) begin
+          automatic int channel = (lane % GROUP_TEXELS) / TEXSTORE_BANKS;
           automatic int bank = lane % TEXSTORE_BANKS;
           if (axi_texstore_fill.texel_mask[bank]) begin
             shadow[lane][slot] = channel_of(axi_texstore_fill.texel[bank], channel);
@@ -236,9 +302,8 @@ module bat_texstore_chk
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_match
-    assign lane_match[lane] = !expect_known_q[lane] ||
-        texstore_filter_rd_data[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS] == expect_data_q[lane];
+  for (genvar lane = 0; lane < TEXEL_LANES; lane++) begin : g_lane_match
+    assign lane_match[lane] = !expect_known_q[lane] || read_data[lane] == expect_data_q[lane];
   end
 
   a_read_returns_last_fill :
@@ -304,7 +369,8 @@ bind bat_texstore bat_texstore_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .STALL_LEVEL(STALL_LEVEL),
     .DONE_DEPTH (DONE_DEPTH),
-    .HEAD_WAIT  (HEAD_WAIT)
+    .HEAD_WAIT  (HEAD_WAIT),
+    .PIX_PER_CLK(PIX_PER_CLK)
 ) u_bat_texstore_chk (
     .clk                         (clk),
     .rst_n                       (rst_n),

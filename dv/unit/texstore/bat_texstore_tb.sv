@@ -6,7 +6,9 @@ module bat_texstore_tb
   import bat_pkg::*;
 #(
     parameter  int CACHE_LINES = 4096,
-    localparam int LANES       = NUM_CHANNELS * TEXSTORE_BANKS
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK),
+    localparam int LANES       = PAIR_LANES * NUM_CHANNELS * TEXSTORE_BANKS
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -31,9 +33,9 @@ module bat_texstore_tb
   bat_fill_t fill;
   bat_fill_done_t fill_done;
   bat_fill_done_t fill_done_out;
-  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] read_lane;
-  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] read_slot;
-  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] read_data;
+  logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] read_lane;
+  logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] read_slot;
+  logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] read_data;
 
   // Texel t channel c sits at bits (3t + c) * 16, channel 0 red
   always_comb begin
@@ -57,17 +59,14 @@ module bat_texstore_tb
   assign done_out_miss_seq = fill_done_out.miss_seq;
   assign done_out_error    = fill_done_out.error;
 
-  // Lane l is channel l / 16, bank l % 16
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      read_lane[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS] = rd_lane[lane];
-      read_slot[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS] = rd_slot[lane*SLOT_W+:SLOT_W];
-      rd_data[lane*LIN_W+:LIN_W] = read_data[lane/TEXSTORE_BANKS][lane%TEXSTORE_BANKS];
-    end
-  end
+  // Lane l is group l / 48, channel (l / 16) % 3, bank l % 16
+  assign read_lane         = rd_lane;
+  assign read_slot         = rd_slot;
+  assign rd_data           = read_data;
 
   bat_texstore #(
-      .CACHE_LINES(CACHE_LINES)
+      .CACHE_LINES(CACHE_LINES),
+      .PIX_PER_CLK(PIX_PER_CLK)
   ) u_dut (
       .clk                         (clk),
       .rst_n                       (rst_n),
