@@ -155,13 +155,17 @@ module bat_filter
         /* verilator lint_on UNUSEDSIGNAL */
         logic      frac_x_nonzero;
         logic      frac_y_nonzero;
+        logic      pixel_on;
         logic      pixel_used;
 
         assign samp = tag_filter_req[lane].samp[pix][chan];
         assign frac_x_nonzero = (samp.frac_x != '0);
         assign frac_y_nonzero = (samp.frac_y != '0);
-        assign pixel_used = tag_filter_req[lane].pix_valid[pix] && !tag_filter_req[lane].empty
-            && !samp.invalid;
+
+        // With one pixel per clock slot 0 holds the even or the odd pixel
+        assign pixel_on = (PIXELS == 1) ? (tag_filter_req[lane].pix_valid != '0)
+            : tag_filter_req[lane].pix_valid[pix];
+        assign pixel_used = pixel_on && !tag_filter_req[lane].empty && !samp.invalid;
 
         for (genvar texel = 0; texel < TEXELS; texel++) begin : g_texel_s0
           localparam int DX = texel % 2;

@@ -119,7 +119,8 @@ module bat_filter_chk
         assign texel_x[index] = samp.x_low + 4'(DX);
         assign texel_y[index] = samp.y_low + 4'(DY);
         assign tile_class = texel_x[index][3:2] + {texel_y[index][2], 1'b0};
-        assign needed[index] = tag_filter_req[lane].pix_valid[PIX] && !tag_filter_req[lane].empty
+        assign needed[index] = ((PIXELS == 1) ? (tag_filter_req[lane].pix_valid != '0)
+            : tag_filter_req[lane].pix_valid[PIX]) && !tag_filter_req[lane].empty
             && !samp.invalid && !samp.outside[index%TEXELS]
             && ((DX == 0) || samp.frac_x != '0) && ((DY == 0) || samp.frac_y != '0);
         assign lane_ok[index] = !needed[index]
