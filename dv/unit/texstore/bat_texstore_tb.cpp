@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <bitset>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -20,15 +21,22 @@ namespace {
 // ===========================================================================
 // Geometry and specified figures
 // ===========================================================================
+#ifndef BAT_PIX_PER_CLK
+#define BAT_PIX_PER_CLK 2
+#endif
+
+constexpr int kPixPerClk = BAT_PIX_PER_CLK;
+constexpr int kGroups = kPixPerClk > 2 ? 2 : 1;
+constexpr bool kNarrow = kPixPerClk == 1;
 constexpr int kChannels = 3;
 constexpr int kBanks = 16;
 constexpr int kLanes = kChannels * kBanks;
+constexpr int kReadLanes = kGroups * kLanes;
 constexpr int kSlotBits = 13;
 constexpr int kLinBits = 16;
 constexpr uint32_t kCacheLines = 4096;
 constexpr uint32_t kSubBanks = 4;
 constexpr uint32_t kSubLines = kCacheLines / kSubBanks;
-constexpr uint64_t kAllLanes = (1ull << kLanes) - 1;
 constexpr uint32_t kMaskAll = 0xFFFF;
 constexpr uint32_t kMaskLow = 0x00FF;
 constexpr uint32_t kMaskHigh = 0xFF00;
@@ -38,9 +46,26 @@ constexpr uint64_t kWatchdogCycles = 4000000;
 
 uint32_t sub_bank_of(uint32_t slot) { return slot / kSubLines; }
 
+using LaneSet = std::bitset<kReadLanes>;
+
+// Read lane of group g, channel c and texel (x, y) of the tile
+int read_lane(int group, int channel, int x, int y) {
+  return group * kLanes + channel * kBanks + 4 * y + x;
+}
+
+// With one pixel per clock texel (x, y) sits in physical bank
+// 2 (y mod 2) + (x mod 2), in its RAM for rows 0-1 or rows 2-3
+int physical_bank(int lane) { return 2 * ((lane % kBanks) / 4 % 2) + (lane % 4) % 2; }
+int ram_half(int lane) { return (lane % kBanks) / 8; }
+
 // ===========================================================================
 // Wide port access
 // ===========================================================================
+void set_bits(uint64_t& word, int lsb, int width, uint32_t value) {
+  uint64_t mask = ((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb;
+  word = (word & ~mask) | ((uint64_t(value) << lsb) & mask);
+}
+
 template <typename Wide>
 void set_bits(Wide& wide, int lsb, int width, uint32_t value) {
   for (int bit = 0; bit < width; ++bit) {
@@ -86,10 +111,10 @@ struct Done {
 
 struct Read {
   bool valid = false;
-  uint64_t lanes = 0;
-  uint32_t slot[kLanes] = {};
-  bool known[kLanes] = {};
-  uint16_t expect[kLanes] = {};
+  LaneSet lanes;
+  uint32_t slot[kReadLanes] = {};
+  bool known[kReadLanes] = {};
+  uint16_t expect[kReadLanes] = {};
 };
 
 // Slots of one state kept in a list per sub-bank for random picks
@@ -159,12 +184,13 @@ class Bench {
   // Stimulus for the next clock edge
   // -------------------------------------------------------------------------
   // Starts a fill of one or two beats, the second beat goes out next clock
-  void start_fill(uint32_t slot, bool two_beats, bool error_first, bool error_second) {
+  void start_fill(uint32_t slot, bool two_beats, bool error_first, bool error_second,
+                  uint32_t single_mask = kMaskAll) {
     free_.remove(slot);
     state_[slot] = SlotState::kFilling;
     Beat first;
     first.slot = slot;
-    first.mask = error_first ? kMaskAll : (two_beats ? kMaskLow : kMaskAll);
+    first.mask = error_first ? kMaskAll : (two_beats ? kMaskLow : single_mask);
     first.error = error_first;
     first.done = !two_beats;
     fill_data(first, error_first);
@@ -218,50 +244,116 @@ class Bench {
     ++beats_;
   }
 
-  // Drives one read in this clock unless the store stalls, lane = channel * 16 + bank
-  bool drive_read(const uint32_t slot[kLanes], uint64_t lanes) {
+  // Drives one read in this clock unless the store stalls, lane = group * 48 +
+  // channel * 16 + bank
+  bool drive_read(const uint32_t slot[kReadLanes], const LaneSet& lanes) {
     ++read_wanted_;
     if (top_->rd_stall) {
       ++read_stalled_;
       return false;
     }
     top_->rd_en = 1;
-    top_->rd_lane = lanes;
-    for (int lane = 0; lane < kLanes; ++lane) {
+    for (int lane = 0; lane < kReadLanes; ++lane) {
+      set_bits(top_->rd_lane, lane, 1, lanes[lane]);
       set_bits(top_->rd_slot, lane * kSlotBits, kSlotBits, slot[lane]);
     }
     pending_read_.valid = true;
     pending_read_.lanes = lanes;
-    for (int lane = 0; lane < kLanes; ++lane) {
-      size_t index = lane * kCacheLines + slot[lane];
+    for (int lane = 0; lane < kReadLanes; ++lane) {
+      size_t index = (lane % kLanes) * kCacheLines + slot[lane];
       pending_read_.slot[lane] = slot[lane];
-      pending_read_.known[lane] = ((lanes >> lane) & 1u) && known_[index];
+      pending_read_.known[lane] = lanes[lane] && known_[index];
       pending_read_.expect[lane] = shadow_[index];
-      if (((lanes >> lane) & 1u) && state_[slot[lane]] != SlotState::kReady) {
+      if (lanes[lane] && state_[slot[lane]] != SlotState::kReady) {
         report("read of a slot whose fill-done has not been seen");
       }
     }
+    ++reads_;
     return true;
   }
 
-  // Every lane reads a random finished slot of one sub-bank
-  bool read_sub_bank(uint32_t sub) {
+  // Lanes of the given groups, each with the given chance. With one pixel per
+  // clock a physical bank gives at most one lane, taken from the given RAM
+  // half or from either.
+  LaneSet pick_lanes(int percent, unsigned groups = ~0u, int half = -1) {
+    LaneSet lanes;
+    for (int group = 0; group < kGroups; ++group) {
+      if (!((groups >> group) & 1u)) continue;
+      for (int channel = 0; channel < kChannels; ++channel) {
+        if (!kNarrow) {
+          for (int bank = 0; bank < kBanks; ++bank) {
+            if (percent >= 100 || static_cast<int>(rng_() % 100) < percent) {
+              lanes.set(group * kLanes + channel * kBanks + bank);
+            }
+          }
+          continue;
+        }
+        for (int bank = 0; bank < 4; ++bank) {
+          if (static_cast<int>(rng_() % 100) >= percent) continue;
+          int row_pair = half >= 0 ? half : static_cast<int>(rng_() % 2);
+          int x = bank % 2 + 2 * static_cast<int>(rng_() % 2);
+          int y = bank / 2 + 2 * row_pair;
+          lanes.set(read_lane(group, channel, x, y));
+        }
+      }
+    }
+    return lanes;
+  }
+
+  // Lane sets that together read every lane once
+  std::vector<LaneSet> covering_sets() const {
+    std::vector<LaneSet> sets;
+    if (!kNarrow) {
+      LaneSet all;
+      all.set();
+      sets.push_back(all);
+      return sets;
+    }
+    for (int index = 0; index < 4; ++index) {
+      LaneSet lanes;
+      for (int channel = 0; channel < kChannels; ++channel) {
+        for (int bank = 0; bank < 4; ++bank) {
+          lanes.set(read_lane(0, channel, bank % 2 + 2 * (index % 2), bank / 2 + 2 * (index / 2)));
+        }
+      }
+      sets.push_back(lanes);
+    }
+    return sets;
+  }
+
+  // Every lane of the given groups reads a random finished slot of one
+  // sub-bank, one lane per physical bank with one pixel per clock
+  bool read_sub_bank(uint32_t sub, unsigned groups = ~0u, int half = kNarrow ? 0 : -1) {
     if (ready_.size(sub) == 0) return false;
-    uint32_t slots[kLanes];
-    for (int lane = 0; lane < kLanes; ++lane) slots[lane] = ready_.pick(rng_, sub);
-    return drive_read(slots, kAllLanes);
+    uint32_t slots[kReadLanes];
+    for (int lane = 0; lane < kReadLanes; ++lane) slots[lane] = ready_.pick(rng_, sub);
+    return drive_read(slots, pick_lanes(100, groups, half));
   }
 
   // Random lanes read random finished slots
   bool read_random(int lane_percent) {
     if (ready_.size() == 0) return false;
-    uint32_t slots[kLanes];
-    uint64_t lanes = 0;
-    for (int lane = 0; lane < kLanes; ++lane) {
+    uint32_t slots[kReadLanes];
+    if (kNarrow) {
+      for (int lane = 0; lane < kReadLanes; ++lane) slots[lane] = ready_.pick_any(rng_);
+      return drive_read(slots, pick_lanes(lane_percent));
+    }
+    LaneSet lanes;
+    for (int lane = 0; lane < kReadLanes; ++lane) {
       slots[lane] = ready_.pick_any(rng_);
-      if (static_cast<int>(rng_() % 100) < lane_percent) lanes |= 1ull << lane;
+      if (static_cast<int>(rng_() % 100) < lane_percent) lanes.set(lane);
     }
     return drive_read(slots, lanes);
+  }
+
+  // Reads every lane of one slot, one covering set per clock
+  void read_back(uint32_t slot) {
+    uint32_t slots[kReadLanes];
+    for (int lane = 0; lane < kReadLanes; ++lane) slots[lane] = slot;
+    for (const LaneSet& lanes : covering_sets()) {
+      while (!drive_read(slots, lanes)) step();
+      step();
+    }
   }
 
   // -------------------------------------------------------------------------
@@ -272,15 +364,16 @@ class Bench {
     ++cycles_;
 
     if (pending_read_.valid) {
-      for (int lane = 0; lane < kLanes; ++lane) {
+      for (int lane = 0; lane < kReadLanes; ++lane) {
         if (!pending_read_.known[lane]) continue;
         ++checks_;
         uint32_t seen = get_bits(top_->rd_data, lane * kLinBits, kLinBits);
         if (seen != pending_read_.expect[lane]) {
           if (errors_ < 10) {
-            std::printf("ERROR cycle %llu lane %d (channel %d bank %d) slot %u: expected 0x%04x, "
-                        "seen 0x%04x\n",
-                        (unsigned long long)cycles_, lane, lane / kBanks, lane % kBanks,
+            std::printf("ERROR cycle %llu lane %d (group %d channel %d bank %d) slot %u: "
+                        "expected 0x%04x, seen 0x%04x\n",
+                        (unsigned long long)cycles_, lane, lane / kLanes, lane % kLanes / kBanks,
+                        lane % kBanks,
                         pending_read_.slot[lane], pending_read_.expect[lane], seen);
           }
           ++errors_;
@@ -311,7 +404,7 @@ class Bench {
     top_->fill_valid = 0;
     top_->done_valid = 0;
     top_->rd_en = 0;
-    top_->rd_lane = 0;
+    clear_lanes();
     pending_read_ = Read{};
     if (cycles_ > kWatchdogCycles) {
       std::printf("ERROR watchdog expired after %llu cycles\n", (unsigned long long)cycles_);
@@ -403,6 +496,7 @@ class Bench {
   uint64_t beats() const { return beats_; }
   uint64_t fills() const { return fills_; }
   uint64_t dones() const { return dones_; }
+  uint64_t reads() const { return reads_; }
   uint64_t read_wanted() const { return read_wanted_; }
   uint64_t read_stalled() const { return read_stalled_; }
   uint64_t latency_max() const { return latency_max_; }
@@ -421,7 +515,11 @@ class Bench {
     top_->fill_valid = 0;
     top_->done_valid = 0;
     top_->rd_en = 0;
-    top_->rd_lane = 0;
+    clear_lanes();
+  }
+
+  void clear_lanes() {
+    for (int lane = 0; lane < kReadLanes; ++lane) set_bits(top_->rd_lane, lane, 1, 0);
   }
 
   void fill_data(Beat& beat, bool error) {
@@ -459,6 +557,7 @@ class Bench {
   uint64_t beats_ = 0;
   uint64_t fills_ = 0;
   uint64_t dones_ = 0;
+  uint64_t reads_ = 0;
   uint64_t read_wanted_ = 0;
   uint64_t read_stalled_ = 0;
   uint64_t latency_max_ = 0;
@@ -480,13 +579,15 @@ void sweep_every_bank(Bench& bench) {
     bench.step();
   }
   bench.drain(1000);
-  uint32_t slots[kLanes];
+  uint32_t slots[kReadLanes];
   for (uint32_t base = 0; base < kCacheLines; ++base) {
-    for (int lane = 0; lane < kLanes; ++lane) {
+    for (int lane = 0; lane < kReadLanes; ++lane) {
       slots[lane] = (base + lane * 37) % kCacheLines;
     }
-    while (!bench.drive_read(slots, kAllLanes)) bench.step();
-    bench.step();
+    for (const LaneSet& lanes : bench.covering_sets()) {
+      while (!bench.drive_read(slots, lanes)) bench.step();
+      bench.step();
+    }
   }
 }
 
@@ -552,23 +653,128 @@ void same_sub_bank(Bench& bench, uint32_t sub, int runs, int run_length, int gap
 
 // Beats meet reads on every clock until the queue reaches its stall level,
 // which must raise the stall exactly after the sixth beat
-void queue_to_limit(Bench& bench, uint32_t sub) {
+void queue_to_limit(Bench& bench, uint32_t sub, unsigned groups = ~0u) {
   auto& rng = bench.rng();
   bench.drain(1000);
   for (int beat = 1; beat <= kStallLevel + 12; ++beat) {
     bench.start_fill(bench.free_pool().pick(rng, sub), false, false, false);
-    bench.read_sub_bank(sub);
+    bench.read_sub_bank(sub, groups);
     bench.drive_beat();
     bench.step();
     if (beat < kStallLevel && bench.stall()) bench.report("stall below the stall level");
     if (beat >= kStallLevel && !bench.stall()) bench.report("no stall at the stall level");
   }
   for (int cycle = 0; cycle < 3; ++cycle) {
-    bench.read_sub_bank(sub);
+    bench.read_sub_bank(sub, groups);
     bench.step();
   }
   if (bench.stall()) bench.report("stall three clocks after the last beat");
   bench.drain(1000);
+}
+
+// One beat with the given mask and sub-bank meets reads of a sub-bank on
+// every clock, from the given groups and RAM half. Gives the clocks from the
+// beat to its fill-done and the stalled clocks.
+int lone_beat(Bench& bench, uint32_t read_sub, uint32_t beat_sub, uint32_t mask, unsigned groups,
+              int half, int* stalls) {
+  auto& rng = bench.rng();
+  bench.drain(1000);
+  bench.start_fill(bench.free_pool().pick(rng, beat_sub), false, false, false, mask);
+  bench.read_sub_bank(read_sub, groups, half);
+  bench.drive_beat();
+  bench.step();
+  int cycles = 0;
+  *stalls = 0;
+  while (bench.done_pending() && cycles < 4 * kHeadWait) {
+    bench.read_sub_bank(read_sub, groups, half);
+    bench.step();
+    *stalls += bench.stall();
+    ++cycles;
+  }
+  if (bench.done_pending()) bench.report("fill-done held past the head wait");
+  return cycles + 1;
+}
+
+// A beat written without conflict gives its fill-done two clocks later. A
+// beat held by reads waits for the head wait, is written in the one stalled
+// clock and retires in the next.
+void expect_lone_beat(Bench& bench, const char* label, uint32_t read_sub, uint32_t beat_sub,
+                      uint32_t mask, unsigned groups, int half, bool held) {
+  int stalls = 0;
+  int latency = lone_beat(bench, read_sub, beat_sub, mask, groups, half, &stalls);
+  int expected = held ? kHeadWait + 2 : 2;
+  if (latency != expected || stalls != (held ? 1 : 0)) {
+    char text[160];
+    std::snprintf(text, sizeof(text), "%s: fill-done after %d clocks with %d stalls, expected %d and %d",
+                  label, latency, stalls, expected, held ? 1 : 0);
+    bench.report(text);
+  }
+  std::printf("%s: fill-done %d clocks after the beat, %d stalled clocks\n", label, latency, stalls);
+}
+
+// Reads of one bank group hold the beat in that group only, the fill-done
+// still waits for it, and the other group's write lands at once
+void group_conflicts(Bench& bench, uint32_t sub) {
+  for (int group = 0; group < kGroups; ++group) {
+    char label[80];
+    std::snprintf(label, sizeof(label), "group %d read, beat to its sub-bank", group);
+    expect_lone_beat(bench, label, sub, sub, kMaskAll, 1u << group, -1, true);
+    std::snprintf(label, sizeof(label), "group %d read, beat to another sub-bank", group);
+    expect_lone_beat(bench, label, sub, (sub + 1) % kSubBanks, kMaskAll, 1u << group, -1, false);
+    queue_to_limit(bench, sub, 1u << group);
+  }
+  expect_lone_beat(bench, "both groups read, beat to their sub-bank", sub, sub, kMaskAll, ~0u, -1,
+                   true);
+}
+
+// With one pixel per clock a half beat of an RGBA16F fill writes only the RAM
+// of its two tile rows, so reads of the other RAM leave it alone
+void half_conflicts(Bench& bench, uint32_t sub) {
+  auto& rng = bench.rng();
+  for (int half = 0; half < 2; ++half) {
+    uint32_t same = half == 0 ? kMaskLow : kMaskHigh;
+    uint32_t other = half == 0 ? kMaskHigh : kMaskLow;
+    char label[80];
+    std::snprintf(label, sizeof(label), "rows %d-%d read, half beat of the same rows", 2 * half,
+                  2 * half + 1);
+    expect_lone_beat(bench, label, sub, sub, same, ~0u, half, true);
+    std::snprintf(label, sizeof(label), "rows %d-%d read, half beat of the other rows", 2 * half,
+                  2 * half + 1);
+    expect_lone_beat(bench, label, sub, sub, other, ~0u, half, false);
+    std::snprintf(label, sizeof(label), "rows %d-%d read, whole beat", 2 * half, 2 * half + 1);
+    expect_lone_beat(bench, label, sub, sub, kMaskAll, ~0u, half, true);
+
+    // Both halves of an RGBA16F fill, one of them held by the reads. A held
+    // first beat is written in the stall after the head wait and both retire
+    // in the next clock. A held second beat becomes the head two clocks
+    // later, when the first retires, and then waits the same way.
+    int expected = half == 0 ? kHeadWait + 2 : kHeadWait + 4;
+    bench.drain(1000);
+    uint32_t slot = bench.free_pool().pick(rng, sub);
+    bench.start_fill(slot, true, false, false);
+    int stalls = 0;
+    int cycles = 0;
+    while ((bench.done_pending() || bench.beat_planned()) && cycles < 8 * kHeadWait) {
+      bench.read_sub_bank(sub, ~0u, half);
+      bench.drive_beat();
+      bench.step();
+      stalls += bench.stall();
+      ++cycles;
+    }
+    if (stalls != 1 || cycles != expected) {
+      char text[120];
+      std::snprintf(text, sizeof(text),
+                    "RGBA16F fill with rows %d-%d read: %d clocks, %d stalls, expected %d and 1",
+                    2 * half, 2 * half + 1, cycles, stalls, expected);
+      bench.report(text);
+    }
+    std::printf("RGBA16F fill, rows %d-%d read: fill-done %d clocks after the first beat, %d "
+                "stalled clocks\n", 2 * half, 2 * half + 1, cycles, stalls);
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (!bench.known(lane, slot)) bench.report("RGBA16F fill left a lane unwritten");
+    }
+    bench.read_back(slot);
+  }
 }
 
 // One beat waits behind reads of its sub-bank on every clock, until the
@@ -612,13 +818,10 @@ void beats_meet_reads(Bench& bench, uint32_t sub) {
       bench.drive_beat();
       bench.step();
     }
-    uint32_t slots[kLanes];
     for (int lane = 0; lane < kLanes; ++lane) {
-      slots[lane] = slot;
       if (!bench.known(lane, slot)) bench.report("fill left a lane unwritten");
     }
-    while (!bench.drive_read(slots, kAllLanes)) bench.step();
-    bench.step();
+    bench.read_back(slot);
   }
 }
 
@@ -671,6 +874,8 @@ int main(int argc, char** argv) {
   bench.release_some(kCacheLines / 2);
   queue_to_limit(bench, 1);
   head_wait(bench, 2);
+  if (kGroups > 1) group_conflicts(bench, 2);
+  if (kNarrow) half_conflicts(bench, 2);
   beats_meet_reads(bench, 3);
   same_sub_bank(bench, 0, 16, 48, 16);
   reset_with_queue(bench, 1);
@@ -690,7 +895,7 @@ int main(int argc, char** argv) {
   if (!complete) {
     std::printf("ERROR the sweep left a bank slot unwritten\n");
   }
-  uint64_t minimum_checks = 2ull * kCacheLines * kLanes;
+  uint64_t minimum_checks = 2ull * kCacheLines * kReadLanes;
   if (bench.checks() < minimum_checks) {
     std::printf("ERROR only %llu lane reads were checked, expected at least %llu\n",
                 (unsigned long long)bench.checks(), (unsigned long long)minimum_checks);
@@ -704,9 +909,9 @@ int main(int argc, char** argv) {
               bench.dones() > 0 && !bench.done_pending() && !context->gotError();
   std::printf("fill-done latency after the last beat: mean %.2f, longest %llu clocks\n",
               bench.latency_mean(), (unsigned long long)bench.latency_max());
-  std::printf("%s texstore seed %llu: %llu cycles, %llu beats, %llu fill-dones, %llu lane reads "
+  std::printf("%s texstore at PIX_PER_CLK %d, seed %llu: %llu cycles, %llu beats, %llu fill-dones, %llu lane reads "
               "checked, %llu errors\n",
-              pass ? "PASS" : "FAIL", (unsigned long long)seed,
+              pass ? "PASS" : "FAIL", kPixPerClk, (unsigned long long)seed,
               (unsigned long long)bench.cycles(), (unsigned long long)bench.beats(),
               (unsigned long long)bench.dones(), (unsigned long long)bench.checks(),
               (unsigned long long)bench.errors());
