@@ -2,6 +2,7 @@
 // bat_filter_tb.cpp: filter unit test against the reference model
 // =============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -10,6 +11,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <vector>
 
 #include "Vtb.h"
 #include "bat_bits.h"
@@ -21,6 +23,13 @@ namespace {
 // =============================================================================
 // Geometry of the interface
 // =============================================================================
+#ifndef BAT_PIX_PER_CLK
+#define BAT_PIX_PER_CLK 2
+#endif
+
+constexpr int kPixPerClk = BAT_PIX_PER_CLK;
+constexpr int kPairLanes = kPixPerClk > 2 ? 2 : 1;
+constexpr int kPixels = kPixPerClk < 2 ? 1 : 2;
 constexpr int kChannels = 3;
 constexpr int kBanks = 16;
 constexpr int kLanes = 12;
@@ -31,6 +40,16 @@ constexpr int kPixelW = 30;
 constexpr int kLatencyMax = 12;
 constexpr int kEye = 0;
 
+// Single bits of a read port of up to 64 bits or of a wide one
+inline uint64_t port_bits(uint64_t value, int lsb, int width) {
+  return (value >> lsb) & ((width >= 64) ? ~0ull : ((1ull << width) - 1));
+}
+
+template <typename Wide>
+uint64_t port_bits(const Wide& wide, int lsb, int width) {
+  return bat_get(&wide[0], lsb, width);
+}
+
 std::string name2(const char* base, int a, int b = -1) {
   std::string text = std::string(base) + std::to_string(a);
   if (b >= 0) text += "." + std::to_string(b);
@@ -39,6 +58,7 @@ std::string name2(const char* base, int a, int b = -1) {
 
 BatLayout request_layout() {
   BatLayout layout;
+  layout.add("epoch", 1);
   layout.add("last_of_band", 1);
   layout.add("empty", 1);
   layout.add("pix_valid", 2);
@@ -68,6 +88,7 @@ BatLayout request_layout() {
 
 BatLayout write_layout() {
   BatLayout layout;
+  layout.add("epoch", 1);
   layout.add("last_of_band", 1);
   layout.add("empty", 1);
   layout.add("pix_valid", 2);
@@ -123,8 +144,17 @@ struct Expected {
   uint32_t pix_valid;
   bool empty;
   uint32_t pixel[2];
-  uint64_t cycle;
   Request request;
+};
+
+// One record per pair lane, popped together
+struct Group {
+  Request lane[kPairLanes];
+};
+
+struct GroupExpected {
+  Expected lane[kPairLanes];
+  uint64_t cycle;
 };
 
 class FilterTest {
@@ -221,19 +251,10 @@ class FilterTest {
     return fp;
   }
 
-  void make_pair(std::deque<Request>& out) {
+  // Pixels of one pair lane at random positions, split by the footprint rule.
+  // With one pixel per clock the pixel sits in slot 0.
+  Request random_lane(bool* split) {
     Request pair{};
-    pair.band = rng_() & 1023;
-    pair.line = rng_() & 3;
-    pair.xpair = rng_() & 4095;
-    pair.last_of_band = (rng_() % 16) == 0;
-    pair.empty = (rng_() % 40) == 0;
-    if (pair.empty) {
-      pair.pix_valid = 0;
-      pair.last_of_band = true;
-      out.push_back(pair);
-      return;
-    }
     pair.pix_valid = 3;
     for (int chan = 0; chan < kChannels; ++chan) {
       PixelChannel& left = pair.chan[0][chan];
@@ -248,27 +269,61 @@ class FilterTest {
       left.fade = random_fade();
       right.fade = random_fade();
     }
-    bool split = false;
+    *split = false;
+    if (kPixels == 1) {
+      pair.pix_valid = 1u << (rng_() & 1);
+      return pair;
+    }
     for (int chan = 0; chan < kChannels; ++chan) {
       bat_footprint_t left = footprint(pair.chan[0][chan]);
       bat_footprint_t right = footprint(pair.chan[1][chan]);
-      if (bat_pair_split(&left, &right)) split = true;
+      if (bat_pair_split(&left, &right)) *split = true;
     }
-    if ((rng_() % 10) == 0 && !split) {
-      pair.pix_valid = 1u << (rng_() & 1);
-      out.push_back(pair);
-    } else if (split) {
-      ++splits_;
-      Request first = pair;
-      Request second = pair;
-      first.pix_valid = 1;
-      first.last_of_band = false;
-      second.pix_valid = 2;
-      out.push_back(first);
-      out.push_back(second);
-    } else {
-      out.push_back(pair);
+    if ((rng_() % 10) == 0 && !*split) pair.pix_valid = 1u << (rng_() & 1);
+    return pair;
+  }
+
+  // A group whose lanes share band, line and flags. When any lane splits the
+  // group goes out twice, first with slot 0 of the split lanes and every
+  // pixel of the others, then with slot 1 of the split lanes only.
+  void make_group(std::deque<Group>& out) {
+    uint32_t band = rng_() & 1023;
+    uint32_t line = rng_() & 3;
+    uint32_t first_xpair = (rng_() & 4095) / kPairLanes * kPairLanes;
+    bool last_of_band = (rng_() % 16) == 0;
+    bool empty = (rng_() % 40) == 0;
+    Group group{};
+    bool split[kPairLanes] = {};
+    bool any_split = false;
+    for (int lane = 0; lane < kPairLanes; ++lane) {
+      Request& request = group.lane[lane];
+      if (empty) {
+        request = Request{};
+        request.pix_valid = 0;
+      } else {
+        request = random_lane(&split[lane]);
+      }
+      request.band = band;
+      request.line = line;
+      request.xpair = first_xpair + lane;
+      request.empty = empty;
+      request.last_of_band = empty || last_of_band;
+      any_split = any_split || split[lane];
     }
+    if (!any_split) {
+      out.push_back(group);
+      return;
+    }
+    ++splits_;
+    Group first = group;
+    Group second = group;
+    for (int lane = 0; lane < kPairLanes; ++lane) {
+      first.lane[lane].last_of_band = false;
+      first.lane[lane].pix_valid = split[lane] ? 1 : group.lane[lane].pix_valid;
+      second.lane[lane].pix_valid = split[lane] ? 2 : 0;
+    }
+    out.push_back(first);
+    out.push_back(second);
   }
 
   // ===========================================================================
@@ -280,15 +335,30 @@ class FilterTest {
       std::printf("FAIL: unknown field %s\n", name);
       std::exit(1);
     }
-    bat_put(&top_->tag_filter_req[0], f.lsb, f.width, value);
+    bat_put(&top_->tag_filter_req[0], lane_base_ + f.lsb, f.width, value);
   }
 
   void field(const std::string& name, uint64_t value) { field(name.c_str(), value); }
 
-  void encode(const Request& request, Expected& expected) {
-    for (int bit = 0; bit < req_.width(); bit += 32) {
-      bat_put(&top_->tag_filter_req[0], bit, std::min(32, req_.width() - bit), rng_());
+  void noise_requests() {
+    int width = kPairLanes * req_.width();
+    for (int bit = 0; bit < width; bit += 32) {
+      bat_put(&top_->tag_filter_req[0], bit, std::min(32, width - bit), rng_());
     }
+  }
+
+  // A slot read by one lane of the group is never reallocated for another
+  void encode(const Group& group, GroupExpected& expected) {
+    noise_requests();
+    request_slots_.clear();
+    for (int lane = 0; lane < kPairLanes; ++lane) {
+      lane_base_ = lane * req_.width();
+      encode_lane(group.lane[lane], expected.lane[lane]);
+    }
+    lane_base_ = 0;
+  }
+
+  void encode_lane(const Request& request, Expected& expected) {
     field("last_of_band", request.last_of_band);
     field("empty", request.empty);
     field("pix_valid", request.pix_valid);
@@ -307,9 +377,10 @@ class FilterTest {
     expected.pix_valid = request.pix_valid;
     expected.empty = request.empty;
     expected.pixel[0] = expected.pixel[1] = 0;
-    for (int pix = 0; pix < 2; ++pix) {
+    for (int pix = 0; pix < kPixels; ++pix) {
       uint32_t comp[kChannels] = {};
-      bool pixel_on = !request.empty && ((request.pix_valid >> pix) & 1);
+      bool pixel_on = !request.empty &&
+                      (kPixels == 1 ? request.pix_valid != 0 : ((request.pix_valid >> pix) & 1));
       for (int chan = 0; chan < kChannels; ++chan) {
         const PixelChannel& pc = request.chan[pix][chan];
         bat_footprint_t fp = footprint(pc);
@@ -349,7 +420,6 @@ class FilterTest {
       }
       if (pixel_on) expected.pixel[pix] = bat_pack_pixel(comp[0], comp[1], comp[2]);
     }
-    request_slots_.clear();
     for (int lane = 0; lane < kLanes; ++lane) {
       if (lane_used[lane]) {
         uint32_t slot = slot_for_tile(lane / 4, lane_tile_x[lane], lane_tile_y[lane]);
@@ -387,18 +457,19 @@ class FilterTest {
   std::map<uint32_t, uint64_t> slot_tile_;
   std::set<uint32_t> request_slots_;
   uint32_t next_slot_ = 0;
+  int lane_base_ = 0;
   uint32_t buf_width_ = 16;
   uint32_t buf_height_ = 16;
   uint32_t border_[kChannels] = {};
   int extreme_ = 0;
   uint64_t cycle_ = 0;
-  std::deque<Expected> expected_;
-  uint32_t read_data_[kChannels][kBanks] = {};
-  bool read_lane_[kChannels][kBanks] = {};
+  std::deque<GroupExpected> expected_;
+  uint32_t read_data_[kPairLanes][kChannels][kBanks] = {};
+  bool read_lane_[kPairLanes][kChannels][kBanks] = {};
   bool read_pending_ = false;
   uint64_t stalls_ = 0;
   bool held_ = false;
-  Expected held_expected_{};
+  GroupExpected held_expected_{};
   int errors_ = 0;
   uint64_t writes_checked_ = 0;
   uint64_t pixels_checked_ = 0;
@@ -419,40 +490,50 @@ void FilterTest::step() {
 bool FilterTest::check_write() {
   if (!top_->filter_rob_write_valid) return true;
   const uint32_t* words = &top_->filter_rob_write[0];
-  uint64_t meta = bat_get(words, 60, 28);
-  uint32_t pixel[2] = {uint32_t(bat_get(words, wr_.at("pixel0").lsb, kPixelW)),
-                       uint32_t(bat_get(words, wr_.at("pixel1").lsb, kPixelW))};
   if (expected_.empty()) {
     std::printf("FAIL: cycle %llu unexpected write meta %llx\n", (unsigned long long)cycle_,
-                (unsigned long long)meta);
+                (unsigned long long)bat_get(words, wr_.at("xpair").lsb, 28));
     return false;
   }
-  Expected exp = expected_.front();
+  GroupExpected group = expected_.front();
   expected_.pop_front();
-  bool good = (meta == exp.meta);
-  if (!exp.empty) {
-    for (int pix = 0; pix < 2; ++pix) {
-      if ((exp.pix_valid >> pix) & 1) {
-        ++pixels_checked_;
-        if (pixel[pix] != exp.pixel[pix]) good = false;
+  bool all_good = true;
+  for (int lane = 0; lane < kPairLanes; ++lane) {
+    int base = lane * wr_.width();
+    const Expected& exp = group.lane[lane];
+    uint64_t meta = bat_get(words, base + wr_.at("xpair").lsb, 28);
+    uint32_t pixel[2] = {uint32_t(bat_get(words, base + wr_.at("pixel0").lsb, kPixelW)),
+                         uint32_t(bat_get(words, base + wr_.at("pixel1").lsb, kPixelW))};
+    bool good = (meta == exp.meta);
+    if (!exp.empty) {
+      for (int pix = 0; pix < kPixels; ++pix) {
+        bool on = kPixels == 1 ? exp.pix_valid != 0 : ((exp.pix_valid >> pix) & 1);
+        if (on) {
+          ++pixels_checked_;
+          if (pixel[pix] != exp.pixel[pix]) good = false;
+        }
       }
     }
-  }
-  ++writes_checked_;
-  if (!good) {
-    std::printf("FAIL: cycle %llu write meta %llx pixels %08x %08x expected meta %llx pixels %08x %08x\n",
-                (unsigned long long)cycle_, (unsigned long long)meta, pixel[0], pixel[1],
-                (unsigned long long)exp.meta, exp.pixel[0], exp.pixel[1]);
-    for (int pix = 0; pix < 2; ++pix) {
-      for (int chan = 0; chan < kChannels; ++chan) {
-        const PixelChannel& pc = exp.request.chan[pix][chan];
-        std::printf("  pixel %d channel %d valid %d u %d v %d fade %u\n", pix, chan, pc.valid, pc.u,
-                    pc.v, pc.fade);
+    // Slot 1 is not built with one pixel per clock
+    if (kPixels == 1 && pixel[1] != 0) good = false;
+    ++writes_checked_;
+    if (!good) {
+      std::printf("FAIL: cycle %llu lane %d write meta %llx pixels %08x %08x expected meta %llx "
+                  "pixels %08x %08x\n",
+                  (unsigned long long)cycle_, lane, (unsigned long long)meta, pixel[0], pixel[1],
+                  (unsigned long long)exp.meta, exp.pixel[0], exp.pixel[1]);
+      for (int pix = 0; pix < kPixels; ++pix) {
+        for (int chan = 0; chan < kChannels; ++chan) {
+          const PixelChannel& pc = exp.request.chan[pix][chan];
+          std::printf("  pixel %d channel %d valid %d u %d v %d fade %u\n", pix, chan, pc.valid,
+                      pc.u, pc.v, pc.fade);
+        }
       }
+      std::printf("  buffer %u x %u\n", buf_width_, buf_height_);
     }
-    std::printf("  buffer %u x %u\n", buf_width_, buf_height_);
+    all_good = all_good && good;
   }
-  return good;
+  return all_good;
 }
 
 int FilterTest::run(int requests) {
@@ -479,7 +560,7 @@ int FilterTest::run(int requests) {
   const int phase_count = int(sizeof(phases) / sizeof(phases[0]));
   int per_phase = requests / phase_count + 1;
 
-  std::deque<Request> pending;
+  std::deque<Group> pending;
   int issued = 0;
   int phase = -1;
   int phase_issued = per_phase;
@@ -535,7 +616,7 @@ int FilterTest::run(int requests) {
     // Offer the next request with random gaps
     bool offer = false;
     if (pending.empty() && issued < requests && phase_issued < per_phase) {
-      make_pair(pending);
+      make_group(pending);
       ++issued;
       ++phase_issued;
     }
@@ -546,9 +627,7 @@ int FilterTest::run(int requests) {
       // An offered request stays unchanged until it is taken
       if (!held_) encode(pending.front(), held_expected_);
     } else {
-      for (int bit = 0; bit < req_.width(); bit += 32) {
-        bat_put(&top_->tag_filter_req[0], bit, std::min(32, req_.width() - bit), rng_());
-      }
+      noise_requests();
     }
 
     // The texel store stalls reads in random cycles
@@ -557,11 +636,15 @@ int FilterTest::run(int requests) {
     stalls_ += stall;
 
     // Texel store data of the previous cycle's read, noise in lanes not read
-    for (int chan = 0; chan < kChannels; ++chan) {
-      for (int bank = 0; bank < kBanks; ++bank) {
-        uint32_t value = read_pending_ && read_lane_[chan][bank] ? read_data_[chan][bank]
-                                                                 : (rng_() & 0xFFFF);
-        bat_put(&top_->texstore_filter_rd_data[0], (chan * kBanks + bank) * kLinW, kLinW, value);
+    for (int lane = 0; lane < kPairLanes; ++lane) {
+      for (int chan = 0; chan < kChannels; ++chan) {
+        for (int bank = 0; bank < kBanks; ++bank) {
+          uint32_t value = read_pending_ && read_lane_[lane][chan][bank]
+                               ? read_data_[lane][chan][bank]
+                               : (rng_() & 0xFFFF);
+          int index = (lane * kChannels + chan) * kBanks + bank;
+          bat_put(&top_->texstore_filter_rd_data[0], index * kLinW, kLinW, value);
+        }
       }
     }
     top_->eval();
@@ -580,12 +663,25 @@ int FilterTest::run(int requests) {
       ++errors_;
     }
     read_pending_ = top_->filter_texstore_rd_en;
-    for (int chan = 0; chan < kChannels; ++chan) {
-      for (int bank = 0; bank < kBanks; ++bank) {
-        uint32_t slot =
-            uint32_t(bat_get(&top_->filter_texstore_rd_slot[0], (chan * kBanks + bank) * kSlotW, kSlotW));
-        read_data_[chan][bank] = store_[chan][bank][slot];
-        read_lane_[chan][bank] = ((top_->filter_texstore_rd_lane >> (chan * kBanks + bank)) & 1u) != 0;
+    for (int lane = 0; lane < kPairLanes; ++lane) {
+      for (int chan = 0; chan < kChannels; ++chan) {
+        int used_in_bank[4] = {};
+        for (int bank = 0; bank < kBanks; ++bank) {
+          int index = (lane * kChannels + chan) * kBanks + bank;
+          uint32_t slot =
+              uint32_t(bat_get(&top_->filter_texstore_rd_slot[0], index * kSlotW, kSlotW));
+          read_data_[lane][chan][bank] = store_[chan][bank][slot];
+          read_lane_[lane][chan][bank] = port_bits(top_->filter_texstore_rd_lane, index, 1) != 0;
+          if (read_pending_ && read_lane_[lane][chan][bank]) {
+            ++used_in_bank[2 * ((bank / 4) % 2) + bank % 2];
+          }
+        }
+        // With one pixel per clock the store serves one texel per physical bank
+        if (kPixels == 1 && *std::max_element(used_in_bank, used_in_bank + 4) > 1) {
+          std::printf("FAIL: cycle %llu lane %d channel %d reads two texels of one bank\n",
+                      (unsigned long long)cycle_, lane, chan);
+          ++errors_;
+        }
       }
     }
     held_ = offer && !pop;
@@ -603,13 +699,17 @@ int FilterTest::run(int requests) {
     if (errors_ > 10) break;
   }
 
-  std::printf("filter: %llu writes, %llu pixels checked, %llu split pairs, %llu resets, "
-              "%llu stalls, %llu cycles\n",
-              (unsigned long long)writes_checked_, (unsigned long long)pixels_checked_,
+  std::printf("filter at PIX_PER_CLK %d: %llu lane writes, %llu pixels checked, %llu split "
+              "groups, %llu resets, %llu stalls, %llu cycles\n",
+              kPixPerClk, (unsigned long long)writes_checked_, (unsigned long long)pixels_checked_,
               (unsigned long long)splits_, (unsigned long long)resets_,
               (unsigned long long)stalls_, (unsigned long long)cycle_);
   if (writes_checked_ == 0 || pixels_checked_ == 0) {
     std::printf("FAIL: nothing was checked\n");
+    return 1;
+  }
+  if (kPixels == 2 && splits_ == 0) {
+    std::printf("FAIL: no step over two texels was split\n");
     return 1;
   }
   return errors_ == 0 ? 0 : 1;
