@@ -386,7 +386,9 @@ below.
 ---------------
 
 Every fill beat enters the eye's write queue whole, with its slot, texel mask
-and 768 data bits, and sets one pending bit per lane from its mask. For each
+and 768 data bits, and sets one pending bit per lane from its mask. With two
+bank groups (section 9.4) an entry keeps its data once and a pending bit for
+every lane of both groups. For each
 lane and sub-bank the write candidate is the oldest entry still pending there.
 In one clock a lane can therefore land writes in every sub-bank it does not
 read, and the writes of one lane to one sub-bank land in arrival order. An
@@ -415,7 +417,8 @@ The queue figures are given in the table below.
 -----------------------
 
 A read and a write that meet on one sub-bank of one lane in the same clock
-resolve in favour of the read, and the write waits in the queue. The store
+resolve in favour of the read, and the write waits in the queue. A read of
+one bank group holds only that group's writes. The store
 raises a registered stall for the next clock when the queue holds 6 or more
 entries after a clock, or when the head entry has waited 16 clocks without
 retiring. While the stall is high the filter accepts no request, so no read
@@ -430,7 +433,9 @@ back-pressure.
 The fill-done of the AXI master comes with the last beat of its fill. It
 enters a record queue in arrival order, tagged with the queue entry of that
 beat, and is marked landed when that entry retires. The head record goes to
-the tag unit in the clock its entry retires or later, one per clock. Entries
+the tag unit in the clock its entry retires or later, one per clock. An entry
+retires only when every lane of every group has written it, so with two bank
+groups a fill-done leaves after its writes have landed in both. Entries
 retire in order and the records follow the same order, so the fill-dones
 reach the tag unit in the order of their last beats. With no conflict a beat in clock t is written in
 t + 1, and its fill-done reaches the tag unit in t + 2. The frontier, and
@@ -470,9 +475,13 @@ record leaves per clock.
 The bound checker counts stalled clocks in every run and reports them at the
 end of the simulation. The measured stalls are listed below. In the unit test
 every read enables a random 70 % of the lanes at random slots, so the
-sub-banks read are spread evenly, which is harsher than a footprint. Its
-fills start in 30 % of the clocks, a quarter of them as runs of 16 to 63
-fills at one beat per clock, or in every clock.
+sub-banks read are spread evenly, which is harsher than a footprint. With
+four pixels per clock both groups are read in this way. With one pixel per
+clock a read enables one lane in a random 70 % of the physical banks,
+because a footprint never enables more, so it reads at most 12 of the 24
+RAM lanes and stalls far less often. The fills start in 30 % of the clocks,
+a quarter of them as runs of 16 to 63 fills at one beat per clock, or in
+every clock.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +499,24 @@ fills at one beat per clock, or in every clock.
        clocks
      - 74.61 %
      - ``make test TESTS="texstore_s1 texstore_s2"``
+   * - Unit test at PIX_PER_CLK 1, fills in 30 % of clocks with runs
+     - 0.19 % (seed 1), 0.19 % (seed 2)
+     - ``make test TESTS="texstore_p1_s1 texstore_p1_s2"``
+   * - Unit test at PIX_PER_CLK 1, one beat per clock
+     - 0.26 % (seed 1), 0.24 % (seed 2)
+     - ``make test TESTS="texstore_p1_s1 texstore_p1_s2"``
+   * - Unit test at PIX_PER_CLK 1, every beat meeting reads
+     - 74.61 %
+     - ``make test TESTS="texstore_p1_s1 texstore_p1_s2"``
+   * - Unit test at PIX_PER_CLK 4, fills in 30 % of clocks with runs
+     - 7.99 % (seed 1), 7.82 % (seed 2)
+     - ``make test TESTS="texstore_p4_s1 texstore_p4_s2"``
+   * - Unit test at PIX_PER_CLK 4, one beat per clock
+     - 10.69 % (seed 1), 10.70 % (seed 2)
+     - ``make test TESTS="texstore_p4_s1 texstore_p4_s2"``
+   * - Unit test at PIX_PER_CLK 4, every beat meeting reads
+     - 74.61 %
+     - ``make test TESTS="texstore_p4_s1 texstore_p4_s2"``
    * - Three frames at 2,880 pixels with a 15-degree roll, both eyes
      - 0 of 1,374,063 clocks per eye, no underflow line
      - ``make test TESTS=perf_throughput``
@@ -498,8 +525,16 @@ fills at one beat per clock, or in every clock.
      - ``make test TESTS=perf_throughput_pitch``
 
 In the same unit runs a fill-done reached the tag unit 4.5 clocks after its
-last beat on average and 35 clocks at most, and with reads of its sub-bank in
-every clock a lone beat's fill-done came 18 clocks after the beat.
+last beat on average and 35 clocks at most, 3.4 and 35 clocks at
+PIX_PER_CLK 1 and 4.8 and 35 clocks at 4. With reads of its sub-bank in every
+clock a lone beat's fill-done came 18 clocks after the beat at every rate.
+With four pixels per clock this holds when only one group is read, and with
+one pixel per clock when only the RAM of the beat's tile rows is read. A
+beat whose sub-bank is read only in the other group, or whose half mask
+misses the RAM read, gave its fill-done 2 clocks after the beat. In an
+RGBA16F fill whose first half is held, both halves retire together 18 clocks
+after the first beat. When the second half is held it reaches the head only
+when the first retires, and the fill-done comes after 20 clocks.
 
 7. Cache Sizing
 ================
@@ -737,14 +772,59 @@ Each pair lane reads its own bank group, and every fill writes every group.
 With one pixel per clock a bank holds four texels of each line, those with
 the same x mod 2 and y mod 2. It is built as two one-port RAMs of 32 bits,
 one for tile rows 0 and 1 and one for rows 2 and 3, so each half beat of an
-RGBA16F fill writes whole words. A read takes one texel from one of them.
-The sub-banks, write queue, stall and fill-done rules of section 6 apply to
-every bank group unchanged, with a lane being one channel, bank and RAM.
+RGBA16F fill writes whole words. Texel (x, y) sits in the RAM of rows
+2 (y div 2) and 2 (y div 2) + 1, in the low half of the word when x < 2. The
+read port keeps its 16 lanes per channel at every rate, numbered
+4 (y mod 4) + (x mod 4). A lane enables the RAM that holds its texel and
+takes its half of the word read, so a one-pixel footprint, which touches
+every x mod 2 and y mod 2 once, enables at most one lane per bank. The
+sub-banks, write queue, stall and fill-done rules of section 6 apply to
+every bank group unchanged, with a lane being one channel, bank and RAM, so
+each eye has 24 lanes with one pixel per clock and 96 with four.
+
+The sub-banks of one eye are listed below. Each has CACHE_LINES / 4
+entries and is a ``bat_ram_1rw`` of section 8.1, so it is built from flops up
+to 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Sub-banks
+     - Sub-bank width
+     - Sub-bank bits at 8,192 lines
+     - Macros at 8,192 lines
+     - Macros at 4,096 lines
+   * - 1
+     - 96
+     - 32
+     - 65,536
+     - 96 x fakeram7_2048x39
+     - 384 x fakeram7_256x32
+   * - 2
+     - 192
+     - 16
+     - 32,768
+     - 192 x fakeram7_2048x39
+     - 768 x fakeram7_256x32
+   * - 4
+     - 384
+     - 16
+     - 32,768
+     - 384 x fakeram7_2048x39
+     - 1,536 x fakeram7_256x32
+
+At 1,024 lines a 32-bit sub-bank is one fakeram7_256x32 and a 16-bit one is
+built from flops. At 512 lines and fewer every sub-bank is built from flops.
 
 9.5 Filter and Reorder Buffer
 -----------------------------
 
 The filter builds one pixel datapath per built slot, so 1, 2 or 4 of them,
-and pops one group per clock. It writes one ``bat_rob_write_t`` per pair
-lane in the same clock, and the band store places each by its xpair and
-pix_valid.
+and pops one group per clock. Each pair lane has its own texel store read
+port and bank group, and the group's single enable and stall serve both. It
+writes one ``bat_rob_write_t`` per pair lane in the same clock, 8 clocks
+after the pop at every rate, and the band store places each by its xpair and
+pix_valid. With one pixel per clock the datapath of slot 0 filters the pixel
+whenever pix_valid is not 00, whichever of the two pixels it names, and the
+pixel field of slot 1 is written as zero.
