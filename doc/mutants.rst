@@ -157,6 +157,11 @@ Row M032 was drawn in its place. The line of row M001, the reset branch of
 the next-band mark, now resets the last-use stamp that replaced the mark, and
 the row was anchored there with the test run that reads the victim order.
 
+Rows M015, M017 and M031 were redrawn on the filter's lines after the filter
+gained pair lanes. M017 and M031 apply the same faults to the rewritten lines.
+The read condition of M015 now spans two lines, so its row inverts the bank
+comparison instead of the whole condition.
+
 5. Table
 ========
 
@@ -180,8 +185,8 @@ anchoring.
    "M012","bat_mesh","rtl/bat_mesh.sv:275","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1",""
    "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:128","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1","1:6201cfd4"
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
-   "M015","bat_filter","rtl/bat_filter.sv:185","control","if (needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank))) begin","if (!(needed_s0[pix][chan][texel] && (bank_s0[pix][chan][texel] == BANK_W'(bank)))) begin","filter_s1",""
-   "M017","bat_filter","rtl/bat_filter.sv:171","data","&& !tag_filter_req.samp[pix][chan].outside[texel];","&& tag_filter_req.samp[pix][chan].outside[texel];","filter_s1",""
+   "M015","bat_filter","rtl/bat_filter.sv:202","control","&& (bank_s0[lane][pix][chan][texel] == BANK_W'(bank))) begin","&& (bank_s0[lane][pix][chan][texel] != BANK_W'(bank))) begin","filter_s1",""
+   "M017","bat_filter","rtl/bat_filter.sv:185","data","&& !samp.outside[texel];","&& samp.outside[texel];","filter_s1",""
    "M018","bat_rob","rtl/bat_rob.sv:189","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
    "M019","bat_rob","rtl/bat_rob.sv:185","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
    "M020","bat_rob","rtl/bat_rob.sv:135","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
@@ -195,5 +200,5 @@ anchoring.
    "M028","bat_vxform","rtl/bat_vxform.sv:343","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
-   "M031","bat_filter","rtl/bat_filter.sv:166","data","assign y_low = samp_y_low + 3'(DY);","assign y_low = samp_y_low - 3'(DY);","filter_s1",""
+   "M031","bat_filter","rtl/bat_filter.sv:180","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
    "M032","bat_tag","rtl/bat_tag_bank.sv:308","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
