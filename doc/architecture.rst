@@ -744,6 +744,11 @@ and never splits.
 ---------------
 
 Each pair lane reads its own bank group, and every fill writes every group.
+The groups share the eye's one write queue, whose entries hold a pending bit
+for every lane of both groups, and its one record queue. An entry therefore
+retires, and its fill-done leaves, only once the beat has been written in
+both groups, and the one stall stops the reads of both. The banks of each
+rate are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -358,3 +358,16 @@ that RTL was written.
      - Not changed. The swept sizes are built and simulated, and
        ``make synth`` takes the default size.
      - lint of CACHE_LINES 256, 512 and 1,024, top_c256_first_proof
+   * - F2
+     - With four pixels per clock and a write queue per bank group, a beat
+       held by reads in group 1 only would let group 0 send its fill-done
+       first. A request of the other pair lane could then read the old tile
+       from group 1, and a second fill-done would follow.
+     - critical
+     - Both groups share one write queue whose entries hold a pending bit for
+       every lane of both groups, and one record queue. An entry retires and
+       its fill-done leaves only after both groups have written it, and the
+       one stall stops the reads of both.
+     - texstore_p4_s1, texstore_p4_s2 (reads of one group only, on the
+       beat's sub-bank every clock); a_done_after_writes and
+       a_read_finds_nothing_queued in bat_texstore_chk over both groups
