@@ -6,8 +6,10 @@ module bat_walk
   import bat_pkg::*;
   import bat_walk_pkg::*;
 #(
-    parameter int EYE       = 0,
-    parameter int MAX_WIDTH = 2880
+    parameter  int EYE         = 0,
+    parameter  int MAX_WIDTH   = 2880,
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,9 +57,9 @@ module bat_walk
     input  bat_corner_t     vxform_walk_corner,
 
     // Tag unit
-    output logic      walk_tag_valid,
-    input  logic      tag_walk_ready,
-    output bat_pair_t walk_tag_pair,
+    output logic                       walk_tag_valid,
+    input  logic                       tag_walk_ready,
+    output bat_pair_t [PAIR_LANES-1:0] walk_tag_pair,
 
     // Events
     output logic walk_regs_idle
@@ -66,7 +68,7 @@ module bat_walk
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam int COLUMN_DEPTH = 4;  // corner columns issued ahead of the interpolator
+  localparam int COLUMN_DEPTH = (PIX_PER_CLK > 2) ? 8 : 4;  // corner columns issued ahead
   localparam int REQ_FIFO_DEPTH = 16;
   localparam int ITEMS_W = $clog2(REQ_FIFO_DEPTH + 1);
   localparam int COLUMN_CREDIT_W = $clog2(COLUMN_DEPTH + 1);
@@ -625,7 +627,9 @@ module bat_walk
   logic interp_busy;
   logic band_done;
 
-  bat_walk_interp u_interp (
+  bat_walk_interp #(
+      .PIX_PER_CLK(PIX_PER_CLK)
+  ) u_interp (
       .clk         (clk),
       .rst_n       (rst_n),
       .frame_begin (frame_begin),

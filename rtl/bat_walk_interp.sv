@@ -1,19 +1,21 @@
 // =============================================================================
-// bat_walk_interp.sv: block setup, pixel interpolation and edge fade
+// bat_walk_interp.sv: block setup, pixel group interpolation and pair FIFO
 // =============================================================================
 
 module bat_walk_interp
   import bat_pkg::*;
   import bat_walk_pkg::*;
 #(
-    parameter int PAIR_FIFO_DEPTH = 16
+    parameter  int PIX_PER_CLK     = 2,
+    parameter  int PAIR_FIFO_DEPTH = 16,
+    localparam int PAIR_LANES      = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Frame values, stable from frame_begin to the next one
     input logic               frame_begin,
-    input logic [       19:0] fade_gain,
+    input logic [ GAIN_W-1:0] fade_gain,
     input logic [TEXEL_W-1:0] buf_width,
     input logic [TEXEL_W-1:0] buf_height,
 
@@ -27,33 +29,29 @@ module bat_walk_interp
     output logic             column_ready,
     input  bat_walk_column_t column,
 
-    // Pixel pairs
-    output logic      pair_valid,
-    input  logic      pair_ready,
-    output bat_pair_t pair
+    // Pixel groups
+    output logic                       pair_valid,
+    input  logic                       pair_ready,
+    output bat_pair_t [PAIR_LANES-1:0] pair
 );
 
-  localparam int PIXELS = 2;
-  localparam int AXES = 2;
-  localparam int PAIR_COLUMNS = BLOCK_WIDTH / PIXELS;
+  localparam int PIXELS = PIX_PER_CLK;
+  localparam int LANE_PIXELS = lane_pixels(PIX_PER_CLK);
+  localparam int PIXELS_LOG2 = $clog2(PIXELS);
+  localparam int HALVES = (PIXELS > 1) ? 2 : 1;  // tops of even and odd pixels
+  localparam int GROUP_COLUMNS = BLOCK_WIDTH / PIXELS;
+  localparam int GROUP_COLUMN_W = $clog2(GROUP_COLUMNS);
   localparam int SETUP_STAGES = 3;
-  localparam int OUT_STAGES = 8;
-  localparam int DIST_W = COORD_W + 1;
-  localparam int GAIN_W = 20;
-  localparam int PRODUCT_W = DIST_W + GAIN_W;
   localparam int CREDIT_W = $clog2(PAIR_FIFO_DEPTH + 1);
   localparam int BLOCK_W = XPAIR_W - 3;
-  localparam logic [FADE_W-1:0] FADE_UNITY = FADE_W'(256);
-  localparam int ROUNDED_W = LANE_W - 9;
 
-  typedef logic signed [LANE_W-1:0] lane_t;
+  if (PIX_PER_CLK != 1 && PIX_PER_CLK != 2 && PIX_PER_CLK != 4) begin : g_bad_rate
+    $fatal(1, "bat_walk_interp: PIX_PER_CLK must be 1, 2 or 4");
+  end
+
+  typedef bat_walk_lane_t lane_t;
   typedef logic signed [DIST_W-1:0] dist_t;
-  typedef logic signed [ROUNDED_W-1:0] rounded_t;
-  typedef logic signed [COORD_W-1:0] coord_t;
-  typedef coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] pair_coord_t;
-
-  localparam rounded_t COORD_MAX = rounded_t'((1 <<< (COORD_W - 1)) - 1);
-  localparam rounded_t COORD_MIN = rounded_t'(-(1 <<< (COORD_W - 1)));
+  typedef bat_walk_coord_t coord_t;
 
   // Block constants, [channel][axis] or [pixel][channel][axis]
   typedef struct packed {
@@ -70,14 +68,22 @@ module bat_walk_interp
   } block_setup_t;
 
   typedef struct packed {
-    logic                    frame_start;
-    logic                    last_of_band;
-    logic                    empty;
-    logic [BAND_TAG_W-1:0]   band;
-    logic [1:0]              line;
-    logic [XPAIR_W-1:0]      xpair;
-    logic [NUM_CHANNELS-1:0] invalid;
-  } pair_tag_t;
+    logic                      frame_start;
+    logic                      last_of_band;
+    logic                      empty;
+    logic [BAND_TAG_W-1:0]     band;
+    logic [1:0]                line;
+    logic [BLOCK_W-1:0]        block;
+    logic [GROUP_COLUMN_W-1:0] column;
+    logic [NUM_CHANNELS-1:0]   invalid;
+  } group_tag_t;
+
+  // One pair FIFO entry, the lane records are formed at its output
+  typedef struct packed {
+    group_tag_t                                      tag;
+    coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] coord;
+    logic [PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] fade;
+  } group_entry_t;
 
   // ===========================================================================
   // Frame values
@@ -170,16 +176,10 @@ module bat_walk_interp
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] down_diff_s1;
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_diff_s2;
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] skew_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top0_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top1_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step0_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top0_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top1_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step0_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step1_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top0_next_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top1_next_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step0_next_s3;
+  lane_t [HALVES-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_half_s2;
+  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step_base_s2;
+  lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_s3;
+  lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_s3;
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_stride_s3;
   lane_t [NUM_CHANNELS-1:0][AXES-1:0] step_stride_s3;
   logic [SETUP_STAGES:1][BAND_TAG_W-1:0] setup_band_q;
@@ -241,16 +241,19 @@ module bat_walk_interp
     end
   end
 
-  // Stage 2: pixel 0 and 1 tops, skew
+  // Stage 2: tops of pixels 0 and 1, skew and the step of pixel 0
   always_ff @(posedge clk) begin
     if (setup_valid_q[1]) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         for (int axis = 0; axis < AXES; axis++) begin
           skew_s2[channel][axis] <= bottom_diff_s1[channel][axis] - top_diff_s1[channel][axis];
-          top0_s2[channel][axis] <= corner00_s1[channel][axis] <<< 4;
-          top1_s2[channel][axis] <= (corner00_s1[channel][axis] <<< 4) + top_diff_s1[channel][axis];
-          step0_s2[channel][axis] <= down_diff_s1[channel][axis] <<< 4;
-          top_diff_s2[channel][axis] <= top_diff_s1[channel][axis];
+          top_half_s2[0][channel][axis] <= corner00_s1[channel][axis] <<< 4;
+          if (HALVES > 1) begin
+            top_half_s2[HALVES-1][channel][axis] <= (corner00_s1[channel][axis] <<< 4)
+                                                  + top_diff_s1[channel][axis];
+          end
+          step_base_s2[channel][axis] <= down_diff_s1[channel][axis] <<< 4;
+          top_diff_s2[channel][axis]  <= top_diff_s1[channel][axis];
         end
       end
       setup_band_q[2]    <= setup_band_q[1];
@@ -260,20 +263,35 @@ module bat_walk_interp
     end
   end
 
-  // Stage 3: pixel 1 step and the values one pair column on
+  // Stage 3: pixel tops and steps, strides of one group column
+  // The step of pixel 3 in a four-pixel group sums three operands, the only
+  // setup stage that does.
   always_ff @(posedge clk) begin
     if (setup_valid_q[2]) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         for (int axis = 0; axis < AXES; axis++) begin
-          top0_s3[channel][axis] <= top0_s2[channel][axis];
-          top1_s3[channel][axis] <= top1_s2[channel][axis];
-          step0_s3[channel][axis] <= step0_s2[channel][axis];
-          step1_s3[channel][axis] <= step0_s2[channel][axis] + skew_s2[channel][axis];
-          top0_next_s3[channel][axis] <= top0_s2[channel][axis] + (top_diff_s2[channel][axis] <<< 1);
-          top1_next_s3[channel][axis] <= top1_s2[channel][axis] + (top_diff_s2[channel][axis] <<< 1);
-          step0_next_s3[channel][axis] <= step0_s2[channel][axis] + (skew_s2[channel][axis] <<< 1);
-          top_stride_s3[channel][axis] <= top_diff_s2[channel][axis] <<< 1;
-          step_stride_s3[channel][axis] <= skew_s2[channel][axis] <<< 1;
+          for (int pixel = 0; pixel < PIXELS; pixel++) begin
+            if (pixel == 3) begin
+              top_s3[pixel][channel][axis] <= top_half_s2[HALVES-1][channel][axis]
+                                            + (top_diff_s2[channel][axis] <<< 1);
+              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis]
+                                             + skew_s2[channel][axis]
+                                             + (skew_s2[channel][axis] <<< 1);
+            end else if (pixel == 2) begin
+              top_s3[pixel][channel][axis] <= top_half_s2[0][channel][axis]
+                                            + (top_diff_s2[channel][axis] <<< 1);
+              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis]
+                                             + (skew_s2[channel][axis] <<< 1);
+            end else if (pixel == 1) begin
+              top_s3[pixel][channel][axis] <= top_half_s2[HALVES-1][channel][axis];
+              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis] + skew_s2[channel][axis];
+            end else begin
+              top_s3[pixel][channel][axis]  <= top_half_s2[0][channel][axis];
+              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis];
+            end
+          end
+          top_stride_s3[channel][axis]  <= top_diff_s2[channel][axis] <<< PIXELS_LOG2;
+          step_stride_s3[channel][axis] <= skew_s2[channel][axis] <<< PIXELS_LOG2;
         end
       end
       setup_band_q[3]    <= setup_band_q[2];
@@ -286,25 +304,24 @@ module bat_walk_interp
   // Stage 4: next block bank
   always_ff @(posedge clk) begin
     if (setup_valid_q[3]) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int axis = 0; axis < AXES; axis++) begin
-          bank_q.acc[0][channel][axis] <= top0_s3[channel][axis] <<< 2;
-          bank_q.acc[1][channel][axis] <= top1_s3[channel][axis] <<< 2;
-          bank_q.step[0][channel][axis] <= step0_s3[channel][axis];
-          bank_q.step[1][channel][axis] <= step1_s3[channel][axis];
-          bank_q.step_next[0][channel][axis] <= step0_next_s3[channel][axis];
-          bank_q.step_next[1][channel][axis] <= step1_s3[channel][axis]
-                                              + step_stride_s3[channel][axis];
-          bank_q.top_next[0][channel][axis] <= top0_next_s3[channel][axis];
-          bank_q.top_next[1][channel][axis] <= top1_next_s3[channel][axis];
-          bank_q.top_stride[channel][axis] <= top_stride_s3[channel][axis];
-          bank_q.step_stride[channel][axis] <= step_stride_s3[channel][axis];
+      for (int pixel = 0; pixel < PIXELS; pixel++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          for (int axis = 0; axis < AXES; axis++) begin
+            bank_q.acc[pixel][channel][axis] <= top_s3[pixel][channel][axis] <<< 2;
+            bank_q.step[pixel][channel][axis] <= step_s3[pixel][channel][axis];
+            bank_q.top_next[pixel][channel][axis] <= top_s3[pixel][channel][axis]
+                                                   + top_stride_s3[channel][axis];
+            bank_q.step_next[pixel][channel][axis] <= step_s3[pixel][channel][axis]
+                                                    + step_stride_s3[channel][axis];
+          end
         end
       end
-      bank_q.band    <= setup_band_q[3];
-      bank_q.block   <= setup_block_q[3];
-      bank_q.last    <= setup_last_q[3];
-      bank_q.invalid <= setup_invalid_q[3];
+      bank_q.top_stride  <= top_stride_s3;
+      bank_q.step_stride <= step_stride_s3;
+      bank_q.band        <= setup_band_q[3];
+      bank_q.block       <= setup_block_q[3];
+      bank_q.last        <= setup_last_q[3];
+      bank_q.invalid     <= setup_invalid_q[3];
     end
   end
 
@@ -321,59 +338,59 @@ module bat_walk_interp
   end
 
   // ===========================================================================
-  // Pair runner
+  // Group runner
   // ===========================================================================
-  // Pairs go down each pair column over the four lines, then to the next pair
-  // column, which keeps a lane's footprint in the same tiles for longer.
-  logic                                                 run_valid_q;
-  logic  [             2:0]                             pair_column_q;
-  logic  [             1:0]                             line_q;
-  logic  [  BAND_TAG_W-1:0]                             run_band_q;
-  logic  [     BLOCK_W-1:0]                             run_block_q;
-  logic                                                 run_last_q;
-  logic  [NUM_CHANNELS-1:0]                             run_invalid_q;
-  lane_t [      PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] acc_q;
-  lane_t [      PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_q;
-  lane_t [      PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next_q;
-  lane_t [      PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next_q;
-  lane_t [NUM_CHANNELS-1:0][        AXES-1:0]           top_stride_q;
-  lane_t [NUM_CHANNELS-1:0][        AXES-1:0]           step_stride_q;
-  logic  [    CREDIT_W-1:0]                             credit_q;
-  logic                                                 credit_ok;
-  logic                                                 block_end;
-  logic                                                 column_end;
-  logic                                                 marker_pending_q;
-  logic                                                 band_open_q;
-  logic                                                 pair_pop;
-  logic  [    OUT_STAGES:1]                             out_valid_q;
+  // Groups go down each group column over the four lines, then to the next
+  // group column, which keeps a lane's footprint in the same tiles for longer.
+  logic                                                   run_valid_q;
+  logic  [GROUP_COLUMN_W-1:0]                             group_column_q;
+  logic  [               1:0]                             line_q;
+  logic  [    BAND_TAG_W-1:0]                             run_band_q;
+  logic  [       BLOCK_W-1:0]                             run_block_q;
+  logic                                                   run_last_q;
+  logic  [  NUM_CHANNELS-1:0]                             run_invalid_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] acc_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next_q;
+  lane_t [  NUM_CHANNELS-1:0][        AXES-1:0]           top_stride_q;
+  lane_t [  NUM_CHANNELS-1:0][        AXES-1:0]           step_stride_q;
+  logic  [      CREDIT_W-1:0]                             credit_q;
+  logic                                                   credit_ok;
+  logic                                                   block_end;
+  logic                                                   column_end;
+  logic                                                   marker_pending_q;
+  logic                                                   band_open_q;
+  logic                                                   pair_pop;
+  logic  [      OUT_STAGES:1]                             out_valid_q;
 
   assign credit_ok = (credit_q != '0);
   assign issue = run_valid_q && credit_ok && !stop;
   assign marker_issue = marker_pending_q && credit_ok && !issue;
   assign column_end = (line_q == 2'd3);
-  assign block_end = column_end && (pair_column_q == 3'(PAIR_COLUMNS - 1));
+  assign block_end = column_end && (group_column_q == GROUP_COLUMN_W'(GROUP_COLUMNS - 1));
   assign bank_load = bank_valid_q && !stop && (!run_valid_q || (issue && block_end));
   assign band_done = issue && block_end && run_last_q;
-  // Pairs already in the output stages still use this frame's fade values
+  // Groups already in the output stages still use this frame's fade values
   assign busy = marker_pending_q || (out_valid_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_valid_q   <= 1'b0;
-      pair_column_q <= '0;
-      line_q        <= '0;
+      run_valid_q    <= 1'b0;
+      group_column_q <= '0;
+      line_q         <= '0;
     end else if (stop) begin
-      run_valid_q   <= 1'b0;
-      pair_column_q <= '0;
-      line_q        <= '0;
+      run_valid_q    <= 1'b0;
+      group_column_q <= '0;
+      line_q         <= '0;
     end else if (bank_load) begin
-      run_valid_q   <= 1'b1;
-      pair_column_q <= '0;
-      line_q        <= '0;
+      run_valid_q    <= 1'b1;
+      group_column_q <= '0;
+      line_q         <= '0;
     end else if (issue) begin
-      run_valid_q   <= !block_end;
-      pair_column_q <= column_end ? pair_column_q + 3'd1 : pair_column_q;
-      line_q        <= line_q + 2'd1;
+      run_valid_q    <= !block_end;
+      group_column_q <= column_end ? group_column_q + GROUP_COLUMN_W'(1) : group_column_q;
+      line_q         <= line_q + 2'd1;
     end
   end
 
@@ -431,7 +448,7 @@ module bat_walk_interp
     end
   end
 
-  // A stop inside a band sends one empty last pair so the tag unit closes
+  // A stop inside a band sends one empty last group so the tag unit closes
   // every open lane run and returns its references.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,11 +470,10 @@ module bat_walk_interp
   end
 
   // ===========================================================================
-  // Output stage 1: coordinates
+  // Output stages
   // ===========================================================================
-  pair_tag_t [OUT_STAGES:1] out_tag_q;
-  pair_tag_t issue_tag;
-  pair_coord_t coord_s1;
+  group_tag_t [OUT_STAGES:1] out_tag_q;
+  group_tag_t issue_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,7 +489,8 @@ module bat_walk_interp
     issue_tag.empty        = marker_issue;
     issue_tag.band         = marker_issue ? open_band_q : run_band_q;
     issue_tag.line         = marker_issue ? 2'd0 : line_q;
-    issue_tag.xpair        = marker_issue ? '0 : {run_block_q, pair_column_q};
+    issue_tag.block        = marker_issue ? '0 : run_block_q;
+    issue_tag.column       = marker_issue ? '0 : group_column_q;
     issue_tag.invalid      = marker_issue ? '0 : run_invalid_q;
   end
 
@@ -488,180 +505,101 @@ module bat_walk_interp
     end
   end
 
-  // rs(P, 10), held to the signed 24-bit range
-  function automatic logic signed [COORD_W-1:0] round_coord(lane_t value);
-    rounded_t rounded;
-    rounded = rounded_t'((value + lane_t'(512)) >>> 10);
-    if (rounded > COORD_MAX) begin
-      return COORD_MAX[COORD_W-1:0];
-    end else if (rounded < COORD_MIN) begin
-      return COORD_MIN[COORD_W-1:0];
-    end
-    return rounded[COORD_W-1:0];
-  endfunction
+  coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][  AXES-1:0] out_coord;
+  logic   [PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] out_fade;
 
-  always_ff @(posedge clk) begin
-    if (issue || marker_issue) begin
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          for (int axis = 0; axis < AXES; axis++) begin
-            coord_s1[pixel][channel][axis] <= marker_issue ? '0 :
-                round_coord(acc_q[pixel][channel][axis]);
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Output stages 2 to 4: distance to the buffer edge
-  // ===========================================================================
-  // Packed, so that synthesis keeps the coordinate delay line in flops
-  // instead of inferring one wide memory from it.
-  pair_coord_t [OUT_STAGES:2] coord_q;
-  dist_t edge_s2[PIXELS][NUM_CHANNELS][4];
-  dist_t edge_s3[PIXELS][NUM_CHANNELS][2];
-  dist_t dist_s4[PIXELS][NUM_CHANNELS];
-
-  always_ff @(posedge clk) begin
-    if (out_valid_q[1]) begin
-      coord_q[2] <= coord_s1;
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          edge_s2[pixel][channel][0] <= dist_t'(coord_s1[pixel][channel][0]);
-          edge_s2[pixel][channel][1] <= dist_t'(coord_s1[pixel][channel][1]);
-          edge_s2[pixel][channel][2] <= width_limit_q - dist_t'(coord_s1[pixel][channel][0]);
-          edge_s2[pixel][channel][3] <= height_limit_q - dist_t'(coord_s1[pixel][channel][1]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_valid_q[2]) begin
-      coord_q[3] <= coord_q[2];
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          edge_s3[pixel][channel][0] <= (edge_s2[pixel][channel][1] < edge_s2[pixel][channel][0]) ?
-              edge_s2[pixel][channel][1] : edge_s2[pixel][channel][0];
-          edge_s3[pixel][channel][1] <= (edge_s2[pixel][channel][3] < edge_s2[pixel][channel][2]) ?
-              edge_s2[pixel][channel][3] : edge_s2[pixel][channel][2];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_valid_q[3]) begin
-      coord_q[4] <= coord_q[3];
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          dist_s4[pixel][channel] <= (edge_s3[pixel][channel][1] < edge_s3[pixel][channel][0]) ?
-              edge_s3[pixel][channel][1] : edge_s3[pixel][channel][0];
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Output stages 5 to 8: fade gain
-  // ===========================================================================
-  logic [PRODUCT_W-1:0] product_s7[PIXELS][NUM_CHANNELS];
-  logic [FADE_W-1:0] fade_s8[PIXELS][NUM_CHANNELS];
-
-  for (genvar pixel = 0; pixel < PIXELS; pixel++) begin : g_fade_pixel
-    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_fade_channel
-      bat_mul #(
-          .A_W     (DIST_W),
-          .B_W     (GAIN_W),
-          .A_SIGNED(1'b1),
-          .B_SIGNED(1'b0)
-      ) u_fade_mul (
-          .clk    (clk),
-          .en     (1'b1),
-          .a      (dist_s4[pixel][channel]),
-          .b      (gain_q),
-          .product(product_s7[pixel][channel])
-      );
-    end
-  end
-
-  for (genvar stage = 5; stage <= OUT_STAGES; stage++) begin : g_coord_delay
-    always_ff @(posedge clk) begin
-      if (out_valid_q[stage-1]) begin
-        coord_q[stage] <= coord_q[stage-1];
-      end
-    end
-  end
-
-  // fade = min(256, max(0, fl(dist G, 16))), unity when the gain is zero
-  always_ff @(posedge clk) begin
-    if (out_valid_q[OUT_STAGES-1]) begin
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          if (gain_q == '0) begin
-            fade_s8[pixel][channel] <= FADE_UNITY;
-          end else if (product_s7[pixel][channel][PRODUCT_W-1]) begin
-            fade_s8[pixel][channel] <= '0;
-          end else if (product_s7[pixel][channel][PRODUCT_W-2:16+8] != '0) begin
-            fade_s8[pixel][channel] <= FADE_UNITY;
-          end else begin
-            fade_s8[pixel][channel] <= FADE_W'(product_s7[pixel][channel][16+:8]);
-          end
-        end
-      end
-    end
+  for (genvar pixel = 0; pixel < PIXELS; pixel++) begin : g_pixel_out
+    bat_walk_fade u_fade (
+        .clk         (clk),
+        .gain        (gain_q),
+        .width_limit (width_limit_q),
+        .height_limit(height_limit_q),
+        .load        (issue || marker_issue),
+        .clear       (marker_issue),
+        .stage_valid (out_valid_q[OUT_STAGES-1:1]),
+        .acc         (acc_q[pixel]),
+        .coord       (out_coord[pixel]),
+        .fade        (out_fade[pixel])
+    );
   end
 
   // ===========================================================================
   // Pair FIFO
   // ===========================================================================
-  bat_pair_t out_pair;
-
   // The credit counter keeps the FIFO from overflowing, the ready flag and the
   // count are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_push_ready;
   logic [$clog2(PAIR_FIFO_DEPTH+1)-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  group_entry_t out_entry;
+  group_entry_t fifo_entry;
 
+  // A marker carries no fade or border flag
   always_comb begin
-    out_pair              = '0;
-    out_pair.frame_start  = out_tag_q[OUT_STAGES].frame_start;
-    out_pair.last_of_band = out_tag_q[OUT_STAGES].last_of_band;
-    out_pair.empty        = out_tag_q[OUT_STAGES].empty;
-    out_pair.pix_valid    = out_tag_q[OUT_STAGES].empty ? 2'b00 : 2'b11;
-    out_pair.band         = out_tag_q[OUT_STAGES].band[BAND_W-1:0];
-    out_pair.epoch        = out_tag_q[OUT_STAGES].band[BAND_W];
-    out_pair.line         = out_tag_q[OUT_STAGES].line;
-    out_pair.xpair        = out_tag_q[OUT_STAGES].xpair;
-    if (!out_tag_q[OUT_STAGES].empty) begin
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          out_pair.pix[pixel].chan[channel].invalid = out_tag_q[OUT_STAGES].invalid[channel];
-          out_pair.pix[pixel].chan[channel].fade = fade_s8[pixel][channel];
-          out_pair.pix[pixel].chan[channel].u = coord_q[OUT_STAGES][pixel][channel][0];
-          out_pair.pix[pixel].chan[channel].v = coord_q[OUT_STAGES][pixel][channel][1];
-        end
-      end
-    end
+    out_entry.tag   = out_tag_q[OUT_STAGES];
+    out_entry.coord = out_coord;
+    out_entry.fade  = out_tag_q[OUT_STAGES].empty ? '0 : out_fade;
   end
 
   bat_fifo #(
-      .WIDTH($bits(bat_pair_t)),
+      .WIDTH($bits(group_entry_t)),
       .DEPTH(PAIR_FIFO_DEPTH)
   ) u_pair_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(out_valid_q[OUT_STAGES]),
       .push_ready(fifo_push_ready),
-      .push_data (out_pair),
+      .push_data (out_entry),
       .pop_valid (pair_valid),
       .pop_ready (pair_ready),
-      .pop_data  (pair),
+      .pop_data  (fifo_entry),
       .count     (fifo_count)
   );
 
   assign pair_pop = pair_valid && pair_ready;
+
+  // ===========================================================================
+  // Lane records
+  // ===========================================================================
+  // Lane g of a four-pixel group holds pixels 2g and 2g + 1 with xpair
+  // 2 column + g. A one-pixel group fills slot 0 only, and its pix_valid
+  // tells the even pixel of the pair from the odd one.
+  logic [XPAIR_W-1:0] group_xpair;
+  logic [        1:0] group_pix_valid;
+
+  if (PIXELS == 1) begin : g_one_pixel
+    assign group_xpair = {fifo_entry.tag.block, fifo_entry.tag.column[GROUP_COLUMN_W-1:1]};
+    assign group_pix_valid = fifo_entry.tag.empty ? 2'b00 :
+                             fifo_entry.tag.column[0] ? 2'b10 : 2'b01;
+  end else begin : g_pairs
+    assign group_xpair = XPAIR_W'({fifo_entry.tag.block, fifo_entry.tag.column})
+                      << (PAIR_LANES - 1);
+    assign group_pix_valid = fifo_entry.tag.empty ? 2'b00 : 2'b11;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < PAIR_LANES; lane++) begin
+      pair[lane]              = '0;
+      pair[lane].frame_start  = fifo_entry.tag.frame_start;
+      pair[lane].last_of_band = fifo_entry.tag.last_of_band;
+      pair[lane].empty        = fifo_entry.tag.empty;
+      pair[lane].pix_valid    = group_pix_valid;
+      pair[lane].band         = fifo_entry.tag.band[BAND_W-1:0];
+      pair[lane].epoch        = fifo_entry.tag.band[BAND_W];
+      pair[lane].line         = fifo_entry.tag.line;
+      pair[lane].xpair        = group_xpair | XPAIR_W'(lane);
+      for (int slot = 0; slot < LANE_PIXELS; slot++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          pair[lane].pix[slot].chan[channel].invalid = fifo_entry.tag.invalid[channel];
+          pair[lane].pix[slot].chan[channel].fade = fifo_entry.fade[LANE_PIXELS*lane+slot][channel];
+          pair[lane].pix[slot].chan[channel].u =
+              fifo_entry.coord[LANE_PIXELS*lane+slot][channel][0];
+          pair[lane].pix[slot].chan[channel].v =
+              fifo_entry.coord[LANE_PIXELS*lane+slot][channel][1];
+        end
+      end
+    end
+  end
 
 endmodule

@@ -16,6 +16,13 @@ package bat_walk_pkg;
   localparam int BAND_CNT_W = BAND_W + 2;  // band numbers past the frame end
   localparam int BAND_TAG_W = BAND_W + 1;  // frame epoch above the band number
   localparam int COLUMN_W = XPOS_W - 4 + 1;  // corner column index, 0 .. width / 16
+  localparam int AXES = 2;  // u and v
+  localparam int OUT_STAGES = 8;  // rounding, edge distance, fade multiply and clamp
+  localparam int DIST_W = COORD_W + 1;  // signed distance to the buffer edge
+  localparam int GAIN_W = 20;
+
+  typedef logic signed [LANE_W-1:0] bat_walk_lane_t;
+  typedef logic signed [COORD_W-1:0] bat_walk_coord_t;
 
   // One corner column of a band, filled from the corner transform results
   typedef struct packed {

@@ -5,28 +5,30 @@
 module bat_walk_chk
   import bat_pkg::*;
 #(
-    parameter int REQ_FIFO_DEPTH = 16,
-    parameter int COLUMN_DEPTH   = 4,
-    parameter int ITEMS_W        = 5,
-    parameter int INFLIGHT_W     = 5
+    parameter  int PIX_PER_CLK    = 2,
+    parameter  int REQ_FIFO_DEPTH = 16,
+    parameter  int COLUMN_DEPTH   = 4,
+    parameter  int ITEMS_W        = 5,
+    parameter  int INFLIGHT_W     = 5,
+    localparam int PAIR_LANES     = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Ports
-    input logic                          walk_vxform_corner_req_valid,
-    input logic                          vxform_walk_corner_req_ready,
-    input bat_corner_req_t               walk_vxform_corner_req,
-    input logic                          vxform_walk_corner_valid,
-    input logic                          walk_tag_valid,
-    input logic                          tag_walk_ready,
-    input bat_pair_t                     walk_tag_pair,
-    input logic                          walk_rob_band_start,
-    input logic            [ BAND_W-1:0] walk_rob_band,
-    input logic            [        1:0] rob_walk_buf_free,
-    input bat_hbuf_t       [        1:0] homography_walk_hbuf,
-    input logic            [SLICE_W-1:0] walk_homography_slice,
-    input logic                          walk_homography_slice_valid,
+    input logic                             walk_vxform_corner_req_valid,
+    input logic                             vxform_walk_corner_req_ready,
+    input bat_corner_req_t                  walk_vxform_corner_req,
+    input logic                             vxform_walk_corner_valid,
+    input logic                             walk_tag_valid,
+    input logic                             tag_walk_ready,
+    input bat_pair_t       [PAIR_LANES-1:0] walk_tag_pair,
+    input logic                             walk_rob_band_start,
+    input logic            [    BAND_W-1:0] walk_rob_band,
+    input logic            [           1:0] rob_walk_buf_free,
+    input bat_hbuf_t       [           1:0] homography_walk_hbuf,
+    input logic            [   SLICE_W-1:0] walk_homography_slice,
+    input logic                             walk_homography_slice_valid,
 
     // Internal state
     input logic                  flushing,
@@ -106,7 +108,7 @@ module bat_walk_chk
     walk_rob_band_start |-> walk_homography_slice_valid);
 
   // ===========================================================================
-  // Pixel pairs
+  // Pixel groups
   // ===========================================================================
   a_pair_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,20 +116,54 @@ module bat_walk_chk
       walk_tag_pair
   ));
 
-  a_marker_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_tag_valid && walk_tag_pair.empty
-    |-> walk_tag_pair.last_of_band && (walk_tag_pair.pix_valid == 2'b00)
-        && !walk_tag_pair.frame_start);
+  for (genvar lane = 0; lane < PAIR_LANES; lane++) begin : g_lane
+    a_marker_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_tag_valid && walk_tag_pair[lane].empty
+      |-> walk_tag_pair[lane].last_of_band && (walk_tag_pair[lane].pix_valid == 2'b00)
+          && !walk_tag_pair[lane].frame_start);
 
-  a_pair_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_tag_valid && !walk_tag_pair.empty |-> walk_tag_pair.pix_valid == 2'b11);
+    // Lanes of one group share the band, line and flags
+    a_lane_agree :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_tag_valid
+      |-> (walk_tag_pair[lane].epoch == walk_tag_pair[0].epoch)
+          && (walk_tag_pair[lane].frame_start == walk_tag_pair[0].frame_start)
+          && (walk_tag_pair[lane].last_of_band == walk_tag_pair[0].last_of_band)
+          && (walk_tag_pair[lane].empty == walk_tag_pair[0].empty)
+          && (walk_tag_pair[lane].pix_valid == walk_tag_pair[0].pix_valid)
+          && (walk_tag_pair[lane].band == walk_tag_pair[0].band)
+          && (walk_tag_pair[lane].line == walk_tag_pair[0].line));
 
-  a_last_pair_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_tag_valid && walk_tag_pair.last_of_band && !walk_tag_pair.empty
-    |-> (walk_tag_pair.line == 2'd3) && (walk_tag_pair.xpair[2:0] == 3'd7));
+    a_lane_xpair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_tag_valid && !walk_tag_pair[0].empty
+      |-> walk_tag_pair[lane].xpair == walk_tag_pair[0].xpair + XPAIR_W'(lane));
+  end
+
+  if (PIX_PER_CLK == 1) begin : g_one_pixel
+    a_pair_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_tag_valid && !walk_tag_pair[0].empty
+      |-> ((walk_tag_pair[0].pix_valid == 2'b01) || (walk_tag_pair[0].pix_valid == 2'b10))
+          && (walk_tag_pair[0].pix[1] == '0));
+
+    a_last_pair_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_tag_valid && walk_tag_pair[0].last_of_band && !walk_tag_pair[0].empty
+      |-> (walk_tag_pair[0].line == 2'd3) && (walk_tag_pair[0].xpair[2:0] == 3'd7)
+          && (walk_tag_pair[0].pix_valid == 2'b10));
+  end else begin : g_pairs
+    a_pair_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_tag_valid && !walk_tag_pair[0].empty |-> walk_tag_pair[0].pix_valid == 2'b11);
+
+    a_last_pair_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_tag_valid && walk_tag_pair[0].last_of_band && !walk_tag_pair[0].empty
+      |-> (walk_tag_pair[0].line == 2'd3)
+          && (walk_tag_pair[PAIR_LANES-1].xpair[2:0] == 3'd7));
+  end
 
 endmodule
 
@@ -171,6 +207,7 @@ module bat_walk_interp_chk
 endmodule
 
 bind bat_walk bat_walk_chk #(
+    .PIX_PER_CLK   (PIX_PER_CLK),
     .REQ_FIFO_DEPTH(REQ_FIFO_DEPTH),
     .COLUMN_DEPTH  (COLUMN_DEPTH),
     .ITEMS_W       (ITEMS_W),

@@ -25,9 +25,11 @@ namespace {
 // Constants
 // =============================================================================
 constexpr int kChannels = 3;
-constexpr int kPairsPerBlock = 32;
+constexpr int kPixelsPerBlock = 64;
+constexpr int kMaxLanes = 2;
 constexpr int kChanBits = 58;  // invalid, fade 9, u 24, v 24
 constexpr int kPixBits = kChannels * kChanBits;
+constexpr int kLaneBits = 2 * kPixBits;
 constexpr int kCoordBits = 24;
 constexpr int kMaxWidth = 2880;
 constexpr uint64_t kWatchdogCycles = 200000;
@@ -37,6 +39,20 @@ constexpr uint64_t kWatchdogCycles = 200000;
 // =============================================================================
 std::unique_ptr<Vtb> top;
 std::mt19937_64 rng;
+
+// Pixels per clock of the build, read from the harness top after reset
+int pix_per_clk = 2;
+int pair_lanes() { return pix_per_clk > 2 ? 2 : 1; }
+int groups_per_block() { return kPixelsPerBlock / pix_per_clk; }
+
+// Group fields, every built lane carries the same band, line and flags
+bool group_empty() { return (top->pair_empty & 1) != 0; }
+bool group_last() { return (top->pair_last_of_band & 1) != 0; }
+bool group_frame_start() { return (top->pair_frame_start & 1) != 0; }
+int lane_band(int lane) { return int((top->pair_band >> (10 * lane)) & 0x3ff); }
+int lane_line(int lane) { return int((top->pair_line >> (2 * lane)) & 3); }
+int lane_xpair(int lane) { return int((top->pair_xpair >> (12 * lane)) & 0xfff); }
+int lane_pix_valid(int lane) { return int((top->pair_pix_valid >> (2 * lane)) & 3); }
 uint64_t cycle = 0;
 int errors = 0;
 
@@ -339,9 +355,9 @@ struct IdleCheck {
     have_previous = true;
 
     // Pairs leaving this cycle
-    if (offered && top->pair_ready && !top->pair_empty) {
+    if (offered && top->pair_ready && !group_empty()) {
       band_started = true;
-      if (top->pair_last_of_band) {
+      if (group_last()) {
         ++bands_sent;
         band_started = false;
       }
@@ -376,7 +392,11 @@ struct Claim {
 };
 
 struct Stats {
-  uint64_t pairs = 0;
+  uint64_t pairs = 0;  // groups
+  uint64_t pixels = 0;
+  uint64_t timed_groups = 0;
+  uint64_t timed_cycles = 0;
+  uint64_t stall_cycles = 0;  // inside bands
   uint64_t markers = 0;
   uint64_t bands_done = 0;
   uint64_t requests = 0;
@@ -793,40 +813,66 @@ struct Bench {
     bursts.push_back({address, beats, 0, slot, first});
   }
 
+  // Lane fields that every lane of a group shares, and zero in unbuilt lanes
+  void check_lanes() {
+    int lanes = pair_lanes();
+    for (int lane = 0; lane < kMaxLanes; ++lane) {
+      bool built = lane < lanes;
+      auto bit = [&](uint32_t field) { return int((field >> lane) & 1); };
+      auto want = [&](uint32_t field) { return built ? int(field & 1) : 0; };
+      if (bit(top->pair_empty) != want(top->pair_empty) ||
+          bit(top->pair_last_of_band) != want(top->pair_last_of_band) ||
+          bit(top->pair_frame_start) != want(top->pair_frame_start) ||
+          lane_band(lane) != (built ? lane_band(0) : 0) ||
+          lane_line(lane) != (built ? lane_line(0) : 0) ||
+          lane_pix_valid(lane) != (built ? lane_pix_valid(0) : 0)) {
+        fail("lane " + std::to_string(lane) + " flags, band or line differ from lane 0");
+      }
+      if (!built) {
+        if (lane_xpair(lane) != 0 || get_bits(top->pair_pix, lane * kLaneBits, 64) != 0) {
+          fail("unbuilt lane " + std::to_string(lane) + " not zero");
+        }
+      }
+    }
+  }
+
+  uint64_t previous_group_cycle = 0;
+
   void on_pair() {
     last_progress = cycle;
-    bool empty = top->pair_empty;
-    bool last = top->pair_last_of_band;
-    int band = int(top->pair_band);
+    check_lanes();
+    bool empty = group_empty();
+    bool last = group_last();
+    int band = lane_band(0);
     if (std::getenv("WALK_TRACE") && (empty || pair_index == 0 || !band_open)) {
-      std::printf("%llu pair band %d empty %d open %d index %d\n", (unsigned long long)cycle,
+      std::printf("%llu group band %d empty %d open %d index %d\n", (unsigned long long)cycle,
                   band, int(empty), int(band_open), pair_index);
     }
     if (empty) {
       ++stats.markers;
-      if (!last) fail("empty pair without last_of_band");
-      if (top->pair_pix_valid != 0) fail("empty pair with pixels");
+      if (!last) fail("empty group without last_of_band");
+      if (lane_pix_valid(0) != 0) fail("empty group with pixels");
       if (!(band_open && open_epoch < epoch && band == pair_band)) {
-        fail("unexpected empty pair for band " + std::to_string(band));
+        fail("unexpected empty group for band " + std::to_string(band));
       }
       band_open = false;
       return;
     }
     bool opening = false;
     if (band_open && band != pair_band && open_epoch < epoch) {
-      fail("missing empty pair for stopped band " + std::to_string(pair_band));
+      fail("missing empty group for stopped band " + std::to_string(pair_band));
       band_open = false;
     }
     if (!band_open) {
       // Bands claimed but never started were dropped by a stop. The first
-      // pair of a new frame belongs to that frame's claims.
-      bool fresh = top->pair_frame_start;
+      // group of a new frame belongs to that frame's claims.
+      bool fresh = group_frame_start();
       while (!claimed.empty() &&
              (claimed.front().band != band || (fresh && claimed.front().epoch < epoch))) {
         claimed.pop_front();
       }
       if (claimed.empty()) {
-        fail("pair for unclaimed band " + std::to_string(band));
+        fail("group for unclaimed band " + std::to_string(band));
         return;
       }
       pair_band = band;
@@ -844,54 +890,96 @@ struct Bench {
       }
     }
     if (band != pair_band) {
-      fail("pair of band " + std::to_string(band) + " inside band " + std::to_string(pair_band));
+      fail("group of band " + std::to_string(band) + " inside band " + std::to_string(pair_band));
       return;
     }
     ++stats.pairs;
-    int block = pair_index / kPairsPerBlock;
-    int within = pair_index % kPairsPerBlock;
-    int pair_column = within / 4;
+    if (pair_index > 0 && cycle != previous_group_cycle + 1) {
+      stats.stall_cycles += cycle - previous_group_cycle - 1;
+      if (options.mode == Mode::kThroughput) {
+        std::printf("walk: %llu cycles without a group before group %d of band %d\n",
+                    (unsigned long long)(cycle - previous_group_cycle - 1), pair_index, band);
+      }
+    }
+    previous_group_cycle = cycle;
+
+    // Group k of a block sits in group column k / 4 and line k % 4
+    int block = pair_index / groups_per_block();
+    int within = pair_index % groups_per_block();
+    int group_column = within / 4;
     int line = within % 4;
     const Frame& owner = *open_frame;
-    int pairs_per_band = owner.blocks() * kPairsPerBlock;
-    bool expect_last = pair_index == pairs_per_band - 1;
-    if (int(top->pair_line) != line || int(top->pair_xpair) != 8 * block + pair_column) {
-      fail("pair order: line " + std::to_string(top->pair_line) + " xpair " +
-           std::to_string(top->pair_xpair) + ", expected " + std::to_string(line) + " " +
-           std::to_string(8 * block + pair_column));
-    }
-    if (last != expect_last) fail("last_of_band wrong at pair " + std::to_string(pair_index));
+    int groups_per_band = owner.blocks() * groups_per_block();
+    bool expect_last = pair_index == groups_per_band - 1;
+    if (last != expect_last) fail("last_of_band wrong at group " + std::to_string(pair_index));
     bool expect_frame_start = opening && frame_start_pending && open_epoch == epoch;
     if (expect_frame_start) frame_start_pending = false;
-    if (bool(top->pair_frame_start) != expect_frame_start) fail("frame_start flag wrong");
-    if (top->pair_pix_valid != 3) fail("pix_valid not set");
+    if (group_frame_start() != expect_frame_start) fail("frame_start flag wrong");
 
-    for (int pixel = 0; pixel < 2; ++pixel) {
-      int a = 2 * pair_column + pixel;
-      for (int channel = 0; channel < kChannels; ++channel) {
-        const Corner& c00 = corners.at(block, 0, channel);
-        const Corner& c10 = corners.at(block + 1, 0, channel);
-        const Corner& c01 = corners.at(block, 1, channel);
-        const Corner& c11 = corners.at(block + 1, 1, channel);
-        bool invalid = !(c00.valid && c10.valid && c01.valid && c11.valid);
-        int32_t u = coord24(bat_pixel_coord(c00.u, c10.u, c01.u, c11.u, uint32_t(a), uint32_t(line)));
-        int32_t v = coord24(bat_pixel_coord(c00.v, c10.v, c01.v, c11.v, uint32_t(a), uint32_t(line)));
-        uint32_t fade = bat_edge_fade(u, v, uint32_t(owner.buf_width),
-                                      uint32_t(owner.buf_height), owner.gain);
-        int lsb = pixel * kPixBits + channel * kChanBits;
-        int32_t got_v = int32_t(sign_extend(get_bits(top->pair_pix, lsb, 24), 24));
-        int32_t got_u = int32_t(sign_extend(get_bits(top->pair_pix, lsb + 24, 24), 24));
-        uint32_t got_fade = uint32_t(get_bits(top->pair_pix, lsb + 48, 9));
-        bool got_invalid = get_bits(top->pair_pix, lsb + 57, 1) != 0;
-        if (invalid) ++stats.invalid_channels;
-        if (got_u != u || got_v != v || got_fade != fade || got_invalid != invalid) {
-          char text[256];
-          std::snprintf(text, sizeof text,
-                        "band %d pair %d pixel %d channel %d: got u %d v %d fade %u inv %d, "
-                        "expected u %d v %d fade %u inv %d",
-                        band, pair_index, pixel, channel, got_u, got_v, got_fade, got_invalid, u,
-                        v, fade, invalid);
-          fail(text);
+    for (int lane = 0; lane < pair_lanes(); ++lane) {
+      // Pixel columns a of each slot in the block, and the lane's xpair and pix_valid
+      std::array<int, 2> columns{{-1, -1}};
+      int xpair = 0;
+      int pix_valid = 3;
+      if (pix_per_clk == 1) {
+        columns[0] = group_column;
+        xpair = 8 * block + group_column / 2;
+        pix_valid = 1 << (group_column % 2);
+      } else {
+        int first = pix_per_clk * group_column + 2 * lane;
+        columns = {{first, first + 1}};
+        xpair = 8 * block + first / 2;
+      }
+      if (lane_line(lane) != line || lane_xpair(lane) != xpair) {
+        fail("group order, lane " + std::to_string(lane) + ": line " +
+             std::to_string(lane_line(lane)) + " xpair " + std::to_string(lane_xpair(lane)) +
+             ", expected " + std::to_string(line) + " " + std::to_string(xpair));
+      }
+      if (lane_pix_valid(lane) != pix_valid) {
+        fail("pix_valid " + std::to_string(lane_pix_valid(lane)) + ", expected " +
+             std::to_string(pix_valid));
+      }
+      for (int slot = 0; slot < 2; ++slot) {
+        int base = lane * kLaneBits + slot * kPixBits;
+        int a = columns[size_t(slot)];
+        if (a < 0) {
+          // A one-pixel lane has no slot 1
+          for (int channel = 0; channel < kChannels; ++channel) {
+            if (get_bits(top->pair_pix, base + channel * kChanBits, kChanBits) != 0) {
+              fail("slot 1 of a one-pixel lane not zero");
+              break;
+            }
+          }
+          continue;
+        }
+        ++stats.pixels;
+        for (int channel = 0; channel < kChannels; ++channel) {
+          const Corner& c00 = corners.at(block, 0, channel);
+          const Corner& c10 = corners.at(block + 1, 0, channel);
+          const Corner& c01 = corners.at(block, 1, channel);
+          const Corner& c11 = corners.at(block + 1, 1, channel);
+          bool invalid = !(c00.valid && c10.valid && c01.valid && c11.valid);
+          int32_t u = coord24(
+              bat_pixel_coord(c00.u, c10.u, c01.u, c11.u, uint32_t(a), uint32_t(line)));
+          int32_t v = coord24(
+              bat_pixel_coord(c00.v, c10.v, c01.v, c11.v, uint32_t(a), uint32_t(line)));
+          uint32_t fade = bat_edge_fade(u, v, uint32_t(owner.buf_width),
+                                        uint32_t(owner.buf_height), owner.gain);
+          int lsb = base + channel * kChanBits;
+          int32_t got_v = int32_t(sign_extend(get_bits(top->pair_pix, lsb, 24), 24));
+          int32_t got_u = int32_t(sign_extend(get_bits(top->pair_pix, lsb + 24, 24), 24));
+          uint32_t got_fade = uint32_t(get_bits(top->pair_pix, lsb + 48, 9));
+          bool got_invalid = get_bits(top->pair_pix, lsb + 57, 1) != 0;
+          if (invalid) ++stats.invalid_channels;
+          if (got_u != u || got_v != v || got_fade != fade || got_invalid != invalid) {
+            char text[256];
+            std::snprintf(text, sizeof text,
+                          "band %d group %d lane %d slot %d channel %d: got u %d v %d fade %u "
+                          "inv %d, expected u %d v %d fade %u inv %d",
+                          band, pair_index, lane, slot, channel, got_u, got_v, got_fade,
+                          got_invalid, u, v, fade, invalid);
+            fail(text);
+          }
         }
       }
     }
@@ -903,9 +991,11 @@ struct Bench {
       uint64_t span = cycle - band_first_cycle + 1;
       if (options.mode == Mode::kThroughput) {
         ++stats.throughput_bands;
-        if (span != uint64_t(pairs_per_band)) {
+        stats.timed_groups += uint64_t(groups_per_band);
+        stats.timed_cycles += span;
+        if (span != uint64_t(groups_per_band)) {
           fail("band " + std::to_string(band) + " took " + std::to_string(span) +
-               " cycles for " + std::to_string(pairs_per_band) + " pairs");
+               " cycles for " + std::to_string(groups_per_band) + " groups");
         }
       }
       if (!claimed.empty() && claimed.front().band == band) claimed.pop_front();
@@ -1012,6 +1102,11 @@ int main(int argc, char** argv) {
   top->clk = 0;
   top->eval();
   reset(bench, 4);
+  pix_per_clk = int(top->pix_per_clk);
+  if (pix_per_clk != 1 && pix_per_clk != 2 && pix_per_clk != 4) {
+    std::printf("FAIL harness built with %d pixels per clock\n", pix_per_clk);
+    return 1;
+  }
 
   int frames_started = 0;
   bool reset_done = !options.resets;
@@ -1068,9 +1163,14 @@ int main(int argc, char** argv) {
       (unsigned long long)stats.abandons, (unsigned long long)stats.vsyncs,
       (unsigned long long)stats.resets, (unsigned long long)stats.idle_pulses,
       (unsigned long long)stats.throughput_bands);
+  std::printf("walk: %d pixels per clock, %llu groups (pairs above) with %llu pixels checked\n",
+              pix_per_clk, (unsigned long long)stats.pairs, (unsigned long long)stats.pixels);
   if (options.mode == Mode::kThroughput) {
     std::printf("walk: %llu band changes inside frames, longest gap %llu cycles\n",
                 (unsigned long long)stats.band_gaps, (unsigned long long)stats.band_gap_max);
+    std::printf("walk: timed bands %llu groups in %llu cycles, %.4f groups per clock\n",
+                (unsigned long long)stats.timed_groups, (unsigned long long)stats.timed_cycles,
+                stats.timed_cycles ? double(stats.timed_groups) / double(stats.timed_cycles) : 0.0);
   }
   if (stats.pairs == 0) fail("no pairs checked");
   if (idle_check.enabled) {

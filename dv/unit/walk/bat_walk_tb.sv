@@ -2,10 +2,16 @@
 // bat_walk_tb.sv: harness top for the walker and mesh unit test
 // =============================================================================
 
+`ifndef BAT_WALK_PIX_PER_CLK
+`define BAT_WALK_PIX_PER_CLK 2
+`endif
+
 module bat_walk_tb
   import bat_pkg::*;
 #(
-    parameter int MAX_WIDTH = 2880
+    parameter  int MAX_WIDTH   = 2880,
+    parameter  int PIX_PER_CLK = `BAT_WALK_PIX_PER_CLK,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,17 +74,19 @@ module bat_walk_tb
     input  logic                   mesh_beat_error,
     input  logic [ AXI_DATA_W-1:0] mesh_beat_data,
 
-    // Pixel pairs, channel c of pixel p at bits 58 (3 p + c)
-    output logic                                pair_valid,
-    input  logic                                pair_ready,
-    output logic                                pair_frame_start,
-    output logic                                pair_last_of_band,
-    output logic                                pair_empty,
-    output logic [                         1:0] pair_pix_valid,
-    output logic [                  BAND_W-1:0] pair_band,
-    output logic [                         1:0] pair_line,
-    output logic [                 XPAIR_W-1:0] pair_xpair,
-    output logic [2*$bits(bat_pix_coord_t)-1:0] pair_pix,
+    // Pixel groups as lanes, unbuilt lanes read zero, channel c of slot s
+    // at bits 58 (3 s + c) of the lane's field
+    output logic [               2:0]                               pix_per_clk,
+    output logic                                                    pair_valid,
+    input  logic                                                    pair_ready,
+    output logic [MAX_PAIR_LANES-1:0]                               pair_frame_start,
+    output logic [MAX_PAIR_LANES-1:0]                               pair_last_of_band,
+    output logic [MAX_PAIR_LANES-1:0]                               pair_empty,
+    output logic [MAX_PAIR_LANES-1:0][                         1:0] pair_pix_valid,
+    output logic [MAX_PAIR_LANES-1:0][                  BAND_W-1:0] pair_band,
+    output logic [MAX_PAIR_LANES-1:0][                         1:0] pair_line,
+    output logic [MAX_PAIR_LANES-1:0][                 XPAIR_W-1:0] pair_xpair,
+    output logic [MAX_PAIR_LANES-1:0][2*$bits(bat_pix_coord_t)-1:0] pair_pix,
 
     // Events
     output logic walk_idle
@@ -92,7 +100,7 @@ module bat_walk_tb
   bat_corner_t corner;
   bat_mesh_req_t mesh_req;
   bat_mesh_beat_t mesh_beat;
-  bat_pair_t pair;
+  bat_pair_t [PAIR_LANES-1:0] pair;
 
   // ===========================================================================
   // Port packing
@@ -139,14 +147,28 @@ module bat_walk_tb
   assign mesh_req_len        = mesh_req.len;
   assign mesh_req_slot       = mesh_req.ring_slot;
   assign mesh_req_first_beat = mesh_req.first_beat;
-  assign pair_frame_start    = pair.frame_start;
-  assign pair_last_of_band   = pair.last_of_band;
-  assign pair_empty          = pair.empty;
-  assign pair_pix_valid      = pair.pix_valid;
-  assign pair_band           = pair.band;
-  assign pair_line           = pair.line;
-  assign pair_xpair          = pair.xpair;
-  assign pair_pix            = pair.pix;
+  assign pix_per_clk         = 3'(PIX_PER_CLK);
+
+  always_comb begin
+    pair_frame_start  = '0;
+    pair_last_of_band = '0;
+    pair_empty        = '0;
+    pair_pix_valid    = '0;
+    pair_band         = '0;
+    pair_line         = '0;
+    pair_xpair        = '0;
+    pair_pix          = '0;
+    for (int lane = 0; lane < PAIR_LANES; lane++) begin
+      pair_frame_start[lane]  = pair[lane].frame_start;
+      pair_last_of_band[lane] = pair[lane].last_of_band;
+      pair_empty[lane]        = pair[lane].empty;
+      pair_pix_valid[lane]    = pair[lane].pix_valid;
+      pair_band[lane]         = pair[lane].band;
+      pair_line[lane]         = pair[lane].line;
+      pair_xpair[lane]        = pair[lane].xpair;
+      pair_pix[lane]          = pair[lane].pix;
+    end
+  end
 
   // ===========================================================================
   // Units
@@ -185,8 +207,9 @@ module bat_walk_tb
   );
 
   bat_walk #(
-      .EYE      (0),
-      .MAX_WIDTH(MAX_WIDTH)
+      .EYE        (0),
+      .MAX_WIDTH  (MAX_WIDTH),
+      .PIX_PER_CLK(PIX_PER_CLK)
   ) u_walk (
       .clk                         (clk),
       .rst_n                       (rst_n),
