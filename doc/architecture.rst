@@ -177,17 +177,19 @@ The corner path walks the band's corner columns left to right. For each column
 it issues the top corner's three channels and then the bottom corner's, reads
 the mesh ring once per corner and interpolates the directions in a six-stage
 pipeline. Requests wait in a 16-entry queue for the vertex transform. At most
-four corner columns are issued ahead of the interpolator, and the column FIFO
-holds four, so every result that the vertex transform pushes has space and the
-corner path runs at least two blocks ahead.
+four corner columns are issued ahead of the interpolator, eight with four
+pixels per clock, and the column FIFO holds as many, so every result that the
+vertex transform pushes has space and the corner path runs at least two blocks
+ahead.
 
 The interpolator takes a block's left and right corner columns, computes the
 forward-difference constants of the block in a four-stage setup pipeline while
-the previous block is running, and then produces one pixel pair per clock with
-no gap between blocks or between bands whose columns are ready. The pair order
-inside a block of 16 by 4 pixels is given below. Pairs go down each pair column
-before moving right, so a lane's footprint stays in the same tiles for four
-pairs.
+the previous block is running, and then produces one group of PIX_PER_CLK
+pixels per clock with no gap between blocks or between bands whose columns
+are ready. With two pixels per clock a group is one pixel pair, and the pair
+order inside a block of 16 by 4 pixels is given below. Pairs go down each pair
+column before moving right, so a lane's footprint stays in the same tiles for
+four pairs. Section 9.2 gives the order for one and four pixels per clock.
 
 .. list-table::
    :header-rows: 1
@@ -208,24 +210,26 @@ pairs.
      - 0 to 3
      - 16 i + 14 and 16 i + 15
 
-The band's last pair is pair 31 of its last block. Each pair passes eight
-output stages (coordinate rounding, three stages of edge distance, the fade
-multiply and its clamp) into a 16-entry pair FIFO, and the interpolator issues a
-pair only when it holds a credit for a FIFO entry. The first pair of a frame
-carries the frame-start flag, which makes the tag unit take the new buffer
-descriptor and, when the buffer changed, clear every line.
+The band's last group is the last group of its last block, on line 3. Each
+group passes eight output stages (coordinate rounding, three stages of edge
+distance, the fade multiply and its clamp), built once per pixel of the group,
+into a 16-entry pair FIFO of groups. The interpolator issues a group only when
+it holds a credit for a FIFO entry. The first group of a frame carries the
+frame-start flag, which makes the tag unit take the new buffer descriptor and,
+when the buffer changed, clear every line.
 
 When the walker stops in the middle of a band, because of an abandonment or a
-vsync, it sends one empty pair marked as the last of its band. That pair
-closes every open lane run in the tag unit and so returns every reference. No
-empty pair is sent for a band none of whose pairs has been sent. After the
+vsync, it sends one empty group marked as the last of its band in every lane.
+That group closes every open lane run in the tag unit and so returns every
+reference. No empty group is sent for a band none of whose groups has been
+sent. After the
 abandonment of band b the walker restarts at band b + 2, and after a vsync it
 starts the new frame at band 0. Requests already queued for the vertex
 transform still go out, and their results are dropped.
 
 A WALK_IDLE event is counted in every cycle in which the walker has a claimed
 band not yet fully sent, or waits for a band whose buffer is free, and offers
-no pair to the tag unit.
+no group to the tag unit.
 
 4. Tag Unit
 ===========
@@ -680,10 +684,98 @@ pix_valid 00 in every lane.
 The interpolator produces one group per clock. Inside a block of 16 by 4
 pixels the groups go down each group column over the four lines before
 moving right, as the pairs do with two pixels per clock. A block therefore
-takes 64, 32 or 16 clocks for one, two or four pixels per clock. With four
-pixels per clock the corner path must issue a corner column every 16 clocks
-to keep its lead of two blocks, which is 12 corner requests of both eyes to
-the shared vertex transform in that time.
+takes 64, 32 or 16 clocks for one, two or four pixels per clock. Group k of
+block i lies on line k mod 4 in group column c = fl(k / 4), as the table
+below shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Groups per block
+     - Pixels of group column c
+     - Lane records
+   * - 1
+     - 64
+     - 16 i + c
+     - xpair 8 i + fl(c / 2), pix_valid 01 for even c and 10 for odd c
+   * - 2
+     - 32
+     - 16 i + 2 c and 16 i + 2 c + 1
+     - xpair 8 i + c
+   * - 4
+     - 16
+     - 16 i + 4 c to 16 i + 4 c + 3
+     - lane g holds 16 i + 4 c + 2 g and the next pixel, xpair 8 i + 2 c + g
+
+The setup pipeline keeps its four stages at every rate and computes the
+constants of every pixel of a group. The runner, output stages and pair FIFO
+are built for PIX_PER_CLK pixels, so a one-pixel build holds a single pixel's
+accumulators and fade datapath. The FIFO stores the group's coordinates, fades
+and tag once, and the lane records are formed at its output. An empty group
+carries no pixel in any lane, and its lane g has xpair g.
+
+With four pixels per clock the corner path must deliver a corner column every
+16 clocks to keep its lead of two blocks, which is 12 corner requests of both
+eyes to the shared vertex transform in that time. A change of slice empties
+the corner path before the new slice's first request, so the eight columns
+issued ahead at this rate hold the interpolator busy across the change. At the
+start of a frame the corner path has no lead, and when the vertex transform
+takes a request in only half of the cycles the first band can wait a few
+cycles between its first blocks.
+
+The walker bench's throughput runs gave the figures below, measured by
+``make test`` over every band of two frames of 2,880 by 16 pixels. A shared
+run accepts a corner request in a random half of the cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - PIX_PER_CLK
+     - Corner requests taken
+     - Groups
+     - Cycles
+   * - walk_p1_throughput_c16
+     - 1
+     - Every cycle
+     - 92,160
+     - 92,160
+   * - walk_p1_throughput_shared
+     - 1
+     - Half
+     - 92,160
+     - 92,160
+   * - walk_throughput_c16
+     - 2
+     - Every cycle
+     - 46,080
+     - 46,080
+   * - walk_throughput_shared
+     - 2
+     - Half
+     - 46,080
+     - 46,080
+   * - walk_p4_throughput_c16
+     - 4
+     - Every cycle
+     - 23,040
+     - 23,040
+   * - walk_p4_throughput_c64
+     - 4
+     - Every cycle
+     - 23,040
+     - 23,040
+   * - walk_p4_throughput_shared
+     - 4
+     - Half
+     - 23,040
+     - 23,040
+   * - walk_p4_throughput_shared_s12
+     - 4
+     - Half
+     - 23,040
+     - 23,047
 
 9.3 Tag Unit
 ------------
