@@ -233,8 +233,8 @@ no pair to the tag unit.
 The tag store is split into four banks by the tile class (tile x + 2 tile y)
 mod 4. Each bank owns CACHE_LINES / 4 slots in 8-way sets and checks one tag
 per clock. Line valid, fill pending, reference counts and the last-use stamp
-are flops, so a reset clears them at once. The mapper works one pair ahead and
-writes a release into the request of a lane's last pair. Misses are numbered
+are flops, so a reset clears them at once. The mapper works one request ahead
+and writes a release into the request that ends a lane's run. Misses are numbered
 per eye when their way is allocated, and every request records the newest
 miss number at its creation. The fill path marks completed misses in a
 bitmap, and a frontier advances over them in order. The filter pops a request
@@ -690,20 +690,45 @@ the shared vertex transform in that time.
 
 Each pair lane has its own 12 tag lanes (channel and tile class), with their
 own runs and releases, and the mapper maps every lane of the group in the
-same clock. A bank job holds the references of one request to that bank,
-one per pair lane and channel (``LANE_REFS``, index lane times 3 plus
-channel), and references to one tile are merged into one lookup, so a job
-has at most 6 lookups and the bank still checks one per clock. A pop of the
-request queue releases up to 6 references per bank, and the bank merges them
-with the lookup's increment into one write per count. The request queue
-stores one entry per group, holding only the built lanes and slots.
+same clock. A run continues only within its own pair lane, so two lanes that
+read one tile hold one reference each. A bank job holds the references of
+one request to that bank, one per pair lane and channel (``LANE_REFS``, index
+lane times 3 plus channel). References to one tile are merged into one
+lookup, which is placed at the first of them, so a job has at most 6 lookups
+and the bank still checks one per clock. The tile compares of the merge are
+made in the mapper's last stage and registered with the request. A pop of
+the request queue releases up to 6 references per bank, and the bank merges
+them with the lookup's increment into one write per count.
+
+The request queue stores one entry per group. Band, line, flags and miss
+number are held once, and each pair lane adds its pix_valid, xpair, lane
+slots, releases and samples. With one pixel per clock only the slot 0
+samples are stored. The entry widths are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Queue entry (bits)
+   * - 1
+     - 339
+   * - 2
+     - 453
+   * - 4
+     - 875
 
 A pair lane is split as with two pixels per clock, and each lane decides on
-its own. A group in which any lane splits goes out as two requests, the
-first with slot 0 of every lane and the second with slot 1 of the split
-lanes and no pixel of the others. The split counts once in STEP_STALLS, as
-it does for one pair. With one pixel per clock a footprint is 2 by 2 texels
-and never splits.
+its own. A group in which any lane splits goes out as two requests. The
+first carries pixel 0 of every split lane and both pixels of the other
+lanes. The second carries pixel 1 of every split lane, while the other lanes
+have pix_valid 00 and no tag lane in use. The first request keeps the
+group's frame start and the second its band end. The split counts once in
+STEP_STALLS, as it does for one pair. With one pixel per clock a footprint
+is 2 by 2 texels, and the mapper builds no split logic.
+
+The mapper, the run logic, the job build and the request queue each take a
+whole group in one clock, so the unit accepts one group per clock while its
+lookups hit and no group splits.
 
 9.4 Texel Store
 ---------------

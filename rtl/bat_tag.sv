@@ -6,26 +6,28 @@ module bat_tag
   import bat_pkg::*;
   import bat_tag_pkg::*;
 #(
-    parameter int CACHE_LINES = 8192,
-    parameter int REQ_DEPTH   = 1024
+    parameter  int CACHE_LINES = 8192,
+    parameter  int REQ_DEPTH   = 1024,
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  bat_eye_buf_t   regs_tag_buf,
-    input  logic           regs_tag_buf_changed,
-    input  logic           walk_tag_valid,
-    output logic           tag_walk_ready,
-    input  bat_pair_t      walk_tag_pair,
-    output logic           tag_axi_miss_valid,
-    input  logic           axi_tag_miss_ready,
-    output bat_miss_t      tag_axi_miss,
-    input  logic           axi_tag_fill_done_valid,
-    input  bat_fill_done_t axi_tag_fill_done,
-    output logic           tag_filter_req_valid,
-    input  logic           filter_tag_req_ready,
-    output bat_request_t   tag_filter_req,
-    output logic           tag_regs_step_stall,
-    output logic           tag_regs_tag_stall
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  bat_eye_buf_t                    regs_tag_buf,
+    input  logic                            regs_tag_buf_changed,
+    input  logic                            walk_tag_valid,
+    output logic                            tag_walk_ready,
+    input  bat_pair_t      [PAIR_LANES-1:0] walk_tag_pair,
+    output logic                            tag_axi_miss_valid,
+    input  logic                            axi_tag_miss_ready,
+    output bat_miss_t                       tag_axi_miss,
+    input  logic                            axi_tag_fill_done_valid,
+    input  bat_fill_done_t                  axi_tag_fill_done,
+    output logic                            tag_filter_req_valid,
+    input  logic                            filter_tag_req_ready,
+    output bat_request_t   [PAIR_LANES-1:0] tag_filter_req,
+    output logic                            tag_regs_step_stall,
+    output logic                            tag_regs_tag_stall
 );
 
   localparam int SLOTS = CACHE_LINES / TAG_BANKS;
@@ -34,19 +36,39 @@ module bat_tag
   localparam int WINDOW_W = $clog2(WINDOW);
   localparam int PENDING_DEPTH = 16;
   localparam int ALLOC_W = $clog2(TAG_BANKS + 1);
+  localparam int LANE_PIXELS = lane_pixels(PIX_PER_CLK);
+  localparam int REFS = NUM_CHANNELS * PAIR_LANES;
 
   if (SLOTS * TAG_BANKS != CACHE_LINES || (1 << LOCAL_W) != SLOTS) begin : g_bad_lines
     $fatal(1, "bat_tag: CACHE_LINES must be a power of two");
   end
 
+  if (PIX_PER_CLK != 1 && PIX_PER_CLK != 2 && PIX_PER_CLK != 4) begin : g_bad_pix
+    $fatal(1, "bat_tag: PIX_PER_CLK must be 1, 2 or 4");
+  end
+
+  typedef bat_samp_t [LANE_PIXELS-1:0][NUM_CHANNELS-1:0] lane_samp_t;
+  typedef logic [PAIR_LANES-1:0][NUM_LANES-1:0] group_lanes_t;
+
   // Held request, waiting for its successor to close its runs
   typedef struct packed {
-    bat_tag_head_t             head;
-    logic [NUM_LANES-1:0]      lane_use;
-    bat_tile_t [NUM_LANES-1:0] lane_tile;
-    logic [NUM_LANES-1:0]      new_run;
-    logic [TAG_BANKS-1:0]      job_mask;
+    bat_tag_flags_t [PAIR_LANES-1:0]           flags;
+    lane_samp_t [PAIR_LANES-1:0]               samp;
+    group_lanes_t                              lane_use;
+    bat_tile_t [PAIR_LANES-1:0][NUM_LANES-1:0] lane_tile;
+    group_lanes_t                              new_run;
+    logic [TAG_BANKS-1:0]                      job_mask;
   } held_t;
+
+  // Request waiting for its bank results
+  typedef struct packed {
+    bat_tag_flags_t [PAIR_LANES-1:0] flags;
+    lane_samp_t [PAIR_LANES-1:0]     samp;
+    group_lanes_t                    lane_use;
+    group_lanes_t                    new_run;
+    group_lanes_t                    release_lane;
+    logic [TAG_BANKS-1:0]            job_mask;
+  } pending_t;
 
   // ===========================================================================
   // Buffer descriptor
@@ -66,9 +88,9 @@ module bat_tag
   // has left the banks, so the descriptor and the valid flags change between
   // the two frames in every bank.
   assign drained = !map_busy && !miss_busy && (bank_idle == '1);
-  assign frame_hold = walk_tag_pair.frame_start && !drained;
+  assign frame_hold = walk_tag_pair[0].frame_start && !drained;
   assign tag_walk_ready = map_pair_ready && !frame_hold;
-  assign frame_accept = walk_tag_valid && tag_walk_ready && walk_tag_pair.frame_start;
+  assign frame_accept = walk_tag_valid && tag_walk_ready && walk_tag_pair[0].frame_start;
   assign clear_valid = frame_accept && (change_pending_q || regs_tag_buf_changed);
 
   // The change pulse comes with the new descriptor and waits for the next
@@ -94,21 +116,31 @@ module bat_tag
   // ===========================================================================
   logic mapped_valid;
   logic mapped_ready;
-  bat_tag_mapped_t mapped;
+  bat_tag_flags_t [PAIR_LANES-1:0] mapped_flags;
+  lane_samp_t [PAIR_LANES-1:0] mapped_samp;
+  group_lanes_t mapped_lane_use;
+  bat_tile_t [PAIR_LANES-1:0][NUM_LANES-1:0] mapped_lane_tile;
+  logic [TAG_BANKS-1:0][REFS-1:0][REFS-1:0] mapped_ref_equal;
 
-  bat_tag_map u_map (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .buf_width   (buf_q.valid ? buf_q.width : '0),
-      .buf_height  (buf_q.valid ? buf_q.height : '0),
-      .pair_valid  (walk_tag_valid && !frame_hold),
-      .pair_ready  (map_pair_ready),
-      .pair        (walk_tag_pair),
-      .mapped_valid(mapped_valid),
-      .mapped_ready(mapped_ready),
-      .mapped      (mapped),
-      .step_stall  (tag_regs_step_stall),
-      .busy        (map_busy)
+  bat_tag_map #(
+      .PIX_PER_CLK(PIX_PER_CLK)
+  ) u_map (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .buf_width       (buf_q.valid ? buf_q.width : '0),
+      .buf_height      (buf_q.valid ? buf_q.height : '0),
+      .pair_valid      (walk_tag_valid && !frame_hold),
+      .pair_ready      (map_pair_ready),
+      .pair            (walk_tag_pair),
+      .mapped_valid    (mapped_valid),
+      .mapped_ready    (mapped_ready),
+      .mapped_flags    (mapped_flags),
+      .mapped_samp     (mapped_samp),
+      .mapped_lane_use (mapped_lane_use),
+      .mapped_lane_tile(mapped_lane_tile),
+      .mapped_ref_equal(mapped_ref_equal),
+      .step_stall      (tag_regs_step_stall),
+      .busy            (map_busy)
   );
 
   assign tag_regs_tag_stall = walk_tag_valid && !tag_walk_ready;
@@ -118,9 +150,9 @@ module bat_tag
   // ===========================================================================
   logic held_valid_q;
   held_t held_q;
-  logic [NUM_LANES-1:0] run_open;
-  logic [NUM_LANES-1:0] run_same;
-  logic [NUM_LANES-1:0] new_run;
+  group_lanes_t run_open;
+  group_lanes_t run_same;
+  group_lanes_t new_run;
   logic [TAG_BANKS-1:0] job_mask;
   bat_tag_job_t [TAG_BANKS-1:0] jobs;
   logic [TAG_BANKS-1:0] job_ready;
@@ -128,15 +160,18 @@ module bat_tag
   logic pending_ready;
   logic push_held;
   logic accept_mapped;
-  bat_tag_pending_t pending_push;
+  pending_t pending_push;
 
   always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      run_open[lane] = held_valid_q && !held_q.head.last_of_band && held_q.lane_use[lane]
-          && !mapped.head.frame_start;
-      run_same[lane] = run_open[lane] && mapped.lane_use[lane]
-          && (mapped.lane_tile[lane] == held_q.lane_tile[lane]);
-      new_run[lane] = mapped.lane_use[lane] && !run_same[lane];
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        run_open[pair_lane][lane] = held_valid_q && !held_q.flags[pair_lane].last_of_band
+            && held_q.lane_use[pair_lane][lane] && !mapped_flags[pair_lane].frame_start;
+        run_same[pair_lane][lane] = run_open[pair_lane][lane]
+            && mapped_lane_use[pair_lane][lane]
+            && (mapped_lane_tile[pair_lane][lane] == held_q.lane_tile[pair_lane][lane]);
+        new_run[pair_lane][lane] = mapped_lane_use[pair_lane][lane] && !run_same[pair_lane][lane];
+      end
     end
   end
 
@@ -147,47 +182,53 @@ module bat_tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_seq_q <= '0;
-    end else if (accept_mapped && mapped.head.last_of_band) begin
+    end else if (accept_mapped && mapped_flags[0].last_of_band) begin
       band_seq_q <= band_seq_q + STAMP_W'(1);
     end
   end
 
-  // One lookup per distinct tile of the bank's new runs
+  // One lookup per distinct tile of the bank's new runs. A reference goes to
+  // the first reference of the job with its tile, and that one looks it up.
   always_comb begin
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
-      logic new_red;
-      logic new_green;
-      logic new_blue;
-      logic [CHAN_PAIRS-1:0] equal;
+      logic [REFS-1:0] new_ref;
+      logic [REFS-1:0][REFS-1:0] owner;
 
-      new_red = new_run[bank];
-      new_green = new_run[TAG_BANKS+bank];
-      new_blue = new_run[2*TAG_BANKS+bank];
-      equal = mapped.chan_equal[bank];
+      for (int ref_index = 0; ref_index < REFS; ref_index++) begin
+        new_ref[ref_index] = new_run[ref_index/NUM_CHANNELS]
+            [(ref_index%NUM_CHANNELS)*TAG_BANKS+bank];
+      end
+
+      owner = '0;
+      for (int ref_index = 0; ref_index < REFS; ref_index++) begin
+        logic claimed;
+        claimed = 1'b0;
+        for (int first = 0; first <= ref_index; first++) begin
+          logic same;
+          same = (first == ref_index) || mapped_ref_equal[bank][first][ref_index];
+          owner[ref_index][first] = new_ref[ref_index] && new_ref[first] && same && !claimed;
+          claimed = claimed || (new_ref[first] && same);
+        end
+      end
 
       jobs[bank] = '0;
       jobs[bank].stamp = band_seq_q;
-      jobs[bank].lookup[0].valid = new_red;
-      jobs[bank].lookup[0].tile = mapped.lane_tile[bank];
-      jobs[bank].lookup[0].ref_mask = LANE_REFS'({
-        new_blue && equal[1], new_green && equal[0], new_red
-      });
-      jobs[bank].lookup[1].valid = new_green && !(new_red && equal[0]);
-      jobs[bank].lookup[1].tile = mapped.lane_tile[TAG_BANKS+bank];
-      jobs[bank].lookup[1].ref_mask = LANE_REFS'({
-        new_blue && equal[2] && !(new_red && equal[1]), 2'b10
-      });
-      jobs[bank].lookup[2].valid = new_blue && !(new_red && equal[1]) && !(new_green && equal[2]);
-      jobs[bank].lookup[2].tile = mapped.lane_tile[2*TAG_BANKS+bank];
-      jobs[bank].lookup[2].ref_mask = LANE_REFS'(3'b100);
-      job_mask[bank] = new_red || new_green || new_blue;
+      for (int first = 0; first < REFS; first++) begin
+        jobs[bank].lookup[first].valid = owner[first][first];
+        jobs[bank].lookup[first].tile = mapped_lane_tile[first/NUM_CHANNELS]
+            [(first%NUM_CHANNELS)*TAG_BANKS+bank];
+        for (int ref_index = first; ref_index < REFS; ref_index++) begin
+          jobs[bank].lookup[first].ref_mask[ref_index] = owner[ref_index][first];
+        end
+      end
+      job_mask[bank] = (new_ref != '0);
     end
   end
 
   // Every bank must have room, which keeps the tile compares off the ready path
   assign jobs_ready = (job_ready == '1);
   assign push_held = held_valid_q && pending_ready
-      && (held_q.head.last_of_band || (mapped_valid && jobs_ready));
+      && (held_q.flags[0].last_of_band || (mapped_valid && jobs_ready));
   assign accept_mapped = mapped_valid && jobs_ready && (!held_valid_q || push_held);
   assign mapped_ready = accept_mapped;
 
@@ -201,18 +242,22 @@ module bat_tag
 
   always_ff @(posedge clk) begin
     if (accept_mapped) begin
-      held_q.head <= mapped.head;
-      held_q.lane_use <= mapped.lane_use;
-      held_q.lane_tile <= mapped.lane_tile;
+      held_q.flags <= mapped_flags;
+      held_q.samp <= mapped_samp;
+      held_q.lane_use <= mapped_lane_use;
+      held_q.lane_tile <= mapped_lane_tile;
       held_q.new_run <= new_run;
       held_q.job_mask <= job_mask;
     end
   end
 
-  assign pending_push.head = held_q.head;
+  assign pending_push.flags = held_q.flags;
+  assign pending_push.samp = held_q.samp;
   assign pending_push.lane_use = held_q.lane_use;
   assign pending_push.new_run = held_q.new_run;
-  assign pending_push.release_lane = held_q.lane_use & ~(run_same &{NUM_LANES{mapped_valid}});
+  assign pending_push.release_lane = held_q.lane_use & ~(run_same &{$bits(
+      group_lanes_t
+  ) {mapped_valid}});
   assign pending_push.job_mask = held_q.job_mask;
 
   // ===========================================================================
@@ -331,16 +376,16 @@ module bat_tag
   // Request assembly
   // ===========================================================================
   logic pending_valid;
-  bat_tag_pending_t pending_head;
+  pending_t pending_head;
   logic assemble;
   logic queue_ready;
-  bat_request_t request_push;
-  logic [NUM_LANES-1:0][SLOT_W-1:0] lane_slot_q;
-  logic [NUM_LANES-1:0][SLOT_W-1:0] lane_slot;
+  bat_request_t [PAIR_LANES-1:0] request_push;
+  logic [PAIR_LANES-1:0][NUM_LANES-1:0][SLOT_W-1:0] lane_slot_q;
+  logic [PAIR_LANES-1:0][NUM_LANES-1:0][SLOT_W-1:0] lane_slot;
   logic [$clog2(PENDING_DEPTH+1)-1:0] pending_count;
 
   bat_fifo #(
-      .WIDTH($bits(bat_tag_pending_t)),
+      .WIDTH($bits(pending_t)),
       .DEPTH(PENDING_DEPTH)
   ) u_pending_fifo (
       .clk       (clk),
@@ -358,38 +403,46 @@ module bat_tag
   assign result_ready = assemble ? pending_head.job_mask : '0;
 
   always_comb begin
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      for (int bank = 0; bank < TAG_BANKS; bank++) begin
-        int lane;
-        lane = chan * TAG_BANKS + bank;
-        lane_slot[lane] = pending_head.new_run[lane] ? results[bank].slot[chan] : lane_slot_q[lane];
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        for (int bank = 0; bank < TAG_BANKS; bank++) begin
+          int lane;
+          lane = chan * TAG_BANKS + bank;
+          lane_slot[pair_lane][lane] = pending_head.new_run[pair_lane][lane] ?
+              results[bank].slot[pair_lane*NUM_CHANNELS+chan] : lane_slot_q[pair_lane][lane];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (assemble && pending_head.new_run[lane]) begin
-        lane_slot_q[lane] <= lane_slot[lane];
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (assemble && pending_head.new_run[pair_lane][lane]) begin
+          lane_slot_q[pair_lane][lane] <= lane_slot[pair_lane][lane];
+        end
       end
     end
   end
 
   always_comb begin
-    request_push.epoch = pending_head.head.epoch;
-    request_push.last_of_band = pending_head.head.last_of_band;
-    request_push.empty = pending_head.head.empty;
-    request_push.pix_valid = pending_head.head.pix_valid;
-    request_push.band = pending_head.head.band;
-    request_push.line = pending_head.head.line;
-    request_push.xpair = pending_head.head.xpair;
-    request_push.miss_seq = newest;
-    request_push.release_lane = pending_head.release_lane;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      request_push.lane[lane].valid = pending_head.lane_use[lane];
-      request_push.lane[lane].slot  = lane_slot[lane];
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      request_push[pair_lane].epoch = pending_head.flags[pair_lane].epoch;
+      request_push[pair_lane].last_of_band = pending_head.flags[pair_lane].last_of_band;
+      request_push[pair_lane].empty = pending_head.flags[pair_lane].empty;
+      request_push[pair_lane].pix_valid = pending_head.flags[pair_lane].pix_valid;
+      request_push[pair_lane].band = pending_head.flags[pair_lane].band;
+      request_push[pair_lane].line = pending_head.flags[pair_lane].line;
+      request_push[pair_lane].xpair = pending_head.flags[pair_lane].xpair;
+      request_push[pair_lane].miss_seq = newest;
+      request_push[pair_lane].release_lane = pending_head.release_lane[pair_lane];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        request_push[pair_lane].lane[lane].valid = pending_head.lane_use[pair_lane][lane];
+        request_push[pair_lane].lane[lane].slot  = lane_slot[pair_lane][lane];
+      end
+      request_push[pair_lane].samp = '0;
+      request_push[pair_lane].samp[LANE_PIXELS-1:0] = pending_head.samp[pair_lane];
     end
-    request_push.samp = pending_head.head.samp;
   end
 
   // ===========================================================================
@@ -398,7 +451,8 @@ module bat_tag
   logic queue_empty;
 
   bat_tag_queue #(
-      .REQ_DEPTH(REQ_DEPTH)
+      .REQ_DEPTH  (REQ_DEPTH),
+      .PIX_PER_CLK(PIX_PER_CLK)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),

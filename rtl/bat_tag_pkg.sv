@@ -30,26 +30,17 @@ package bat_tag_pkg;
     logic [TILE_W-1:0] tx;
   } bat_tile_t;
 
-  // Request fields known before the lookups
+  // Request fields known before the lookups, one per pair lane
   typedef struct packed {
-    logic                              epoch;
-    logic                              frame_start;
-    logic                              last_of_band;
-    logic                              empty;
-    logic [1:0]                        pix_valid;
-    logic [BAND_W-1:0]                 band;
-    logic [1:0]                        line;
-    logic [XPAIR_W-1:0]                xpair;
-    bat_samp_t [1:0][NUM_CHANNELS-1:0] samp;
-  } bat_tag_head_t;
-
-  // Mapper output, one request with its lane tiles
-  typedef struct packed {
-    bat_tag_head_t                        head;
-    logic [NUM_LANES-1:0]                 lane_use;
-    bat_tile_t [NUM_LANES-1:0]            lane_tile;
-    logic [TAG_BANKS-1:0][CHAN_PAIRS-1:0] chan_equal;
-  } bat_tag_mapped_t;
+    logic               epoch;
+    logic               frame_start;
+    logic               last_of_band;
+    logic               empty;
+    logic [1:0]         pix_valid;
+    logic [BAND_W-1:0]  band;
+    logic [1:0]         line;
+    logic [XPAIR_W-1:0] xpair;
+  } bat_tag_flags_t;
 
   // One tile lookup and the references that it takes
   typedef struct packed {
@@ -64,15 +55,6 @@ package bat_tag_pkg;
   } bat_tag_job_t;
 
   typedef struct packed {logic [LANE_REFS-1:0][SLOT_W-1:0] slot;} bat_tag_result_t;
-
-  // Request waiting for its bank results
-  typedef struct packed {
-    bat_tag_head_t        head;
-    logic [NUM_LANES-1:0] lane_use;
-    logic [NUM_LANES-1:0] new_run;
-    logic [NUM_LANES-1:0] release_lane;
-    logic [TAG_BANKS-1:0] job_mask;
-  } bat_tag_pending_t;
 
   typedef struct packed {
     bat_tile_t         tile;

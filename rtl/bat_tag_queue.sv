@@ -6,22 +6,86 @@ module bat_tag_queue
   import bat_pkg::*;
   import bat_tag_pkg::*;
 #(
-    parameter int REQ_DEPTH = 1024
+    parameter  int REQ_DEPTH   = 1024,
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             push_valid,
-    output logic                             push_ready,
-    input  bat_request_t                     push_request,
-    input  logic             [   MISS_W-1:0] frontier,
-    output logic                             req_valid,
-    input  logic                             req_ready,
-    output bat_request_t                     request,
-    output bat_tag_release_t [TAG_BANKS-1:0] release_lanes,
-    output logic                             empty
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              push_valid,
+    output logic                              push_ready,
+    // Slot 1 samples are zero with one pixel per clock and are not stored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bat_request_t     [PAIR_LANES-1:0] push_request,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [    MISS_W-1:0] frontier,
+    output logic                              req_valid,
+    input  logic                              req_ready,
+    output bat_request_t     [PAIR_LANES-1:0] request,
+    output bat_tag_release_t [ TAG_BANKS-1:0] release_lanes,
+    output logic                              empty
 );
 
   localparam int QUEUE_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam int LANE_PIXELS = lane_pixels(PIX_PER_CLK);
+  localparam int REFS = NUM_CHANNELS * PAIR_LANES;
+
+  // ===========================================================================
+  // Queue entry, one per group with the fields shared by its lanes once
+  // ===========================================================================
+  typedef struct packed {
+    logic [1:0]                                    pix_valid;
+    logic [XPAIR_W-1:0]                            xpair;
+    logic [NUM_LANES-1:0]                          release_lane;
+    bat_lane_slot_t [NUM_LANES-1:0]                lane;
+    bat_samp_t [LANE_PIXELS-1:0][NUM_CHANNELS-1:0] samp;
+  } lane_entry_t;
+
+  typedef struct packed {
+    logic                         epoch;
+    logic                         last_of_band;
+    logic                         empty;
+    logic [BAND_W-1:0]            band;
+    logic [1:0]                   line;
+    logic [MISS_W-1:0]            miss_seq;
+    lane_entry_t [PAIR_LANES-1:0] lane;
+  } entry_t;
+
+  entry_t push_entry;
+  entry_t head_entry;
+
+  always_comb begin
+    push_entry.epoch = push_request[0].epoch;
+    push_entry.last_of_band = push_request[0].last_of_band;
+    push_entry.empty = push_request[0].empty;
+    push_entry.band = push_request[0].band;
+    push_entry.line = push_request[0].line;
+    push_entry.miss_seq = push_request[0].miss_seq;
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      push_entry.lane[pair_lane].pix_valid = push_request[pair_lane].pix_valid;
+      push_entry.lane[pair_lane].xpair = push_request[pair_lane].xpair;
+      push_entry.lane[pair_lane].release_lane = push_request[pair_lane].release_lane;
+      push_entry.lane[pair_lane].lane = push_request[pair_lane].lane;
+      push_entry.lane[pair_lane].samp = push_request[pair_lane].samp[LANE_PIXELS-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      request[pair_lane].epoch = head_entry.epoch;
+      request[pair_lane].last_of_band = head_entry.last_of_band;
+      request[pair_lane].empty = head_entry.empty;
+      request[pair_lane].pix_valid = head_entry.lane[pair_lane].pix_valid;
+      request[pair_lane].band = head_entry.band;
+      request[pair_lane].line = head_entry.line;
+      request[pair_lane].xpair = head_entry.lane[pair_lane].xpair;
+      request[pair_lane].miss_seq = head_entry.miss_seq;
+      request[pair_lane].release_lane = head_entry.lane[pair_lane].release_lane;
+      request[pair_lane].lane = head_entry.lane[pair_lane].lane;
+      request[pair_lane].samp = '0;
+      request[pair_lane].samp[LANE_PIXELS-1:0] = head_entry.lane[pair_lane].samp;
+    end
+  end
 
   logic head_valid;
   logic passed;
@@ -30,42 +94,43 @@ module bat_tag_queue
   logic [MISS_W-1:0] lead;
 
   bat_fifo #(
-      .WIDTH($bits(bat_request_t)),
+      .WIDTH($bits(entry_t)),
       .DEPTH(REQ_DEPTH)
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(push_valid),
       .push_ready(push_ready),
-      .push_data (push_request),
+      .push_data (push_entry),
       .pop_valid (head_valid),
       .pop_ready (pop),
-      .pop_data  (request),
+      .pop_data  (head_entry),
       .count     (queue_count)
   );
 
   // ===========================================================================
   // Frontier gate, serial number compare
   // ===========================================================================
-  assign lead = frontier - request.miss_seq;
+  assign lead = frontier - head_entry.miss_seq;
   assign passed = !lead[MISS_W-1];
   assign req_valid = head_valid && passed;
   assign pop = req_valid && req_ready;
   assign empty = (queue_count == '0);
 
   // ===========================================================================
-  // Releases of the popped request, one cycle later
+  // Releases of the popped group, one cycle later
   // ===========================================================================
-  logic [TAG_BANKS-1:0][NUM_CHANNELS-1:0] release_valid_q;
-  logic [TAG_BANKS-1:0][NUM_CHANNELS-1:0][SLOT_W-1:0] release_slot_q;
+  logic [TAG_BANKS-1:0][REFS-1:0] release_valid_q;
+  logic [TAG_BANKS-1:0][REFS-1:0][SLOT_W-1:0] release_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= '0;
     end else begin
       for (int bank = 0; bank < TAG_BANKS; bank++) begin
-        for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-          release_valid_q[bank][chan] <= pop && request.release_lane[chan*TAG_BANKS+bank];
+        for (int ref_index = 0; ref_index < REFS; ref_index++) begin
+          release_valid_q[bank][ref_index] <= pop && head_entry.lane[ref_index/NUM_CHANNELS]
+              .release_lane[(ref_index%NUM_CHANNELS)*TAG_BANKS+bank];
         end
       end
     end
@@ -74,8 +139,9 @@ module bat_tag_queue
   always_ff @(posedge clk) begin
     if (pop) begin
       for (int bank = 0; bank < TAG_BANKS; bank++) begin
-        for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-          release_slot_q[bank][chan] <= request.lane[chan*TAG_BANKS+bank].slot;
+        for (int ref_index = 0; ref_index < REFS; ref_index++) begin
+          release_slot_q[bank][ref_index] <= head_entry.lane[ref_index/NUM_CHANNELS]
+              .lane[(ref_index%NUM_CHANNELS)*TAG_BANKS+bank].slot;
         end
       end
     end
@@ -84,8 +150,8 @@ module bat_tag_queue
   always_comb begin
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
       release_lanes[bank] = '0;
-      release_lanes[bank].valid[NUM_CHANNELS-1:0] = release_valid_q[bank];
-      release_lanes[bank].slot[NUM_CHANNELS-1:0] = release_slot_q[bank];
+      release_lanes[bank].valid[REFS-1:0] = release_valid_q[bank];
+      release_lanes[bank].slot[REFS-1:0] = release_slot_q[bank];
     end
   end
 

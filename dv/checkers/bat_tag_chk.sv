@@ -6,20 +6,22 @@ module bat_tag_chk
   import bat_pkg::*;
   import bat_tag_pkg::*;
 #(
-    parameter int CACHE_LINES = 8192,
-    parameter int WINDOW      = 1024
+    parameter  int CACHE_LINES = 8192,
+    parameter  int WINDOW      = 1024,
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        walk_tag_valid,
     input logic                                        tag_walk_ready,
-    input bat_pair_t                                   walk_tag_pair,
+    input bat_pair_t    [ PAIR_LANES-1:0]              walk_tag_pair,
     input logic                                        tag_axi_miss_valid,
     input logic                                        axi_tag_miss_ready,
     input bat_miss_t                                   tag_axi_miss,
     input logic                                        tag_filter_req_valid,
     input logic                                        filter_tag_req_ready,
-    input bat_request_t                                tag_filter_req,
+    input bat_request_t [ PAIR_LANES-1:0]              tag_filter_req,
     input logic                                        frame_accept,
     input logic                                        drained,
     input logic                                        unit_idle,
@@ -31,6 +33,9 @@ module bat_tag_chk
 
   localparam int LINE_W = $clog2(CACHE_LINES);
 
+  typedef bat_request_t [PAIR_LANES-1:0] group_t;
+  typedef logic [PAIR_LANES-1:0][NUM_LANES-1:0] group_lanes_t;
+
   logic counts_zero_q;
 
   // Properties read the ports directly, as the simulator does not always
@@ -41,17 +46,50 @@ module bat_tag_chk
     return !lead[MISS_W-1];
   endfunction
 
-  function automatic logic [NUM_LANES-1:0] lanes_used(bat_request_t request);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lanes_used[lane] = request.lane[lane].valid;
+  function automatic group_lanes_t lanes_used(group_t group);
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lanes_used[pair_lane][lane] = group[pair_lane].lane[lane].valid;
+      end
     end
   endfunction
 
-  function automatic logic [NUM_LANES-1:0] lanes_unfilled(bat_request_t request,
-                                                          logic [CACHE_LINES-1:0] pending);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lanes_unfilled[lane] = request.lane[lane].valid
-          && pending[request.lane[lane].slot[LINE_W-1:0]];
+  function automatic group_lanes_t lanes_released(group_t group);
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      lanes_released[pair_lane] = group[pair_lane].release_lane;
+    end
+  endfunction
+
+  function automatic group_lanes_t lanes_unfilled(group_t group, logic [CACHE_LINES-1:0] pending);
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lanes_unfilled[pair_lane][lane] = group[pair_lane].lane[lane].valid
+            && pending[group[pair_lane].lane[lane].slot[LINE_W-1:0]];
+      end
+    end
+  endfunction
+
+  // Lanes of a group differ only in pix_valid, xpair, slots and samples
+  function automatic logic group_differs(group_t group);
+    group_differs = 1'b0;
+    for (int pair_lane = 1; pair_lane < PAIR_LANES; pair_lane++) begin
+      if ({group[pair_lane].epoch, group[pair_lane].last_of_band, group[pair_lane].empty,
+           group[pair_lane].band, group[pair_lane].line, group[pair_lane].miss_seq}
+          != {group[0].epoch, group[0].last_of_band, group[0].empty, group[0].band,
+              group[0].line, group[0].miss_seq}) begin
+        group_differs = 1'b1;
+      end
+    end
+  endfunction
+
+  // One pixel per clock keeps slot 1 empty
+  function automatic logic slot_one_used(group_t group);
+    slot_one_used = 1'b0;
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      if (PIX_PER_CLK == 1 && (group[pair_lane].samp[1] != '0
+          || group[pair_lane].pix_valid == 2'b11)) begin
+        slot_one_used = 1'b1;
+      end
     end
   endfunction
 
@@ -109,7 +147,7 @@ module bat_tag_chk
   // ===========================================================================
   a_request_after_frontier :
   assert property (@(posedge clk) disable iff (!rst_n) tag_filter_req_valid |-> frontier_passed(
-      frontier, tag_filter_req.miss_seq
+      frontier, tag_filter_req[0].miss_seq
   ));
 
   // A popped request finds every line it names filled
@@ -126,22 +164,35 @@ module bat_tag_chk
   // Lane runs
   // ===========================================================================
   a_release_used_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tag_filter_req_valid |-> (tag_filter_req.release_lane & ~lanes_used(
+  assert property (@(posedge clk) disable iff (!rst_n) tag_filter_req_valid |-> (lanes_released(
+      tag_filter_req
+  ) & ~lanes_used(
       tag_filter_req
   )) == '0);
 
   a_band_end_releases_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tag_filter_req_valid && tag_filter_req.last_of_band |-> tag_filter_req.release_lane == lanes_used(
+    tag_filter_req_valid && tag_filter_req[0].last_of_band |-> lanes_released(
+      tag_filter_req
+  ) == lanes_used(
       tag_filter_req
   ));
 
   a_empty_has_no_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tag_filter_req_valid && tag_filter_req.empty |-> lanes_used(
+    tag_filter_req_valid && tag_filter_req[0].empty |-> lanes_used(
       tag_filter_req
   ) == '0);
+
+  a_group_shares_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_filter_req_valid |-> !group_differs(
+      tag_filter_req
+  ));
+
+  a_single_pixel_in_slot_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_filter_req_valid |-> !slot_one_used(
+      tag_filter_req
+  ));
 
   a_frame_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) frame_accept |-> drained);
@@ -160,7 +211,8 @@ endmodule
 
 bind bat_tag bat_tag_chk #(
     .CACHE_LINES(CACHE_LINES),
-    .WINDOW     (WINDOW)
+    .WINDOW     (WINDOW),
+    .PIX_PER_CLK(PIX_PER_CLK)
 ) u_bat_tag_chk (
     .clk(clk),
     .rst_n(rst_n),

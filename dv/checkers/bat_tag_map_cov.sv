@@ -4,15 +4,21 @@
 
 module bat_tag_map_cov
   import bat_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic      [TEXEL_W-1:0] buf_width,
-    input logic      [TEXEL_W-1:0] buf_height,
-    input logic                    pair_valid_s1,
-    input bat_pair_t               pair_s1,
-    input logic                    step_stall
+#(
+    parameter  int PIX_PER_CLK = 2,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic      [   TEXEL_W-1:0] buf_width,
+    input logic      [   TEXEL_W-1:0] buf_height,
+    input logic                       pair_valid_s1,
+    input bat_pair_t [PAIR_LANES-1:0] pair_s1,
+    input logic      [PAIR_LANES-1:0] split_s2,
+    input logic                       step_stall
 );
+
+  typedef bat_pair_t [PAIR_LANES-1:0] group_t;
 
   typedef logic signed [TEXEL_W:0] edge_t;
 
@@ -58,17 +64,22 @@ module bat_tag_map_cov
     return (delta > edge_t'(2)) || (delta < edge_t'(-2));
   endfunction
 
-  function automatic logic any_sample(bat_pair_t pair, int kind, logic [TEXEL_W-1:0] width,
+  function automatic logic any_sample(group_t group, int kind, logic [TEXEL_W-1:0] width,
                                       logic [TEXEL_W-1:0] height);
     logic found;
     found = 1'b0;
-    for (int pix = 0; pix < 2; pix++) begin
+    for (int index = 0; index < 2 * PAIR_LANES; index++) begin
       for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        bat_pair_t pair;
         bat_chan_coord_t coord;
         logic used;
         logic meets;
+        int pix;
+        pair = group[index/2];
+        pix = index % 2;
         coord = pair.pix[pix].chan[chan];
-        used  = pair.pix_valid[pix] && !pair.empty && !coord.invalid;
+        used = ((PIX_PER_CLK == 1) ? (pix == 0 && pair.pix_valid != '0) : pair.pix_valid[pix])
+            && !pair.empty && !coord.invalid;
         case (kind)
           U_ON_TILE_EDGE: meets = on_tile_edge(coord.u);
           V_ON_TILE_EDGE: meets = on_tile_edge(coord.v);
@@ -91,14 +102,16 @@ module bat_tag_map_cov
     return found;
   endfunction
 
-  function automatic logic wide_pair(bat_pair_t pair);
+  function automatic logic wide_pair(group_t group);
     logic found;
     found = 1'b0;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+    for (int index = 0; index < PAIR_LANES * NUM_CHANNELS; index++) begin
+      bat_pair_t pair;
       bat_chan_coord_t first;
       bat_chan_coord_t second;
-      first  = pair.pix[0].chan[chan];
-      second = pair.pix[1].chan[chan];
+      pair   = group[index/NUM_CHANNELS];
+      first  = pair.pix[0].chan[index%NUM_CHANNELS];
+      second = pair.pix[1].chan[index%NUM_CHANNELS];
       if ((pair.pix_valid == 2'b11) && !pair.empty && !first.invalid && !second.invalid
           && (wide_step(
               first.u, second.u
@@ -114,11 +127,22 @@ module bat_tag_map_cov
   // ===========================================================================
   // Steps over two texels
   // ===========================================================================
-  c_step_over_two_texels :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_valid_s1 && wide_pair(pair_s1));
+  // One pixel per clock never splits
+  if (PIX_PER_CLK > 1) begin : g_steps
+    c_step_over_two_texels :
+    cover property (@(posedge clk) disable iff (!rst_n) pair_valid_s1 && wide_pair(pair_s1));
 
-  c_pair_split :
-  cover property (@(posedge clk) disable iff (!rst_n) step_stall);
+    c_pair_split :
+    cover property (@(posedge clk) disable iff (!rst_n) step_stall);
+  end
+
+  if (PAIR_LANES > 1) begin : g_lane_splits
+    c_split_one_lane :
+    cover property (@(posedge clk) disable iff (!rst_n) step_stall && (split_s2 != '1));
+
+    c_split_every_lane :
+    cover property (@(posedge clk) disable iff (!rst_n) step_stall && (split_s2 == '1));
+  end
 
   // ===========================================================================
   // Tile edges
@@ -173,4 +197,4 @@ module bat_tag_map_cov
 
 endmodule
 
-bind bat_tag_map bat_tag_map_cov u_bat_tag_map_cov (.*);
+bind bat_tag_map bat_tag_map_cov #(.PIX_PER_CLK(PIX_PER_CLK)) u_bat_tag_map_cov (.*);

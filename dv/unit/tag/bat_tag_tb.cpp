@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <array>
 #include <deque>
 #include <map>
 #include <memory>
@@ -28,6 +29,15 @@ constexpr int kChannels = 3;
 constexpr int kBanks = 4;
 constexpr int kLanes = kChannels * kBanks;
 
+// Pixel rate of the build, given by -DBAT_PIX_PER_CLK
+#ifndef BAT_PIX_PER_CLK
+#define BAT_PIX_PER_CLK 2
+#endif
+constexpr int kPixPerClk = BAT_PIX_PER_CLK;
+static_assert(kPixPerClk == 1 || kPixPerClk == 2 || kPixPerClk == 4, "PIX_PER_CLK 1, 2 or 4");
+constexpr int kPairLanes = kPixPerClk > 2 ? 2 : 1;
+constexpr bool kOnePixel = kPixPerClk == 1;
+
 constexpr int kCoordW = 24;
 constexpr int kChanCoordW = 58;  // v, u, fade, invalid
 constexpr int kPixCoordW = kChannels * kChanCoordW;
@@ -38,6 +48,7 @@ constexpr int kPairPixValid = kPairBand + 10;
 constexpr int kPairEmpty = kPairPixValid + 2;
 constexpr int kPairLast = kPairEmpty + 1;
 constexpr int kPairFrameStart = kPairLast + 1;
+constexpr int kPairW = kPairFrameStart + 2;  // epoch last
 
 constexpr int kSampW = 38;  // outside, frac_y, frac_x, y_low, x_low, fade, invalid
 constexpr int kLaneW = 14;
@@ -50,6 +61,7 @@ constexpr int kReqBand = kReqLine + 2;
 constexpr int kReqPixValid = kReqBand + 10;
 constexpr int kReqEmpty = kReqPixValid + 2;
 constexpr int kReqLast = kReqEmpty + 1;
+constexpr int kReqW = kReqLast + 2;  // epoch last
 
 constexpr int kFormatRgba16f = 3;
 
@@ -146,6 +158,8 @@ struct Settings {
   bool same_set = false;  // misses of one set of the 256-line cache in a row
   bool chroma_rows = false;  // channels trail each other by whole bands in one set
   bool group_drain = false;  // a new tile group waits for the unit to drain
+  double partial_rate = 0.01;  // groups with a lane short of pixels, four per clock
+  double max_wait_share = 0.0;  // throughput limit, 0 for none
 };
 
 // =============================================================================
@@ -304,11 +318,10 @@ struct Pair {
   bool drain_before = false;  // testbench only, waits for the unit to drain
 };
 
-Bits pair_bits(const Pair& pair) {
-  Bits bits(377);
+void put_pair(Bits& bits, int base, const Pair& pair) {
   for (int pix = 0; pix < 2; ++pix) {
     for (int chan = 0; chan < kChannels; ++chan) {
-      int lsb = pix * kPixCoordW + chan * kChanCoordW;
+      int lsb = base + pix * kPixCoordW + chan * kChanCoordW;
       const ChanCoord& coord = pair.pix[pix][chan];
       bits.put(lsb, kCoordW, uint32_t(coord.v));
       bits.put(lsb + 24, kCoordW, uint32_t(coord.u));
@@ -316,14 +329,33 @@ Bits pair_bits(const Pair& pair) {
       bits.put(lsb + 57, 1, coord.invalid);
     }
   }
-  bits.put(kPairXpair, 12, pair.xpair);
-  bits.put(kPairLine, 2, pair.line);
-  bits.put(kPairBand, 10, pair.band);
-  bits.put(kPairPixValid, 2, pair.pix_valid);
-  bits.put(kPairEmpty, 1, pair.empty);
-  bits.put(kPairLast, 1, pair.last_of_band);
-  bits.put(kPairFrameStart, 1, pair.frame_start);
+  bits.put(base + kPairXpair, 12, pair.xpair);
+  bits.put(base + kPairLine, 2, pair.line);
+  bits.put(base + kPairBand, 10, pair.band);
+  bits.put(base + kPairPixValid, 2, pair.pix_valid);
+  bits.put(base + kPairEmpty, 1, pair.empty);
+  bits.put(base + kPairLast, 1, pair.last_of_band);
+  bits.put(base + kPairFrameStart, 1, pair.frame_start);
+}
+
+// The pair lanes of one clock, lane 0 first
+using Group = std::array<Pair, kPairLanes>;
+
+Bits group_bits(const Group& group) {
+  Bits bits(kPairLanes * kPairW);
+  for (int lane = 0; lane < kPairLanes; ++lane) put_pair(bits, lane * kPairW, group[lane]);
   return bits;
+}
+
+// One pixel per clock: the pixel of pair position pix moves to slot 0
+Pair single_pixel(const Pair& pair, int pix) {
+  Pair single = pair;
+  single.pix_valid = 1u << pix;
+  for (int chan = 0; chan < kChannels; ++chan) {
+    single.pix[0][chan] = pair.pix[pix][chan];
+    single.pix[1][chan] = ChanCoord{false, 0, 0, 0};
+  }
+  return single;
 }
 
 struct TileKey {
@@ -357,15 +389,18 @@ struct Expected {
   TileKey lane_tile[kLanes];
 };
 
+// One request of every pair lane, popped together
+using ExpectedGroup = std::array<Expected, kPairLanes>;
+
 // Footprints and lanes of one request, written from the tile classes of the
 // interface specification
 bool build_lanes(Expected& expected, const Buffer& buffer) {
   bool clash = false;
-  for (int pix = 0; pix < 2; ++pix) {
+  for (int pix = 0; pix < (kOnePixel ? 1 : 2); ++pix) {
     for (int chan = 0; chan < kChannels; ++chan) {
       const ChanCoord& coord = expected.pair.pix[pix][chan];
-      bool valid = ((expected.pair.pix_valid >> pix) & 1) && !expected.pair.empty &&
-                   !coord.invalid;
+      bool used = kOnePixel ? expected.pair.pix_valid != 0 : ((expected.pair.pix_valid >> pix) & 1);
+      bool valid = used && !expected.pair.empty && !coord.invalid;
       bat_footprint(coord.u, coord.v, buffer.width, buffer.height, valid ? 1 : 0,
                     &expected.foot[pix][chan]);
       if (!((expected.pix_mask >> pix) & 1)) continue;
@@ -386,7 +421,7 @@ bool build_lanes(Expected& expected, const Buffer& buffer) {
 }
 
 bool pair_splits(const Pair& pair, const Buffer& buffer) {
-  if (pair.empty || pair.pix_valid != 3) return false;
+  if (kOnePixel || pair.empty || pair.pix_valid != 3) return false;
   bool split = false;
   for (int chan = 0; chan < kChannels; ++chan) {
     if (pair.pix[0][chan].invalid || pair.pix[1][chan].invalid) continue;
@@ -434,32 +469,35 @@ class Walker {
     }
   }
 
-  // Next pair of the frame, refilling one band at a time
-  bool next(Pair& pair) {
+  // Next group of the frame, refilling one band at a time
+  bool next(Group& group) {
     if (pending_.empty()) {
       if (band_ >= uint32_t(settings_.bands)) return false;
       fill_band();
     }
-    pair = pending_.front();
+    group = pending_.front();
     pending_.pop_front();
     return true;
   }
 
-  // Stops the band and leaves the empty marker as its last pair
+  // Stops the band and leaves the empty marker as its last group
   void abandon() {
-    if (pending_.empty() || pending_.front().frame_start) return;
-    uint32_t band = pending_.front().band;
+    if (pending_.empty() || pending_.front()[0].frame_start) return;
+    uint32_t band = pending_.front()[0].band;
     pending_.clear();
-    Pair marker;
-    marker.empty = true;
-    marker.last_of_band = true;
-    marker.pix_valid = 0;
-    marker.band = band;
+    Group marker;
+    for (int lane = 0; lane < kPairLanes; ++lane) {
+      marker[lane].empty = true;
+      marker[lane].last_of_band = true;
+      marker[lane].pix_valid = 0;
+      marker[lane].band = band;
+      marker[lane].xpair = uint32_t(lane);
+    }
     pending_.push_back(marker);
     band_ += 1;
   }
 
-  bool mid_band() const { return !pending_.empty() && !pending_.front().last_of_band; }
+  bool mid_band() const { return !pending_.empty() && !pending_.front()[0].last_of_band; }
 
  private:
   void fill_chroma_band() {
@@ -481,12 +519,21 @@ class Walker {
             coord.fade = uint32_t(between(0, 256));
           }
         }
-        pending_.push_back(pair);
+        Group single;
+        single[0] = pair;
+        pending_.push_back(single);
         index += 1;
       }
     }
-    pending_.back().last_of_band = true;
-    if (first_) pending_.front().frame_start = true;
+    close_band();
+  }
+
+  // Flags of the band's first and last group go on every lane
+  void close_band() {
+    for (Pair& pair : pending_.back()) pair.last_of_band = true;
+    if (first_) {
+      for (Pair& pair : pending_.front()) pair.frame_start = true;
+    }
     first_ = false;
     band_ += 1;
   }
@@ -497,65 +544,93 @@ class Walker {
       return;
     }
     int blocks = settings_.width / 16;
-    std::vector<bool> block_invalid(size_t(blocks) * kChannels);
-    for (auto&& flag : block_invalid) flag = chance(settings_.invalid_rate);
+    block_invalid_.assign(size_t(blocks) * kChannels, false);
+    for (auto&& flag : block_invalid_) flag = chance(settings_.invalid_rate);
     for (int block = 0; block < blocks; ++block) {
-      for (uint32_t line = 0; line < 4; ++line) {
-        for (uint32_t offset = 0; offset < 8; ++offset) {
-          Pair pair;
-          pair.band = band_;
-          pair.line = line;
-          pair.xpair = uint32_t(block * 8) + offset;
-          pair.pix_valid = 3;
-          for (int pix = 0; pix < 2; ++pix) {
-            double x = double(block * 16 + offset * 2 + pix);
-            double y = double(band_ * 4 + line);
-            for (int chan = 0; chan < kChannels; ++chan) {
-              double u = map_.origin_x + map_.step_xx * x + map_.step_xy * y +
-                         map_.chroma_x[chan];
-              double v = map_.origin_y + map_.step_yx * x + map_.step_yy * y +
-                         map_.chroma_y[chan];
-              if (settings_.scatter) {
-                if (pix == 0) {
-                  scatter_u_[chan] = uniform(-2.0, double(buffer_.width) + 2.0);
-                  scatter_v_[chan] = uniform(-2.0, double(buffer_.height) + 2.0);
-                }
-                u = scatter_u_[chan] + 1.5 * pix;
-                v = scatter_v_[chan];
-              }
-              if (settings_.same_set) {
-                // Tiles (1 + 32 c, 1 + 8 k) share class 3 and set 4 of the
-                // 256-line build, and 24 of them thrash its eight ways
-                u = 5.0 + 128.0 * chan + 0.3 * pix;
-                v = double(1 + 8 * (pair.xpair % 8)) * 4.0 + 1.2;
-              }
-              if (settings_.alternate) {
-                // Tiles (1, 1) and (5, 1) are both of class 3
-                u = ((offset & 1) ? 21.0 : 5.0) + 0.3 * pix;
-                v = 5.2;
-              }
-              ChanCoord& coord = pair.pix[pix][chan];
-              coord.u = int32_t(std::floor(u * 256.0));
-              coord.v = int32_t(std::floor(v * 256.0));
-              if (chance(0.05)) coord.u &= ~255;
-              if (chance(0.05)) coord.v &= ~255;
-              if (chance(0.002)) {
-                // Anywhere in the coordinate range
-                coord.u = int32_t(between(-(1 << 23), (1 << 23) - 1));
-                coord.v = int32_t(between(-(1 << 23), (1 << 23) - 1));
-              }
-              coord.fade = uint32_t(between(0, 256));
-              coord.invalid = block_invalid[size_t(block) * kChannels + chan];
+      if (kPixPerClk == 2) {
+        for (uint32_t line = 0; line < 4; ++line) {
+          for (uint32_t offset = 0; offset < 8; ++offset) {
+            Group group;
+            group[0] = make_pair(block, line, uint32_t(block * 8) + offset);
+            pending_.push_back(group);
+          }
+        }
+        continue;
+      }
+
+      // Down each group column over the four lines, then right
+      for (uint32_t column = 0; column < 16 / uint32_t(kPixPerClk); ++column) {
+        for (uint32_t line = 0; line < 4; ++line) {
+          Group group;
+          if (kOnePixel) {
+            Pair pair = make_pair(block, line, uint32_t(block * 8) + column / 2);
+            group[0] = single_pixel(pair, int(column & 1));
+          } else {
+            for (int lane = 0; lane < kPairLanes; ++lane) {
+              group[lane] = make_pair(block, line, uint32_t(block * 8) + 2 * column + uint32_t(lane));
+            }
+            // A lane without its odd pixel or without any pixel now and then
+            if (chance(settings_.partial_rate)) {
+              int lane = int(between(0, kPairLanes - 1));
+              group[lane].pix_valid = uint32_t(between(0, 2));
             }
           }
-          pending_.push_back(pair);
+          pending_.push_back(group);
         }
       }
     }
-    pending_.back().last_of_band = true;
-    if (first_) pending_.front().frame_start = true;
-    first_ = false;
-    band_ += 1;
+    close_band();
+  }
+
+  // One pixel pair of the frame mapping
+  Pair make_pair(int block, uint32_t line, uint32_t xpair) {
+    Pair pair;
+    pair.band = band_;
+    pair.line = line;
+    pair.xpair = xpair;
+    pair.pix_valid = 3;
+    for (int pix = 0; pix < 2; ++pix) {
+      double x = double(xpair * 2 + uint32_t(pix));
+      double y = double(band_ * 4 + line);
+      for (int chan = 0; chan < kChannels; ++chan) {
+        double u = map_.origin_x + map_.step_xx * x + map_.step_xy * y +
+                   map_.chroma_x[chan];
+        double v = map_.origin_y + map_.step_yx * x + map_.step_yy * y +
+                   map_.chroma_y[chan];
+        if (settings_.scatter) {
+          if (pix == 0) {
+            scatter_u_[chan] = uniform(-2.0, double(buffer_.width) + 2.0);
+            scatter_v_[chan] = uniform(-2.0, double(buffer_.height) + 2.0);
+          }
+          u = scatter_u_[chan] + 1.5 * pix;
+          v = scatter_v_[chan];
+        }
+        if (settings_.same_set) {
+          // Tiles (1 + 32 c, 1 + 8 k) share class 3 and set 4 of the
+          // 256-line build, and 24 of them thrash its eight ways
+          u = 5.0 + 128.0 * chan + 0.3 * pix;
+          v = double(1 + 8 * (pair.xpair % 8)) * 4.0 + 1.2;
+        }
+        if (settings_.alternate) {
+          // Tiles (1, 1) and (5, 1) are both of class 3
+          u = ((xpair & 1) ? 21.0 : 5.0) + 0.3 * pix;
+          v = 5.2;
+        }
+        ChanCoord& coord = pair.pix[pix][chan];
+        coord.u = int32_t(std::floor(u * 256.0));
+        coord.v = int32_t(std::floor(v * 256.0));
+        if (chance(0.05)) coord.u &= ~255;
+        if (chance(0.05)) coord.v &= ~255;
+        if (chance(0.002)) {
+          // Anywhere in the coordinate range
+          coord.u = int32_t(between(-(1 << 23), (1 << 23) - 1));
+          coord.v = int32_t(between(-(1 << 23), (1 << 23) - 1));
+        }
+        coord.fade = uint32_t(between(0, 256));
+        coord.invalid = block_invalid_[size_t(block) * kChannels + chan];
+      }
+    }
+    return pair;
   }
 
   const Settings& settings_;
@@ -563,7 +638,8 @@ class Walker {
   Mapping map_;
   uint32_t band_ = 0;
   bool first_ = true;
-  std::deque<Pair> pending_;
+  std::deque<Group> pending_;
+  std::vector<bool> block_invalid_;
   double scatter_u_[kChannels] = {};
   double scatter_v_[kChannels] = {};
 };
@@ -656,6 +732,8 @@ int main(int argc, char** argv) {
     settings.buffer_change_rate = 0.0;
     settings.width = 512;
     settings.large_buffer = true;
+    settings.partial_rate = 0.0;
+    settings.max_wait_share = 0.01;
   } else if (test == "same_set") {
     settings.same_set = true;
     settings.large_buffer = true;
@@ -685,13 +763,13 @@ int main(int argc, char** argv) {
   }
 
   Walker walker(settings);
-  std::deque<Expected> expected;
+  std::deque<ExpectedGroup> expected;
   std::deque<Outstanding> memory;
   std::map<uint32_t, SlotState> slots;
   std::map<TileKey, std::set<uint32_t>> valid_tiles;
   std::set<int64_t> seen_seq;
-  uint32_t lane_slot[kLanes] = {};
-  bool lane_open[kLanes] = {};
+  uint32_t lane_slot[kPairLanes][kLanes] = {};
+  bool lane_open[kPairLanes][kLanes] = {};
 
   Buffer current = make_buffer(0, settings.large_buffer);
   int next_buffer_id = 1;
@@ -702,6 +780,8 @@ int main(int argc, char** argv) {
   uint64_t misses_seen = 0;
   uint64_t splits_expected = 0;
   uint64_t step_stalls_seen = 0;
+  uint64_t frame_waits = 0;  // group offered and refused, by its kind
+  uint64_t group_waits = 0;
   uint64_t resets_done = 0;
   uint64_t error_fills = 0;
   uint64_t frames = 0;
@@ -713,7 +793,7 @@ int main(int argc, char** argv) {
   uint64_t last_pair_cycle = 0;
 
   bool have_pair = false;
-  Pair pair;
+  Group group;
   bool walker_done = false;
   int frame_delay = 0;
   bool change_pulse = false;
@@ -741,7 +821,9 @@ int main(int argc, char** argv) {
     valid_tiles.clear();
     seen_seq.clear();
     max_seq = 0;
-    for (int lane = 0; lane < kLanes; ++lane) lane_open[lane] = false;
+    for (auto& pair_lane : lane_open) {
+      for (bool& open : pair_lane) open = false;
+    }
     have_pair = false;
   };
 
@@ -790,7 +872,7 @@ int main(int argc, char** argv) {
           walker.abandon();
           abandons += 1;
         }
-        if (walker.next(pair)) {
+        if (walker.next(group)) {
           have_pair = true;
         } else if (pairs_sent >= settings.pairs) {
           walker_done = true;
@@ -803,10 +885,10 @@ int main(int argc, char** argv) {
     // A tile group waits until the previous one has left and its fills are
     // back. The unit keeps the request of the group's last pair until the next
     // pair closes its runs, so that one stays.
-    bool group_hold = settings.group_drain && have_pair && pair.drain_before &&
+    bool group_hold = settings.group_drain && have_pair && group[0].drain_before &&
                       (expected.size() > 1 || !memory.empty());
     top->walk_tag_valid = have_pair && !group_hold;
-    if (have_pair) to_port(top->walk_tag_pair, pair_bits(pair));
+    if (have_pair) to_port(top->walk_tag_pair, group_bits(group));
 
     top->regs_tag_buf_changed = change_pulse;
     to_port(top->regs_tag_buf, buffer_bits(current));
@@ -848,11 +930,18 @@ int main(int argc, char** argv) {
     bool miss_taken = !in_reset && top->tag_axi_miss_valid && top->axi_tag_miss_ready;
     bool popped = !in_reset && top->tag_filter_req_valid && top->filter_tag_req_ready;
     Bits miss_bits = from_port(top->tag_axi_miss, 70);
-    Bits req_bits = from_port(top->tag_filter_req, 452);
+    Bits req_bits = from_port(top->tag_filter_req, kPairLanes * kReqW);
     if (!in_reset && bool(top->tag_regs_tag_stall) != (top->walk_tag_valid && !top->tag_walk_ready)) {
       fail("tag stall event differs from an offered pair not taken");
     }
     if (!in_reset && top->tag_regs_step_stall) step_stalls_seen += 1;
+    if (!in_reset && top->walk_tag_valid && !top->tag_walk_ready) {
+      if (group[0].frame_start) {
+        frame_waits += 1;
+      } else {
+        group_waits += 1;
+      }
+    }
 
     top->clk = 1;
     top->eval();
@@ -870,81 +959,93 @@ int main(int argc, char** argv) {
       if (expected.empty()) {
         fail("request popped with none expected");
       } else {
-        Expected head = expected.front();
+        ExpectedGroup head_group = expected.front();
         expected.pop_front();
         bool has_next = !expected.empty();
-        if (!head.last_of_band && !has_next) {
+        if (!head_group[0].last_of_band && !has_next) {
           fail("request left before its successor was mapped");
         }
-        const Expected* next = has_next ? &expected.front() : nullptr;
+        for (int pair_lane = 0; pair_lane < kPairLanes; ++pair_lane) {
+          const Expected& head = head_group[pair_lane];
+          const Expected* next = has_next ? &expected.front()[pair_lane] : nullptr;
+          int base = pair_lane * kReqW;
+          bool* open = lane_open[pair_lane];
+          uint32_t* open_slot = lane_slot[pair_lane];
 
-        auto field = [&](int lsb, int width) { return req_bits.get(lsb, width); };
-        uint32_t pix_valid = head.pair.pix_valid & head.pix_mask;
-        if (field(kReqPixValid, 2) != pix_valid) fail("request pix_valid");
-        if (field(kReqLast, 1) != head.last_of_band) fail("request last_of_band");
-        if (field(kReqEmpty, 1) != head.pair.empty) fail("request empty");
-        if (field(kReqBand, 10) != head.pair.band) fail("request band");
-        if (field(kReqLine, 2) != head.pair.line) fail("request line");
-        if (field(kReqXpair, 12) != head.pair.xpair) fail("request xpair");
+          auto field = [&](int lsb, int width) { return req_bits.get(base + lsb, width); };
+          uint32_t pix_valid = head.pair.pix_valid & head.pix_mask;
+          if (field(kReqPixValid, 2) != pix_valid) fail("request pix_valid");
+          if (field(kReqLast, 1) != head.last_of_band) fail("request last_of_band");
+          if (field(kReqEmpty, 1) != head.pair.empty) fail("request empty");
+          if (field(kReqBand, 10) != head.pair.band) fail("request band");
+          if (field(kReqLine, 2) != head.pair.line) fail("request line");
+          if (field(kReqXpair, 12) != head.pair.xpair) fail("request xpair");
 
-        // Sample fields of each pixel the request carries
-        for (int pix = 0; pix < 2; ++pix) {
-          if (!((pix_valid >> pix) & 1)) continue;
-          for (int chan = 0; chan < kChannels; ++chan) {
-            int lsb = (pix * kChannels + chan) * kSampW;
-            const bat_footprint_t& foot = head.foot[pix][chan];
-            const ChanCoord& coord = head.pair.pix[pix][chan];
-            if (field(lsb, 4) != foot.outside) {
-              fail("sample outside bits " + std::to_string(field(lsb, 4)) + " expected " +
-                   std::to_string(foot.outside) + " x0 " + std::to_string(foot.x0) + " y0 " +
-                   std::to_string(foot.y0) + " pix " + std::to_string(pix) + " chan " +
-                   std::to_string(chan));
+          // Sample fields of each pixel the request carries
+          for (int pix = 0; pix < 2; ++pix) {
+            bool carried = kOnePixel ? (pix == 0 && pix_valid != 0) : ((pix_valid >> pix) & 1);
+            if (kOnePixel && pix == 1) {
+              for (int chan = 0; chan < kChannels; ++chan) {
+                if (field((kChannels + chan) * kSampW, kSampW) != 0) fail("slot 1 sample built");
+              }
             }
-            if (field(lsb + 4, 8) != foot.fy) fail("sample frac_y");
-            if (field(lsb + 12, 8) != foot.fx) fail("sample frac_x");
-            if (field(lsb + 20, 4) != (uint32_t(foot.y0) & 15)) fail("sample y_low");
-            if (field(lsb + 24, 4) != (uint32_t(foot.x0) & 15)) fail("sample x_low");
-            if (field(lsb + 28, 9) != coord.fade) fail("sample fade");
-            if (field(lsb + 37, 1) != coord.invalid) fail("sample invalid");
-          }
-        }
-
-        // Lanes, slots, runs and releases
-        for (int lane = 0; lane < kLanes; ++lane) {
-          bool valid = field(kReqLane + lane * kLaneW + 13, 1);
-          uint32_t slot = uint32_t(field(kReqLane + lane * kLaneW, 13));
-          bool release = field(kReqRelease + lane, 1);
-          if (valid != head.lane_use[lane]) {
-            fail("lane " + std::to_string(lane) + " use differs");
-            continue;
-          }
-          bool same_next = next && !head.last_of_band && !next->frame_start &&
-                           next->lane_use[lane] && next->lane_tile[lane] == head.lane_tile[lane];
-          bool expect_release = head.lane_use[lane] && !same_next;
-          if (release != expect_release) fail("lane " + std::to_string(lane) + " release differs");
-          if (!valid) continue;
-
-          SlotState& state = slots[slot];
-          if (!state.allocated || !(state.tile == head.lane_tile[lane])) {
-            fail("lane " + std::to_string(lane) + " slot " + std::to_string(slot) + " holds " +
-                 (state.allocated ? tile_name(state.tile) : std::string("nothing")) +
-                 ", request needs " + tile_name(head.lane_tile[lane]));
-          }
-          if (state.pending) fail("request popped before its line was filled");
-          if (lane_open[lane]) {
-            if (slot != lane_slot[lane]) fail("slot changed inside a lane run");
-          } else {
-            state.refs += 1;
-            // A lookup after the error completed must not hit the line
-            if (state.error_done && state.error_cycle + 2 < head.accept_cycle) {
-              fail("lookup hit a line whose fill failed");
+            if (!carried) continue;
+            for (int chan = 0; chan < kChannels; ++chan) {
+              int lsb = (pix * kChannels + chan) * kSampW;
+              const bat_footprint_t& foot = head.foot[pix][chan];
+              const ChanCoord& coord = head.pair.pix[pix][chan];
+              if (field(lsb, 4) != foot.outside) {
+                fail("sample outside bits " + std::to_string(field(lsb, 4)) + " expected " +
+                     std::to_string(foot.outside) + " x0 " + std::to_string(foot.x0) + " y0 " +
+                     std::to_string(foot.y0) + " pix " + std::to_string(pix) + " chan " +
+                     std::to_string(chan));
+              }
+              if (field(lsb + 4, 8) != foot.fy) fail("sample frac_y");
+              if (field(lsb + 12, 8) != foot.fx) fail("sample frac_x");
+              if (field(lsb + 20, 4) != (uint32_t(foot.y0) & 15)) fail("sample y_low");
+              if (field(lsb + 24, 4) != (uint32_t(foot.x0) & 15)) fail("sample x_low");
+              if (field(lsb + 28, 9) != coord.fade) fail("sample fade");
+              if (field(lsb + 37, 1) != coord.invalid) fail("sample invalid");
             }
           }
-          lane_slot[lane] = slot;
-          lane_open[lane] = !expect_release;
-          if (expect_release) {
-            state.refs -= 1;
-            if (state.refs < 0) fail("reference count below zero");
+
+          // Lanes, slots, runs and releases
+          for (int lane = 0; lane < kLanes; ++lane) {
+            bool valid = field(kReqLane + lane * kLaneW + 13, 1);
+            uint32_t slot = uint32_t(field(kReqLane + lane * kLaneW, 13));
+            bool release = field(kReqRelease + lane, 1);
+            if (valid != head.lane_use[lane]) {
+              fail("lane " + std::to_string(lane) + " use differs");
+              continue;
+            }
+            bool same_next = next && !head.last_of_band && !next->frame_start &&
+                             next->lane_use[lane] && next->lane_tile[lane] == head.lane_tile[lane];
+            bool expect_release = head.lane_use[lane] && !same_next;
+            if (release != expect_release) fail("lane " + std::to_string(lane) + " release differs");
+            if (!valid) continue;
+
+            SlotState& state = slots[slot];
+            if (!state.allocated || !(state.tile == head.lane_tile[lane])) {
+              fail("lane " + std::to_string(lane) + " slot " + std::to_string(slot) + " holds " +
+                   (state.allocated ? tile_name(state.tile) : std::string("nothing")) +
+                   ", request needs " + tile_name(head.lane_tile[lane]));
+            }
+            if (state.pending) fail("request popped before its line was filled");
+            if (open[lane]) {
+              if (slot != open_slot[lane]) fail("slot changed inside a lane run");
+            } else {
+              state.refs += 1;
+              // A lookup after the error completed must not hit the line
+              if (state.error_done && state.error_cycle + 2 < head.accept_cycle) {
+                fail("lookup hit a line whose fill failed");
+              }
+            }
+            open_slot[lane] = slot;
+            open[lane] = !expect_release;
+            if (expect_release) {
+              state.refs -= 1;
+              if (state.refs < 0) fail("reference count below zero");
+            }
           }
         }
       }
@@ -960,25 +1061,43 @@ int main(int argc, char** argv) {
       last_pair_cycle = cycle;
       pairs_sent += 1;
       have_pair = false;
-      if (pair.frame_start) {
-        // Buffer change applies as the frame-start pair is taken
+      if (group[0].frame_start) {
+        // Buffer change applies as the frame-start group is taken
         if (buffer_change_pending) {
           buffer_change_pending = false;
           for (auto& entry : slots) entry.second.valid = false;
           valid_tiles.clear();
         }
       }
-      bool split = pair_splits(pair, current);
+      // A group splits when any of its pairs does. The first request takes
+      // pixel 0 of the split lanes and both of the others, the second pixel 1
+      // of the split lanes only.
+      bool lane_split[kPairLanes];
+      bool split = false;
+      for (int pair_lane = 0; pair_lane < kPairLanes; ++pair_lane) {
+        lane_split[pair_lane] = pair_splits(group[pair_lane], current);
+        split |= lane_split[pair_lane];
+      }
       if (split) splits_expected += 1;
       for (int part = 0; part < (split ? 2 : 1); ++part) {
-        Expected entry;
-        entry.pair = pair;
-        entry.pix_mask = split ? (part == 0 ? 1u : 2u) : 3u;
-        entry.frame_start = pair.frame_start && part == 0;
-        entry.last_of_band = pair.last_of_band && (!split || part == 1);
-        entry.accept_cycle = cycle;
-        if (!build_lanes(entry, current)) fail("model put two tiles in one lane");
-        expected.push_back(entry);
+        ExpectedGroup entries;
+        for (int pair_lane = 0; pair_lane < kPairLanes; ++pair_lane) {
+          const Pair& pair = group[pair_lane];
+          Expected& entry = entries[pair_lane];
+          entry.pair = pair;
+          if (!split) {
+            entry.pix_mask = 3u;
+          } else if (lane_split[pair_lane]) {
+            entry.pix_mask = part == 0 ? 1u : 2u;
+          } else {
+            entry.pix_mask = part == 0 ? 3u : 0u;
+          }
+          entry.frame_start = pair.frame_start && part == 0;
+          entry.last_of_band = pair.last_of_band && (!split || part == 1);
+          entry.accept_cycle = cycle;
+          if (!build_lanes(entry, current)) fail("model put two tiles in one lane");
+        }
+        expected.push_back(entries);
       }
     }
     change_pulse = false;
@@ -1098,8 +1217,10 @@ int main(int argc, char** argv) {
     if (entry.second.refs != 0) fail("slot " + std::to_string(entry.first) + " keeps references");
     if (entry.second.pending) fail("slot " + std::to_string(entry.first) + " keeps a fill");
   }
-  for (int lane = 0; lane < kLanes; ++lane) {
-    if (lane_open[lane]) fail("lane run left open");
+  for (int pair_lane = 0; pair_lane < kPairLanes; ++pair_lane) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (lane_open[pair_lane][lane]) fail("lane run left open");
+    }
   }
   if (int64_t(seen_seq.size()) != max_seq || (!seen_seq.empty() && *seen_seq.begin() != 1)) {
     fail("miss numbers are not contiguous from one");
@@ -1130,8 +1251,20 @@ int main(int argc, char** argv) {
               settings.test.c_str(), seed, cycle, pairs_sent, requests_popped, misses_seen,
               error_fills, splits_expected, frames, abandons, resets_done);
   if (pairs_sent > 1) {
-    std::printf("tag %s: %.3f pairs per cycle accepted\n", settings.test.c_str(),
-                double(pairs_sent - 1) / double(last_pair_cycle - first_pair_cycle));
+    std::printf("tag %s: %.3f groups of %d pixels per cycle accepted, %" PRIu64
+                " cycles waited inside frames, %" PRIu64 " before frame starts\n",
+                settings.test.c_str(),
+                double(pairs_sent - 1) / double(last_pair_cycle - first_pair_cycle), kPixPerClk,
+                group_waits, frame_waits);
+  }
+  // One group per clock while lookups hit: inside a frame a group may wait
+  // only for the second request of a split and, rarely, for the miss path
+  if (settings.max_wait_share > 0.0) {
+    double wait_share = double(group_waits) - double(splits_expected);
+    wait_share /= double(pairs_sent ? pairs_sent : 1);
+    std::printf("tag %s: %.4f waits per group beyond the splits, limit %.4f\n",
+                settings.test.c_str(), wait_share, settings.max_wait_share);
+    if (wait_share > settings.max_wait_share) fail("groups wait beyond the split cycles");
   }
   top->final();
   if (errors) {
