@@ -80,6 +80,12 @@ at a load average of about 30 on 8 cores.
      - abc bmc3
      - 12 cycles
      - No failure within the bound
+   * - ``bat_tag_bank_lanes``
+     - ``bat_tag_bank``, SLOTS 16, PAIR_LANES 2 (six references and six
+       releases per cycle)
+     - abc bmc3
+     - 10 cycles
+     - No failure within the bound
    * - ``bat_tag_frontier_prove``
      - ``bat_tag_frontier``, WINDOW 16
      - smtbmc yices
@@ -136,7 +142,10 @@ it. With two sets the tag RAM's row buffer moves between sets, so the tag
 properties cover its write-back and forwarding. PDR did not close them within
 the time limit, so they are compiled in only for the bounded task
 ``bat_tag_bank_tag`` (define ``BAT_WATCH_TAG``), and the prove task holds the
-others. The properties are listed below.
+others. The prove task's properties at two pair lanes, with six releases a
+cycle, did not close under PDR within the time limit either, so
+``bat_tag_bank_lanes`` checks them to a bound. The properties are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -158,8 +167,8 @@ others. The properties are listed below.
      - ``a_take_no_overflow``
    * - ``a_watch_count``
      - The line count equals the references taken minus those released, so
-       no update is lost when a lookup and up to three releases meet on one
-       line
+       no update is lost when a lookup and up to three releases (six with
+       two pair lanes) meet on one line
      - ``a_count_update``, ``a_release_update``
    * - ``a_watch_count_range``
      - That difference stays between zero and the count maximum, so the

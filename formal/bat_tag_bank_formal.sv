@@ -30,12 +30,12 @@ module bat_tag_bank_formal
 
   localparam int WIDE_W = COUNT_W + 1;
 
-  function automatic logic [1:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
-    logic [1:0] drops;
+  function automatic logic [2:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
+    logic [2:0] drops;
     drops = '0;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (lanes.valid[chan] && lanes.slot[chan][LOCAL_W-1:0] == slot) begin
-        drops = drops + 2'd1;
+    for (int index = 0; index < LANE_REFS; index++) begin
+      if (lanes.valid[index] && lanes.slot[index][LOCAL_W-1:0] == slot) begin
+        drops = drops + 3'd1;
       end
     end
     return drops;
@@ -62,13 +62,13 @@ module bat_tag_bank_formal
   // ===========================================================================
   // A release returns a reference taken earlier, and a fill answers a miss of
   // the line it names.
-  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_release
+  for (genvar index = 0; index < LANE_REFS; index++) begin : g_release
     logic [LOCAL_W-1:0] slot;
 
-    assign slot = release_lanes.slot[chan][LOCAL_W-1:0];
+    assign slot = release_lanes.slot[index][LOCAL_W-1:0];
 
     always_comb begin
-      assume (!checks_on || !release_lanes.valid[chan] ||
+      assume (!checks_on || !release_lanes.valid[index] ||
               line_count_q[slot] >= COUNT_W'(drops_on(release_lanes, slot)));
     end
   end

@@ -7,6 +7,7 @@ module bat_tag_bank
   import bat_tag_pkg::*;
 #(
     parameter  int BANK         = 0,
+    parameter  int PAIR_LANES   = 1,
     parameter  int SLOTS        = 2048,
     parameter  int JOB_DEPTH    = 8,
     parameter  int RESULT_DEPTH = 8,
@@ -39,6 +40,7 @@ module bat_tag_bank
   localparam int WAY_W = $clog2(WAYS);
   localparam int SETS = SLOTS / WAYS;
   localparam int SET_W = $clog2(SETS);
+  localparam int REFS = NUM_CHANNELS * PAIR_LANES;
   localparam int REFS_W = $clog2(LANE_REFS + 1);
   localparam int JOB_W = $bits(bat_tag_job_t);
   localparam int RESULT_W = $bits(bat_tag_result_t);
@@ -47,6 +49,9 @@ module bat_tag_bank
 
   if (SETS < 2 || SETS * WAYS != SLOTS || SET_W > TILE_W - 2) begin : g_bad_size
     $fatal(1, "bat_tag_bank: SLOTS must be whole sets of 16 to 4096 lines");
+  end
+  if (PAIR_LANES < 1 || PAIR_LANES > MAX_PAIR_LANES) begin : g_bad_lanes
+    $fatal(1, "bat_tag_bank: PAIR_LANES must be 1 to %0d", MAX_PAIR_LANES);
   end
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -314,7 +319,7 @@ module bat_tag_bank
   end
 
   assign hit = (hit_vector != '0);
-  assign refs = REFS_W'($countones(lookup_s1.ref_mask));
+  assign refs = REFS_W'($countones(lookup_s1.ref_mask[REFS-1:0]));
   // A miss takes a free way, so only a hit can find its count full
   assign count_room = !hit || (({1'b0, set_count[hit_way]} + (COUNT_W + 1)'(refs))
       <= (COUNT_W + 1)'(COUNT_MAX));
@@ -367,9 +372,9 @@ module bat_tag_bank
 
   always_comb begin
     result_next = partial_q;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (lookup_s1.valid && lookup_s1.ref_mask[chan]) begin
-        result_next.slot[chan] = slot_s1;
+    for (int index = 0; index < REFS; index++) begin
+      if (lookup_s1.valid && lookup_s1.ref_mask[index]) begin
+        result_next.slot[index] = slot_s1;
       end
     end
   end
@@ -429,43 +434,43 @@ module bat_tag_bank
   // Releases are registered before they reach the counts, which takes the
   // request queue's pop logic off the count update. A line then becomes free
   // one cycle later, never earlier.
-  logic [NUM_CHANNELS-1:0] release_valid_q;
-  logic [NUM_CHANNELS-1:0][SLOT_W-1:0] release_slot_q;
+  logic [REFS-1:0] release_valid_q;
+  logic [REFS-1:0][SLOT_W-1:0] release_slot_q;
   bat_tag_release_t release_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= '0;
     end else begin
-      release_valid_q <= release_lanes.valid[NUM_CHANNELS-1:0];
+      release_valid_q <= release_lanes.valid[REFS-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (release_lanes.valid[chan]) begin
-        release_slot_q[chan] <= release_lanes.slot[chan];
+    for (int index = 0; index < REFS; index++) begin
+      if (release_lanes.valid[index]) begin
+        release_slot_q[index] <= release_lanes.slot[index];
       end
     end
   end
 
   always_comb begin
     release_q = '0;
-    release_q.valid[NUM_CHANNELS-1:0] = release_valid_q;
-    release_q.slot[NUM_CHANNELS-1:0] = release_slot_q;
+    release_q.valid[REFS-1:0] = release_valid_q;
+    release_q.slot[REFS-1:0] = release_slot_q;
   end
 
   assign idle = (job_count == '0) && !valid_s1 && (miss_count == '0) && (release_valid_q == '0);
 
-  // At most one lookup, three releases and one fill touch a bank's lines in a
+  // At most one lookup, a release per reference lane and one fill touch the lines in a
   // cycle. Each touched count is written with the sum of every change to it,
   // so writes to the same line carry the same value.
   logic lookup_take;
   logic allocate;
   logic fill_invalidate;
-  logic [NUM_CHANNELS-1:0][LOCAL_W-1:0] release_local;
+  logic [REFS-1:0][LOCAL_W-1:0] release_local;
   count_t take_count;
-  count_t [NUM_CHANNELS-1:0] release_count;
+  count_t [REFS-1:0] release_count;
 
   assign lookup_take = done_s1 && lookup_s1.valid;
   assign allocate = alloc;
@@ -477,8 +482,8 @@ module bat_tag_bank
     if (lookup_take && local_slot_s1 == line) begin
       value = value + COUNT_W'(refs);
     end
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (release_q.valid[chan] && release_q.slot[chan][LOCAL_W-1:0] == line) begin
+    for (int index = 0; index < REFS; index++) begin
+      if (release_q.valid[index] && release_q.slot[index][LOCAL_W-1:0] == line) begin
         value = value - COUNT_W'(1);
       end
     end
@@ -486,9 +491,10 @@ module bat_tag_bank
   endfunction
 
   always_comb begin
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      release_local[chan] = release_q.slot[chan][LOCAL_W-1:0];
-      release_count[chan] = updated_count(release_local[chan], line_count_q[release_local[chan]]);
+    for (int index = 0; index < REFS; index++) begin
+      release_local[index] = release_q.slot[index][LOCAL_W-1:0];
+      release_count[index] =
+          updated_count(release_local[index], line_count_q[release_local[index]]);
     end
     take_count = updated_count(local_slot_s1, set_count[way_s1]);
   end
@@ -499,9 +505,9 @@ module bat_tag_bank
         line_count_q[line] <= '0;
       end
     end else begin
-      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-        if (release_q.valid[chan]) begin
-          line_count_q[release_local[chan]] <= release_count[chan];
+      for (int index = 0; index < REFS; index++) begin
+        if (release_q.valid[index]) begin
+          line_count_q[release_local[index]] <= release_count[index];
         end
       end
       if (lookup_take) begin

@@ -53,12 +53,12 @@ module bat_tag_bank_chk
     return {slot[LOCAL_W-1:WAY_W], way};
   endfunction
 
-  function automatic logic [1:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
-    logic [1:0] drops;
+  function automatic logic [2:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
+    logic [2:0] drops;
     drops = '0;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (lanes.valid[chan] && lanes.slot[chan][LOCAL_W-1:0] == slot) begin
-        drops = drops + 2'd1;
+    for (int index = 0; index < LANE_REFS; index++) begin
+      if (lanes.valid[index] && lanes.slot[index][LOCAL_W-1:0] == slot) begin
+        drops = drops + 3'd1;
       end
     end
     return drops;
@@ -181,10 +181,10 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Releases and fills
   // ===========================================================================
-  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_release
+  for (genvar index = 0; index < LANE_REFS; index++) begin : g_release
     a_release_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_q.valid[chan] |-> line_count_q[release_q.slot[chan][LOCAL_W-1:0]] != '0);
+      release_q.valid[index] |-> line_count_q[release_q.slot[index][LOCAL_W-1:0]] != '0);
   end
 
   a_releases_within_count :
@@ -198,9 +198,9 @@ module bat_tag_bank_chk
   logic take_last;
   logic [LOCAL_W-1:0] take_slot_last;
   logic [COUNT_W-1:0] take_count_expected;
-  logic [NUM_CHANNELS-1:0] drop_last;
-  logic [NUM_CHANNELS-1:0][LOCAL_W-1:0] drop_slot_last;
-  logic [NUM_CHANNELS-1:0][COUNT_W-1:0] drop_count_expected;
+  logic [LANE_REFS-1:0] drop_last;
+  logic [LANE_REFS-1:0][LOCAL_W-1:0] drop_slot_last;
+  logic [LANE_REFS-1:0][COUNT_W-1:0] drop_count_expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,12 +212,12 @@ module bat_tag_bank_chk
       take_count_expected <= line_count_q[local_slot_s1] + COUNT_W'(refs) - COUNT_W'(drops_on(
           release_q, local_slot_s1
       ));
-      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      for (int index = 0; index < LANE_REFS; index++) begin
         logic [LOCAL_W-1:0] slot;
-        slot = release_q.slot[chan][LOCAL_W-1:0];
-        drop_last[chan] <= release_q.valid[chan];
-        drop_slot_last[chan] <= slot;
-        drop_count_expected[chan] <= line_count_q[slot]
+        slot = release_q.slot[index][LOCAL_W-1:0];
+        drop_last[index] <= release_q.valid[index];
+        drop_slot_last[index] <= slot;
+        drop_count_expected[index] <= line_count_q[slot]
             + ((lookup_take && local_slot_s1 == slot) ? COUNT_W'(refs) : '0)
             - COUNT_W'(drops_on(
             release_q, slot
@@ -230,10 +230,10 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     take_last |-> line_count_q[take_slot_last] == take_count_expected);
 
-  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_drop
+  for (genvar index = 0; index < LANE_REFS; index++) begin : g_drop
     a_release_update :
     assert property (@(posedge clk) disable iff (!rst_n)
-      drop_last[chan] |-> line_count_q[drop_slot_last[chan]] == drop_count_expected[chan]);
+      drop_last[index] |-> line_count_q[drop_slot_last[index]] == drop_count_expected[index]);
   end
 
   // Every fill completes a miss of its own line
@@ -255,12 +255,12 @@ module bat_tag_bank_chk
       local_slot_s1, victim_way
   ));
 
-  for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_release_room
+  for (genvar index = 0; index < LANE_REFS; index++) begin : g_release_room
     a_release_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_q.valid[chan] |-> line_count_q[release_q.slot[chan][LOCAL_W-1:0]]
+      release_q.valid[index] |-> line_count_q[release_q.slot[index][LOCAL_W-1:0]]
         >= COUNT_W'(drops_on(
-        release_q, release_q.slot[chan][LOCAL_W-1:0]
+        release_q, release_q.slot[index][LOCAL_W-1:0]
     )));
   end
 

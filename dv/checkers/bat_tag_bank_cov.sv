@@ -30,8 +30,8 @@ module bat_tag_bank_cov
   function automatic logic released(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
     logic found;
     found = 1'b0;
-    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
-      if (lanes.valid[chan] && lanes.slot[chan][LOCAL_W-1:0] == slot) begin
+    for (int index = 0; index < LANE_REFS; index++) begin
+      if (lanes.valid[index] && lanes.slot[index][LOCAL_W-1:0] == slot) begin
         found = 1'b1;
       end
     end
