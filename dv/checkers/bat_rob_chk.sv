@@ -6,10 +6,13 @@ module bat_rob_chk
   import bat_pkg::*;
 #(
     parameter  int PIX_PER_CLK = 2,
+    parameter  int MAX_WIDTH   = 2880,
     localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
+
+    input logic [XPOS_W-1:0] active_width,
 
     input logic                            filter_rob_write_valid,
     input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
@@ -27,16 +30,20 @@ module bat_rob_chk
     input logic                           vid_tlast,
 
     // Internal state
-    input logic            out_push_ready,
-    input logic            s1_valid_q,
-    input logic            gen_active_q,
-    input logic            gen_black_q,
-    input logic            gen_buf_q,
-    input logic [1:0][1:0] buf_state_q,
-    input logic [1:0]      buf_free_deferred_q,
-    input logic            gen_read,
-    input logic            ram_wr_en,
-    input logic            write_buf
+    input logic                        out_push_ready,
+    input logic                        s1_valid_q,
+    input logic                        gen_active_q,
+    input logic                        gen_black_q,
+    input logic                        gen_buf_q,
+    input logic [            1:0][1:0] buf_state_q,
+    input logic [            1:0]      buf_free_deferred_q,
+    input logic                        gen_read,
+    input logic                        ram_wr_en,
+    input logic                        write_buf,
+    input logic [     XPOS_W-1:0]      write_word,
+    input logic [PIX_PER_CLK-1:0]      ram_wr_mask,
+    input logic [            1:0]      buf_claim,
+    input logic [            1:0]      buf_complete
 );
 
   localparam logic [1:0] BUF_COMPLETE = 2'd2;
@@ -167,6 +174,76 @@ module bat_rob_chk
     end
   end
 
+  // ===========================================================================
+  // Band contents
+  // ===========================================================================
+  // Every pixel of a band is written exactly once between the claim of its
+  // buffer and its completion. Tracking starts with the first claim after
+  // reset.
+  logic [1:0] tracked_q;
+  bit         written    [2][BAND_LINES][MAX_WIDTH];
+  int         write_line;
+  int         pixel_x;
+  int         missing;
+
+  assign write_line = int'(filter_rob_write[0].line);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tracked_q <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (buf_claim[index]) begin
+          tracked_q[index] <= 1'b1;
+          for (int line = 0; line < BAND_LINES; line++) begin
+            for (int x = 0; x < MAX_WIDTH; x++) begin
+              written[index][line][x] = 1'b0;
+            end
+          end
+        end
+      end
+
+      if (ram_wr_en && tracked_q[write_buf]) begin
+        for (int column = 0; column < PIX_PER_CLK; column++) begin
+          if (ram_wr_mask[column]) begin
+            pixel_x = int'(write_word) * PIX_PER_CLK + column;
+            a_pixel_written_once :
+            assert (!written[write_buf][write_line][pixel_x])
+            else
+              $error(
+                  "bat_rob_chk: line %0d pixel %0d of buffer %0d written twice",
+                  write_line,
+                  pixel_x,
+                  write_buf
+              );
+            written[write_buf][write_line][pixel_x] = 1'b1;
+          end
+        end
+      end
+
+      for (int index = 0; index < 2; index++) begin
+        if (buf_complete[index] && tracked_q[index]) begin
+          missing = 0;
+          for (int line = 0; line < BAND_LINES; line++) begin
+            for (int x = 0; x < MAX_WIDTH; x++) begin
+              if (x < int'(active_width) && !written[index][line][x]) begin
+                missing = missing + 1;
+              end
+            end
+          end
+          a_band_complete_full :
+          assert (missing == 0)
+          else
+            $error(
+                "bat_rob_chk: band of buffer %0d completed with %0d pixels unwritten",
+                index,
+                missing
+            );
+        end
+      end
+    end
+  end
+
   a_abandon_counts_two :
   assert property (@(posedge clk) disable iff (!rst_n)
     rob_walk_abandon |-> rob_regs_band_abandoned ##1 rob_regs_band_abandoned);
@@ -174,10 +251,12 @@ module bat_rob_chk
 endmodule
 
 bind bat_rob bat_rob_chk #(
-    .PIX_PER_CLK(PIX_PER_CLK)
+    .PIX_PER_CLK(PIX_PER_CLK),
+    .MAX_WIDTH  (MAX_WIDTH)
 ) u_bat_rob_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .active_width           (frame_cfg.active_width),
     .filter_rob_write_valid (filter_rob_write_valid),
     .filter_rob_write       (filter_rob_write),
     .walk_rob_band_start    (walk_rob_band_start),
@@ -199,5 +278,9 @@ bind bat_rob bat_rob_chk #(
     .buf_free_deferred_q    (buf_free_deferred_q),
     .gen_read               (gen_read),
     .ram_wr_en              (ram_wr_en),
-    .write_buf              (write_buf)
+    .write_buf              (write_buf),
+    .write_word             (write_word),
+    .ram_wr_mask            (ram_wr_mask),
+    .buf_claim              (buf_claim),
+    .buf_complete           (buf_complete)
 );
