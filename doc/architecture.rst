@@ -363,8 +363,10 @@ gives the word and the RAM column of each pixel.
 
 A column is written when its pixel is valid in pix_valid. Band, line, epoch
 and the last-of-band flag are taken from lane 0, and ``bat_rob_chk`` asserts
-that every lane of a group carries the same values. The formatter reads one
-word per beat.
+that every lane of a group carries the same values. It also asserts that
+every pixel of the active width is written exactly once between the claim
+of a buffer and the completion of its band. The formatter reads one word
+per beat.
 
 6. Texel Store
 ==============
