@@ -725,8 +725,9 @@ takes a request in only half of the cycles the first band can wait a few
 cycles between its first blocks.
 
 The walker bench's throughput runs gave the figures below, measured by
-``make test`` over every band of two frames of 2,880 by 16 pixels. A shared
-run accepts a corner request in a random half of the cycles.
+``make test`` over every band of two frames of 2,880 by 16 pixels. The bench
+returns every corner 32 clocks after it takes the request, two more than
+VX_LATENCY, and a shared run takes a request in a random half of the cycles.
 
 .. list-table::
    :header-rows: 1
