@@ -315,8 +315,9 @@ module bat_tag
 
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
     bat_tag_bank #(
-        .BANK (bank),
-        .SLOTS(SLOTS)
+        .BANK      (bank),
+        .SLOTS     (SLOTS),
+        .PAIR_LANES(PAIR_LANES)
     ) u_bank (
         .clk          (clk),
         .rst_n        (rst_n),
