@@ -722,9 +722,11 @@ its own. A group in which any lane splits goes out as two requests. The
 first carries pixel 0 of every split lane and both pixels of the other
 lanes. The second carries pixel 1 of every split lane, while the other lanes
 have pix_valid 00 and no tag lane in use. The first request keeps the
-group's frame start and the second its band end. The split counts once in
-STEP_STALLS, as it does for one pair. With one pixel per clock a footprint
-is 2 by 2 texels, and the mapper builds no split logic.
+group's frame start and the second its band end. STEP_STALLS counts every
+split pair lane, so a frame gives the same count as with two pixels per
+clock. The first request of a split group counts one, and the second counts
+one more when both lanes split. With one pixel per clock a footprint is 2 by
+2 texels, and the mapper builds no split logic.
 
 The mapper, the run logic, the job build and the request queue each take a
 whole group in one clock, so the unit accepts one group per clock while its

@@ -251,8 +251,9 @@ module bat_tag_map
     end
   end
 
-  // A group that splits in any lane counts once
-  assign step_stall = emit_s2 && split_any_s2 && !second_s2;
+  // Every split pair lane counts once. The first request of the group counts
+  // one, and the second counts the other when both lanes split.
+  assign step_stall = emit_s2 && (second_s2 ? (PAIR_LANES > 1 && split_s2 == '1) : split_any_s2);
 
   // ===========================================================================
   // Stage 2: lane tiles of the request

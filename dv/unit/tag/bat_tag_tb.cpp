@@ -160,6 +160,7 @@ struct Settings {
   bool group_drain = false;  // a new tile group waits for the unit to drain
   double partial_rate = 0.01;  // groups with a lane short of pixels, four per clock
   double max_wait_share = 0.0;  // throughput limit, 0 for none
+  double one_lane_split_rate = 0.0;  // directed groups, four per clock
 };
 
 // =============================================================================
@@ -574,12 +575,37 @@ class Walker {
               int lane = int(between(0, kPairLanes - 1));
               group[lane].pix_valid = uint32_t(between(0, 2));
             }
+            if (chance(settings_.one_lane_split_rate)) one_lane_split(group);
           }
           pending_.push_back(group);
         }
       }
     }
     close_band();
+  }
+
+  // Four pixels of which exactly one pair spans five texels in red. Red u of
+  // pixels 0 to 3 is 0.9, 3.1, 5.3, 7.5 past the base (lane 0 splits) or
+  // 0.1, 2.3, 4.9, 7.1 (lane 1 splits), green and blue step one texel.
+  void one_lane_split(Group& group) {
+    static const double kRedLane0[4] = {0.9, 3.1, 5.3, 7.5};
+    static const double kRedLane1[4] = {0.1, 2.3, 4.9, 7.1};
+    const double* red = chance(0.5) ? kRedLane0 : kRedLane1;
+    double base = std::floor(uniform(4.0, std::max(5.0, double(buffer_.width) - 16.0)));
+    double v = uniform(2.0, std::max(3.0, double(buffer_.height) - 4.0));
+    for (int lane = 0; lane < kPairLanes; ++lane) {
+      group[lane].pix_valid = 3;
+      for (int pix = 0; pix < 2; ++pix) {
+        int pixel = 2 * lane + pix;
+        for (int chan = 0; chan < kChannels; ++chan) {
+          ChanCoord& coord = group[lane].pix[pix][chan];
+          double u = base + (chan == 0 ? red[pixel] : 1.2 + 0.5 * chan + pixel);
+          coord.u = int32_t(std::floor(u * 256.0));
+          coord.v = int32_t(std::floor(v * 256.0));
+          coord.invalid = false;
+        }
+      }
+    }
   }
 
   // One pixel pair of the frame mapping
@@ -612,8 +638,9 @@ class Walker {
           v = double(1 + 8 * (pair.xpair % 8)) * 4.0 + 1.2;
         }
         if (settings_.alternate) {
-          // Tiles (1, 1) and (5, 1) are both of class 3
-          u = ((xpair & 1) ? 21.0 : 5.0) + 0.3 * pix;
+          // Tiles (1, 1) and (5, 1) are both of class 3, and the lanes of one
+          // group share one of them
+          u = (((xpair / uint32_t(kPairLanes)) & 1) ? 21.0 : 5.0) + 0.3 * pix;
           v = 5.2;
         }
         ChanCoord& coord = pair.pix[pix][chan];
@@ -694,6 +721,7 @@ int main(int argc, char** argv) {
   } else if (test == "steps") {
     // Frames alternate between 2.5 and 4 texels a pixel
     settings.max_angle = 0.1;
+    settings.one_lane_split_rate = 0.05;
   } else if (test == "band_reuse") {
     // Every band maps onto the same few tiles, so the last pair of a band and
     // the first pair of the next share lanes
@@ -718,6 +746,12 @@ int main(int argc, char** argv) {
     settings.invalid_rate = 0.0;
     settings.abandon_rate = 0.0;
     settings.error_rate = 0.0;
+    if (kPairLanes > 1) {
+      // Lookups of 1 to 6 references, so counts meet the limit of 63 from
+      // every side
+      settings.invalid_rate = 0.3;
+      settings.partial_rate = 0.3;
+    }
   } else if (test == "throughput") {
     settings.filter_stall = 0.0;
     settings.miss_stall = 0.0;
@@ -781,6 +815,8 @@ int main(int argc, char** argv) {
   uint64_t splits_expected = 0;
   uint64_t step_stalls_seen = 0;
   uint64_t frame_waits = 0;  // group offered and refused, by its kind
+  uint64_t one_lane_splits = 0;  // split groups with a lane that does not split
+  uint64_t split_groups = 0;
   uint64_t group_waits = 0;
   uint64_t resets_done = 0;
   uint64_t error_fills = 0;
@@ -1074,11 +1110,16 @@ int main(int argc, char** argv) {
       // of the split lanes only.
       bool lane_split[kPairLanes];
       bool split = false;
+      int split_lanes = 0;
       for (int pair_lane = 0; pair_lane < kPairLanes; ++pair_lane) {
         lane_split[pair_lane] = pair_splits(group[pair_lane], current);
         split |= lane_split[pair_lane];
+        split_lanes += lane_split[pair_lane] ? 1 : 0;
       }
-      if (split) splits_expected += 1;
+      // STEP_STALLS counts split pairs
+      splits_expected += uint64_t(split_lanes);
+      if (split) split_groups += 1;
+      if (split && split_lanes < kPairLanes) one_lane_splits += 1;
       for (int part = 0; part < (split ? 2 : 1); ++part) {
         ExpectedGroup entries;
         for (int pair_lane = 0; pair_lane < kPairLanes; ++pair_lane) {
@@ -1230,6 +1271,13 @@ int main(int argc, char** argv) {
          std::to_string(splits_expected));
   }
   if (requests_popped == 0 || misses_seen == 0) fail("no traffic");
+  if (kPairLanes > 1) {
+    std::printf("tag %s: %" PRIu64 " split groups with a lane that does not split\n",
+                settings.test.c_str(), one_lane_splits);
+    if (settings.one_lane_split_rate > 0.0 && one_lane_splits == 0) {
+      fail("no group split in one lane only");
+    }
+  }
   if (settings.chroma_rows) {
     uint64_t expected_misses = chroma_expected_misses(settings.bands, true);
     uint64_t rotation_misses = chroma_expected_misses(settings.bands, false);
@@ -1260,7 +1308,7 @@ int main(int argc, char** argv) {
   // One group per clock while lookups hit: inside a frame a group may wait
   // only for the second request of a split and, rarely, for the miss path
   if (settings.max_wait_share > 0.0) {
-    double wait_share = double(group_waits) - double(splits_expected);
+    double wait_share = double(group_waits) - double(split_groups);
     wait_share /= double(pairs_sent ? pairs_sent : 1);
     std::printf("tag %s: %.4f waits per group beyond the splits, limit %.4f\n",
                 settings.test.c_str(), wait_share, settings.max_wait_share);
