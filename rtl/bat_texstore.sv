@@ -81,14 +81,9 @@ module bat_texstore
 
   // Tile texel 4y + x held in texel k of a word
   function automatic int word_texel(int word, int texel);
-    int bank;
-    int half;
-    if (!NARROW) begin
-      return word;
-    end
-    bank = word % STORE_BANKS;
-    half = word / STORE_BANKS;
-    return 4 * (bank / 2 + 2 * half) + bank % 2 + 2 * texel;
+    int bank = word % STORE_BANKS;
+    int half = word / STORE_BANKS;
+    return NARROW ? 4 * (bank / 2 + 2 * half) + bank % 2 + 2 * texel : word;
   endfunction
 
   // ===========================================================================
