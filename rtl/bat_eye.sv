@@ -5,11 +5,12 @@
 module bat_eye
   import bat_pkg::*;
 #(
-    parameter int EYE         = 0,
-    parameter int PIX_PER_CLK = 2,
-    parameter int MAX_WIDTH   = 2880,
-    parameter int CACHE_LINES = 8192,
-    parameter int REQ_DEPTH   = 1024
+    parameter  int EYE         = 0,
+    parameter  int PIX_PER_CLK = 2,
+    parameter  int MAX_WIDTH   = 2880,
+    parameter  int CACHE_LINES = 8192,
+    parameter  int REQ_DEPTH   = 1024,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,26 +85,27 @@ module bat_eye
   logic [1:0][1:0][MESH_VERTEX_W-1:0] mesh_walk_rd_vertex;
   logic [1:0][1:0] mesh_walk_rd_vertex_valid;
 
+  // Pixel groups, one record per pair lane
   logic walk_tag_valid;
   logic tag_walk_ready;
-  bat_pair_t walk_tag_pair;
+  bat_pair_t [PAIR_LANES-1:0] walk_tag_pair;
 
   logic tag_filter_req_valid;
   logic filter_tag_req_ready;
-  bat_request_t tag_filter_req;
+  bat_request_t [PAIR_LANES-1:0] tag_filter_req;
 
   logic filter_texstore_rd_en;
-  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane;
-  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot;
+  logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane;
+  logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot;
   logic texstore_filter_rd_stall;
-  logic [NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] texstore_filter_rd_data;
+  logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][LIN_W-1:0] texstore_filter_rd_data;
 
   // Fill-done held back until every write of the fill has landed
   logic texstore_tag_fill_done_valid;
   bat_fill_done_t texstore_tag_fill_done;
 
   logic filter_rob_write_valid;
-  bat_rob_write_t filter_rob_write;
+  bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write;
 
   logic walk_rob_band_start;
   logic [BAND_W-1:0] walk_rob_band;
@@ -157,8 +159,9 @@ module bat_eye
   // Band walker
   // ===========================================================================
   bat_walk #(
-      .EYE      (EYE),
-      .MAX_WIDTH(MAX_WIDTH)
+      .EYE        (EYE),
+      .PIX_PER_CLK(PIX_PER_CLK),
+      .MAX_WIDTH  (MAX_WIDTH)
   ) u_walk (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -200,6 +203,7 @@ module bat_eye
   // Tag unit
   // ===========================================================================
   bat_tag #(
+      .PIX_PER_CLK(PIX_PER_CLK),
       .CACHE_LINES(CACHE_LINES),
       .REQ_DEPTH  (REQ_DEPTH)
   ) u_tag (
@@ -226,6 +230,7 @@ module bat_eye
   // Texel store
   // ===========================================================================
   bat_texstore #(
+      .PIX_PER_CLK(PIX_PER_CLK),
       .CACHE_LINES(CACHE_LINES)
   ) u_texstore (
       .clk                         (clk),
@@ -247,7 +252,8 @@ module bat_eye
   // Filter
   // ===========================================================================
   bat_filter #(
-      .EYE(EYE)
+      .EYE        (EYE),
+      .PIX_PER_CLK(PIX_PER_CLK)
   ) u_filter (
       .clk                     (clk),
       .rst_n                   (rst_n),
