@@ -448,6 +448,11 @@ struct Bench {
   int req_band_index = -1;
   int req_item = 0;
   bool stop_seen = false;
+  // A stop's flush sends every queued request before the next claim, so the
+  // first claim after a stop starts the request cursor afresh. Otherwise the
+  // next band's top corners, which are the stopped band's bottom corners,
+  // would pass for the rest of the stopped band.
+  bool restart_pending = false;
 
   // Mesh memory model
   const Frame* previous_frame = nullptr;
@@ -532,6 +537,7 @@ struct Bench {
     hbuf_clear_due = true;
     bands_finished = 0;
     stop_seen = true;
+    restart_pending = true;
     req_band_index = -1;
     frame_start_pending = frame->run;
     abandon_due = false;
@@ -589,6 +595,7 @@ struct Bench {
       expect_claim = band + 2;
       bands_finished = std::max(bands_finished, band + 2);
       stop_seen = true;
+      restart_pending = true;
       req_band_index = -1;
     }
 
@@ -710,6 +717,12 @@ struct Bench {
     buf_free[size_t(band % 2)] = false;
     buf_band[size_t(band % 2)] = band;
     claimed.push_back({band, frame, epoch});
+    if (restart_pending) {
+      restart_pending = false;
+      stop_seen = false;
+      req_band_index = -1;
+      req_item = 0;
+    }
     expect_claim = band + 1;
   }
 
@@ -741,7 +754,9 @@ struct Bench {
       ok = true;
     } else {
       for (const Claim& claim : claimed) {
-        if (claim.frame == frame && claim.band != req_band_index && matches(claim.band, 0)) {
+        bool stale = !stop_seen && claim.epoch != epoch;
+        if (claim.frame == frame && !stale && claim.band != req_band_index &&
+            matches(claim.band, 0)) {
           req_band_index = claim.band;
           req_item = 0;
           ok = true;
