@@ -147,11 +147,27 @@ no other setting, unless noted below the table.
      - Output ``filter_texstore_rd_slot[109]``
      - 13
    * - ``bat_texstore``
-     - 78,169
-     - 654,797
+     - 78,106
+     - 654,811
      - 192 fakeram7_2048x39
-     - 808.9
-     - ``queue_head_q[2]``
+     - 792.5
+     - ``queue_head_q[0]``
+     - Output ``texstore_tag_fill_done_valid``
+     - 17
+   * - ``bat_texstore``, PIX_PER_CLK 1
+     - 65,924
+     - 331,377
+     - 96 fakeram7_2048x39
+     - 775.0
+     - ``queue_head_q[1]``
+     - Output ``texstore_tag_fill_done_valid``
+     - 15
+   * - ``bat_texstore``, PIX_PER_CLK 4
+     - 134,253
+     - 1,305,887
+     - 384 fakeram7_2048x39
+     - 798.4
+     - ``queue_head_q[0]``
      - Output ``texstore_tag_fill_done_valid``
      - 14
 
@@ -160,7 +176,8 @@ synthesized before the RAM wrapper, texel store and tag bank changes were
 merged, and none of their sources changed in those merges. The other units
 were synthesized on the final RTL. ``bat_texstore`` was run with
 ``BAT_PARAMS="CACHE_LINES 8192"``, the value ``bat_eye`` gives it, since the
-unit's own default is 4,096.
+unit's own default is 4,096. Its rows at one and four pixels per clock add
+``PIX_PER_CLK 1`` or ``PIX_PER_CLK 4`` to the same setting.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -228,9 +245,19 @@ budgets leave 839 ps for a path from an input to an output.
      - 1,259.0
      - 282.3
    * - ``bat_texstore``
-     - 1,309.0
-     - 968.3
-     - 808.9
+     - 1,316.2
+     - 966.7
+     - 792.5
+     - No path
+   * - ``bat_texstore``, PIX_PER_CLK 1
+     - 1,325.0
+     - 998.8
+     - 775.0
+     - No path
+   * - ``bat_texstore``, PIX_PER_CLK 4
+     - 1,297.4
+     - 958.7
+     - 798.4
      - No path
 
 4. Timing Fixes
