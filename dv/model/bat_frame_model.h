@@ -44,6 +44,7 @@ struct FrameConfig {
   uint32_t active_width = 0;
   uint32_t active_height = 0;
   uint32_t slice_lines = 8;
+  uint32_t pix_per_clk = 2;             // build parameter, decides the step stalls
   EyeConfig eye[NUM_EYES];
   EyeBuffer buffer;
   std::vector<bat_pose_t> slice_pose;   // latched pose of each slice
@@ -67,7 +68,8 @@ struct EyeResult {
   std::vector<uint32_t> pixels;                     // 30-bit RGB, row-major
   std::vector<ChannelSample> samples;               // [pixel * 3 + channel]
   std::vector<uint32_t> pixels_alt;                 // error tiles read as border
-  uint64_t step_stalls = 0;
+  uint64_t step_stalls = 0;                          // for the frame's pix_per_clk
+  uint64_t split_pairs = 0;                          // pairs the split rule splits
   std::set<uint64_t> tiles;                          // tile addresses read
   uint32_t tile_bytes = 64;
   uint32_t at(uint32_t x, uint32_t y) const { return pixels[size_t(y) * width + x]; }

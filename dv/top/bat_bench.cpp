@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <type_traits>
+#include <utility>
 
 #include "bat_regs.h"
 
@@ -38,6 +39,12 @@ std::string hex(uint64_t value) {
   std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
   return text;
 }
+
+// The compile-time pixel count must match the build's PIX_PER_CLK
+using VideoData = std::remove_reference_t<decltype(std::declval<Vtb>().vid0_tdata)>;
+static_assert(sizeof(VideoData) * 8 >= 30 * BAT_PIX_PER_CLK &&
+                  sizeof(VideoData) * 8 < 30 * BAT_PIX_PER_CLK + 32,
+              "BAT_PIX_PER_CLK differs from the width of vid0_tdata");
 
 uint32_t q16(double value) { return uint32_t(int32_t(std::llround(value * 65536.0))); }
 uint32_t q24(double value) { return uint32_t(int32_t(std::llround(value * 16777216.0))); }
@@ -274,6 +281,8 @@ void Bench::build(const Scenario& scenario) {
   config.active_width = timing.active_width;
   config.active_height = timing.active_height;
   config.slice_lines = scenario.slice_lines;
+  config.pix_per_clk = BAT_PIX_PER_CLK;
+  if (timing.pix_per_clk != BAT_PIX_PER_CLK) fail("panel timing has the wrong pixels per beat");
 
   // Buffers of both eyes
   EyeBuffer& buffer = config.buffer;
