@@ -591,16 +591,94 @@ void test_underflow(Bench& bench, Scenario sc) {
   bench.check_protocol();
 }
 
+// Split rule of the Interface Specification, section 9.11, written apart from
+// the model: the nonzero-weight texels of both pixels, in any valid channel,
+// span more than 4 in x or in y
+bool pair_splits(const EyeResult& result, uint32_t x, uint32_t y) {
+  for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
+    int64_t x_lo = INT64_MAX, x_hi = INT64_MIN, y_lo = INT64_MAX, y_hi = INT64_MIN;
+    bool valid = true;
+    for (uint32_t pixel = x; pixel < x + 2; ++pixel) {
+      const ChannelSample& sample =
+          result.samples[(size_t(y) * result.width + pixel) * NUM_CHANNELS + channel];
+      valid = valid && sample.valid;
+      int64_t u0 = int64_t(std::floor(sample.u / 256.0));
+      int64_t v0 = int64_t(std::floor(sample.v / 256.0));
+      x_lo = std::min(x_lo, u0);
+      y_lo = std::min(y_lo, v0);
+      x_hi = std::max(x_hi, u0 + ((sample.u & 255) != 0 ? 1 : 0));
+      y_hi = std::max(y_hi, v0 + ((sample.v & 255) != 0 ? 1 : 0));
+    }
+    if (valid && (x_hi - x_lo >= 4 || y_hi - y_lo >= 4)) return true;
+  }
+  return false;
+}
+
+struct SplitCount {
+  uint64_t pairs = 0;       // pairs the rule splits
+  uint64_t one_pair = 0;    // four-pixel groups with exactly one split pair
+  uint64_t both_pairs = 0;  // four-pixel groups with both pairs split
+  uint64_t stalls = 0;      // expected STEP_STALLS at the build's PIX_PER_CLK
+};
+
+SplitCount count_splits(const EyeResult& result) {
+  SplitCount count;
+  for (uint32_t y = 0; y < result.height; ++y) {
+    for (uint32_t x = 0; x + 3 < result.width; x += 4) {
+      bool left = pair_splits(result, x, y);
+      bool right = pair_splits(result, x + 2, y);
+      count.pairs += uint64_t(left) + uint64_t(right);
+      count.one_pair += left != right;
+      count.both_pairs += left && right;
+    }
+  }
+  if (BAT_PIX_PER_CLK == 2) count.stalls = count.pairs;
+  if (BAT_PIX_PER_CLK == 4) count.stalls = count.one_pair + count.both_pairs;
+  return count;
+}
+
 void test_step_split(Bench& bench, Scenario sc) {
   sc.buffer_width = 512;
   sc.buffer_height = 256;
-  sc.eye[0].source_scale = 2.5;
+  // At 2.6 the even pixels' fractions cycle through fifths, so pairs split in
+  // a fixed pattern that gives four-pixel groups with none, one and two splits
+  sc.eye[0].source_scale = 2.6;
   sc.eye[1].source_scale = 4.0;
   sc.frames = 1;
   start(bench, sc);
   bench.run_frames(sc.frames);
   finish(bench, sc.frames, false);
-  bench.check(bench.model_frame(0).eye[1].step_stalls > 0, "scale 4 produced no split pair");
+
+  // STEP_STALLS against the rule for this build, and the model against the same
+  FrameResult model = bench.model_frame(0);
+  SplitCount total;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    SplitCount count = count_splits(model.eye[eye]);
+    uint32_t counted = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_STEP_STALLS_OFFSET));
+    std::printf("step split eye %d, %d pixels per clock: %llu split pairs, %llu groups with one "
+                "and %llu with both pairs split, STEP_STALLS %u, expected %llu, model %llu\n",
+                eye, BAT_PIX_PER_CLK, (unsigned long long)count.pairs,
+                (unsigned long long)count.one_pair, (unsigned long long)count.both_pairs, counted,
+                (unsigned long long)count.stalls, (unsigned long long)model.eye[eye].step_stalls);
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    bench.check(counted == count.stalls, prefix + "STEP_STALLS is " + std::to_string(counted) +
+                                             ", the split rule gives " +
+                                             std::to_string(count.stalls));
+    bench.check(model.eye[eye].step_stalls == count.stalls,
+                prefix + "model step stalls differ from the split rule");
+    bench.check(model.eye[eye].split_pairs == count.pairs,
+                prefix + "model split pairs differ from the split rule");
+    total.pairs += count.pairs;
+    total.one_pair += count.one_pair;
+    total.both_pairs += count.both_pairs;
+  }
+
+  // The scene must tell the counting rules apart
+  bench.check(total.pairs > 0, "the scales produced no split pair");
+  if (BAT_PIX_PER_CLK == 4) {
+    bench.check(total.one_pair > 0 && total.both_pairs > 0,
+                "no four-pixel group with one split pair, or none with two");
+  }
 }
 
 // ===========================================================================
