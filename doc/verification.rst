@@ -81,8 +81,9 @@ above one, infinities, NaN and subnormals.
 =======
 
 Every run uses the test binary ``top`` (``dv/top/top/test.f``) and the seed
-given in ``dv/tests.list``. Small panels are 128 x 64 active pixels, 84
-lines of 400 cycles, 8-line slices, 16-pixel cells unless stated.
+given in ``dv/tests.list``, except the runs of section 2.1. Small panels are
+128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices, 16-pixel cells
+unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -160,8 +161,12 @@ lines of 400 cycles, 8-line slices, 16-pixel cells unless stated.
      - As top_first_proof
    * - top_step_split
      - 1
-     - Identity mesh at scale 2.5 (eye 0) and 4 (eye 1)
-     - Bit-exact, STEP_STALLS equal to the model's count
+     - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
+       (eye 1). Eye 0 splits 1,664 of its 4,096 pairs in a fixed pattern,
+       and eye 1 splits every pair
+     - Bit-exact, STEP_STALLS equal to the count of section 3, worked out in
+       the test from the sample positions apart from the model, and the
+       model's count equal to the same
    * - top_accuracy_c16, c32, c64
      - none
      - Default panel 2,880 x 2,880 at scale 1.2, barrel meshes with
@@ -173,6 +178,50 @@ lines of 400 cycles, 8-line slices, 16-pixel cells unless stated.
      - Model arithmetic alone
      - Reciprocal, half, 10-bit and sRGB conversion, flat filter, identity
        homography and corner projection against double precision
+
+2.1 One and Four Pixels per Clock
+---------------------------------
+
+The runs below use the builds ``top_p1`` and ``top_p4``, which set
+PIX_PER_CLK to 1 and 4 and leave the other parameters at their defaults. The
+bench takes the pixels of a beat from the same setting and does not compile
+when it disagrees with the width of ``vid0_tdata``. Each run repeats the
+stimulus and checks of the run of the same name in section 2, and the display
+expects 128 beats a line with PIX_PER_CLK 1 and 32 with 4. The runs are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Seed
+     - Expectation that depends on PIX_PER_CLK
+   * - top_p1_first_proof, top_p4_first_proof
+     - 1
+     - STEP_STALLS 0 with PIX_PER_CLK 1. With 4, 252 and 178 over the three
+       frames, against 396 and 279 split pairs
+   * - top_p1_edges, top_p4_edges
+     - 1
+     - No pair splits in this scene, so STEP_STALLS is 0 at both settings
+   * - top_p1_mem_random, top_p4_mem_random
+     - 4
+     - STEP_STALLS 0 with PIX_PER_CLK 1. With 4, 180 and 118 over the two
+       frames, against 287 and 201 split pairs
+   * - top_p1_step_split, top_p4_step_split
+     - 1
+     - With PIX_PER_CLK 4, eye 0 has 768 groups with one split pair and 448
+       with two, so STEP_STALLS is 1,216 where counting pairs gives 1,664,
+       and eye 1 gives 2,048. The run fails unless both kinds of group
+       occur. With PIX_PER_CLK 1 the rule would split 1,664 and 4,096 pairs
+       and STEP_STALLS must be 0
+   * - top_p1_early_vsync, top_p4_early_vsync
+     - 10
+     - Framing only, the run reads no STEP_STALLS
+   * - top_p1_reset, top_p4_reset
+     - 3
+     - The resets are taken with both streams between a quarter and three
+       quarters of their 128 or 32 beats. STEP_STALLS as for the mem_random
+       runs
 
 3. Counters
 ===========
@@ -197,7 +246,10 @@ below.
    * - UNDERFLOW_LINES, ABANDONED_BANDS
      - 0 per eye
    * - STEP_STALLS
-     - The model's split pairs, summed over the active frames
+     - Summed over the active frames, the pairs that the split rule of the
+       Interface Specification (section 9.11) splits with PIX_PER_CLK 2, the
+       four-pixel groups with at least one such pair with PIX_PER_CLK 4, and
+       0 with PIX_PER_CLK 1
    * - LINES_SENT
      - Active frames times ACTIVE_HEIGHT
    * - FRAME_BYTES of frame 0
