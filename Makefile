@@ -48,10 +48,11 @@ COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_waivers.vlt \
 
 # Top-level builds made without coverage, to keep compile time down
 #   perf, perf4096,       same RTL as test top, they measure rates and bytes
-#   perf_w4096            (perf_w4096 at MAX_WIDTH 4,096)
+#   perf_w4096, perf_p4   (perf_w4096 at MAX_WIDTH 4,096, perf_p4 also at
+#                         PIX_PER_CLK 4)
 #   top_c256 to top_w4096 one parameter changed each, five of the values
 #                         are built with coverage by unit tests
-COVERAGE_LEFT_OUT := perf perf4096 perf_w4096 top_c256 top_c1024 top_os64 top_os256 \
+COVERAGE_LEFT_OUT := perf perf4096 perf_w4096 perf_p4 top_c256 top_c1024 top_os64 top_os256 \
                      top_p1 top_p4 top_w1280 top_w4096
 
 build/%/Vtb: FORCE

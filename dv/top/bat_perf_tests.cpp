@@ -31,7 +31,7 @@ constexpr uint32_t SLICE_LINES     = 32;
 constexpr uint32_t FRAME_LEAD      = 8000;
 constexpr uint32_t LATCH_LEAD      = 9200;
 constexpr uint32_t LATCH_LEAD0     = 10000;
-constexpr double   SOURCE_SCALE    = 1.2;
+constexpr double   DEFAULT_SCALE   = 1.2;
 constexpr uint32_t LATENCY_MIN     = 300;
 constexpr uint32_t LATENCY_MAX     = 600;
 constexpr uint32_t LATCH_TARGET    = 10200;
@@ -47,6 +47,7 @@ uint32_t panel_width   = DEFAULT_WIDTH;
 uint32_t panel_height  = DEFAULT_WIDTH;
 uint32_t line_cycles   = DEFAULT_CYCLES;
 uint32_t source_texels = 3456;
+double source_scale    = DEFAULT_SCALE;
 
 uint32_t beats_per_line() { return panel_width / BAT_PIX_PER_CLK; }
 uint32_t frame_lines() { return FIRST_ACTIVE + WINDOW_LINES + BLANK_AFTER; }
@@ -243,7 +244,7 @@ Scenario PerfRun::scenario() const {
   sc.format = options_.format;
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     sc.eye[eye].mesh = "identity";
-    sc.eye[eye].source_scale = SOURCE_SCALE;
+    sc.eye[eye].source_scale = source_scale;
     sc.eye[eye].pattern = Pattern::TILE_EDGES;
     sc.eye[eye].seed = 31 + eye + options_.seed * 100;
     sc.eye[eye].border_color =
@@ -260,7 +261,7 @@ void PerfRun::setup() {
   // Window meshes, replacing the bench's centred identity mesh
   double focal = panel_width / 2.0;
   double window_top = options_.top_window ? 0.0 : (panel_height - WINDOW_LINES) / 2.0;
-  double spread_units = options_.spread / (focal * SOURCE_SCALE) * MESH_UNIT;
+  double spread_units = options_.spread / (focal * source_scale) * MESH_UNIT;
   FrameConfig config = bench_.frame_config(0);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     write_flat_mesh(bench_.mem(), config.eye[eye], focal, panel_width / 2.0,
@@ -658,6 +659,7 @@ int main(int argc, char** argv) {
     if (std::strncmp(arg, "+arstall=", 9) == 0) {
       options.arstall_percent = uint32_t(std::atoi(arg + 9));
     }
+    if (std::strncmp(arg, "+scale=", 7) == 0) source_scale = std::atof(arg + 7);
     if (std::strncmp(arg, "+width=", 7) == 0) panel_width = uint32_t(std::atoi(arg + 7));
     if (std::strncmp(arg, "+line_cycles=", 13) == 0) {
       line_cycles = uint32_t(std::atoi(arg + 13));
@@ -685,8 +687,12 @@ int main(int argc, char** argv) {
     std::printf("FAIL +width must be a multiple of 16 that fits in +line_cycles\n");
     return 1;
   }
+  if (!(source_scale >= 0.5 && source_scale <= 4.0)) {
+    std::printf("FAIL +scale must lie between 0.5 and 4\n");
+    return 1;
+  }
   panel_height = panel_width;
-  source_texels = (uint32_t(std::lround(panel_width * SOURCE_SCALE)) + 3) / 4 * 4;
+  source_texels = (uint32_t(std::lround(panel_width * source_scale)) + 3) / 4 * 4;
 
   Bench bench(options.test, options.seed, argc, argv);
   std::printf("perf %s: roll %.1f pitch %.1f yaw %.1f degrees, spread %.1f texels%s, %s window, "
@@ -697,8 +703,10 @@ int main(int argc, char** argv) {
               options.in_order ? "in-order" : "reordering", options.latency_min,
               options.latency_max, options.rgap_percent, options.arstall_percent, options.frames);
   if (options.new_buffer) std::printf("a new submission before every frame\n");
-  std::printf("panel %u pixels by %u lines of %u cycles, buffer %u texels square, format %u\n",
-              panel_width, WINDOW_LINES, line_cycles, source_texels, options.format);
+  std::printf("panel %u pixels by %u lines of %u cycles, %d pixels per beat, scale %.2f, buffer "
+              "%u texels square, format %u\n",
+              panel_width, WINDOW_LINES, line_cycles, BAT_PIX_PER_CLK, source_scale,
+              source_texels, options.format);
   PerfRun run(bench, options);
   run.setup();
   run.run();

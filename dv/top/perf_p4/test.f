@@ -1,0 +1,41 @@
+-f rtl/bat_top.f
+-f dv/macros/macros.f
+dv/checkers/bat_fifo_chk.sv
+dv/checkers/bat_fifo_banks_chk.sv
+dv/checkers/bat_axi_rd_chk.sv
+dv/checkers/bat_axi_tracker_chk.sv
+dv/checkers/bat_filter_chk.sv
+dv/checkers/bat_hom_chk.sv
+dv/checkers/bat_mesh_chk.sv
+dv/checkers/bat_regs_chk.sv
+dv/checkers/bat_rob_chk.sv
+dv/checkers/bat_seq_chk.sv
+dv/checkers/bat_tag_bank_chk.sv
+dv/checkers/bat_tag_frontier_chk.sv
+dv/checkers/bat_tag_chk.sv
+dv/checkers/bat_texstore_chk.sv
+dv/checkers/bat_top_chk.sv
+dv/checkers/bat_vxform_chk.sv
+dv/checkers/bat_walk_chk.sv
+dv/checkers/bat_pose_queue_cov.sv
+dv/checkers/bat_regs_cov.sv
+dv/checkers/bat_rob_cov.sv
+dv/checkers/bat_tag_bank_cov.sv
+dv/checkers/bat_tag_map_cov.sv
+dv/checkers/bat_walk_cov.sv
+dv/checkers/bat_unpack_cov.sv
+--top-module bat_top
+-GMAX_WIDTH=4096
+-GPIX_PER_CLK=4
+-CFLAGS -DBAT_PIX_PER_CLK=4
+-CFLAGS -I../../dv/top
+-CFLAGS -I../../dv/model
+-CFLAGS -I../../sw
+dv/top/bat_perf_tests.cpp
+dv/top/bat_bench.cpp
+dv/top/bat_axi_mem.cpp
+dv/top/bat_display.cpp
+dv/top/bat_stimulus.cpp
+dv/model/bat_model.cpp
+dv/model/bat_frame_model.cpp
+dv/model/bat_geom_ref.cpp
