@@ -517,9 +517,11 @@ void PerfRun::report_and_check() {
   bench_.check(timing_errors == 0, "TIMING_ERRORS is " + std::to_string(timing_errors));
 
   uint64_t counted_underflow = 0;
+  uint32_t abandoned_bands[NUM_EYES] = {};
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     uint32_t underflow = read_eye(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET);
     uint32_t abandoned = read_eye(eye, BAT_EYE_ABANDONED_BANDS_OFFSET);
+    abandoned_bands[eye] = abandoned;
     uint32_t step_stalls = read_eye(eye, BAT_EYE_STEP_STALLS_OFFSET);
     uint32_t tag_stalls = read_eye(eye, BAT_EYE_TAG_STALLS_OFFSET);
     uint32_t walk_idle = read_eye(eye, BAT_EYE_WALK_IDLE_OFFSET);
@@ -582,9 +584,12 @@ void PerfRun::report_and_check() {
                   "ratio %.3f\n",
                   frame, eye, (unsigned long long)frame_bytes_[frame].eye[eye],
                   (unsigned long long)unique, ratio);
+      // An abandoned band may never be fetched, so the floor holds only without one
       bool cold = frame == 0 || options_.new_buffer;
-      if (cold) {
-        worst_ratio = std::max(worst_ratio, ratio);
+      if (cold) worst_ratio = std::max(worst_ratio, ratio);
+      if (cold && abandoned_bands[eye] != 0) {
+        std::printf("  unique-tile floor not checked, %u bands abandoned\n", abandoned_bands[eye]);
+      } else if (cold) {
         bench_.check(frame_bytes_[frame].eye[eye] >= unique,
                      "frame " + std::to_string(frame) + " eye " + std::to_string(eye) +
                          " read fewer bytes than its unique tiles from a cleared cache");
