@@ -166,7 +166,14 @@ unless stated.
        and eye 1 splits every pair
      - Bit-exact, STEP_STALLS equal to the count of section 3, worked out in
        the test from the sample positions apart from the model, and the
-       model's count equal to the same
+       model's count equal to the same. Some pair must split by its span in
+       x alone
+   * - top_step_split_roll
+     - 2
+     - As top_step_split, with every slice latched at a 60-degree roll, so
+       eye 0 splits 1,030 pairs and eye 1 all 4,096, each by its span in y
+       alone
+     - As top_step_split, with some pair split by its span in y alone
    * - top_accuracy_c16, c32, c64
      - none
      - Default panel 2,880 x 2,880 at scale 1.2, barrel meshes with
@@ -214,6 +221,11 @@ listed below.
        and eye 1 gives 2,048. The run fails unless both kinds of group
        occur. With PIX_PER_CLK 1 the rule would split 1,664 and 4,096 pairs
        and STEP_STALLS must be 0
+   * - top_p1_step_split_roll, top_p4_step_split_roll
+     - 2
+     - With PIX_PER_CLK 4, eye 0 has 1,030 groups with one split pair and
+       eye 1 2,048 with two, so STEP_STALLS is 1,030 and 2,048. With 1 it
+       must be 0
    * - top_p1_early_vsync, top_p4_early_vsync
      - 10
      - Framing only, the run reads no STEP_STALLS

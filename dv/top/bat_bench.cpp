@@ -5,6 +5,7 @@
 #include "bat_bench.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <type_traits>
@@ -48,6 +49,17 @@ static_assert(sizeof(VideoData) * 8 >= 30 * BAT_PIX_PER_CLK &&
 
 uint32_t q16(double value) { return uint32_t(int32_t(std::llround(value * 65536.0))); }
 uint32_t q24(double value) { return uint32_t(int32_t(std::llround(value * 16777216.0))); }
+
+// Pose turned about its view axis, quaternions in Q30
+bat_pose_t rolled(const bat_pose_t& pose, double degrees) {
+  const double one = double(1 << 30);
+  double w = pose.q[0] / one, x = pose.q[1] / one, y = pose.q[2] / one, z = pose.q[3] / one;
+  double c = std::cos(degrees * M_PI / 360.0), s = std::sin(degrees * M_PI / 360.0);
+  double turned[4] = {w * c - z * s, x * c + y * s, y * c - x * s, z * c + w * s};
+  bat_pose_t result = pose;
+  for (int i = 0; i < 4; ++i) result.q[i] = int32_t(std::llround(turned[i] * one));
+  return result;
+}
 
 }  // namespace
 
@@ -453,6 +465,7 @@ void Bench::schedule_poses(uint32_t frames, uint64_t first_vsync) {
         if (next_pose >= pose_set_.size()) next_pose = 1;
         pose = pose_set_[next_pose++];
       }
+      if (scenario_.roll_degrees != 0.0) pose = rolled(pose, scenario_.roll_degrees);
       frame_poses_[frame][slice] = pose;
       int64_t lead = slice == 0 ? scenario_.latch_lead0 : scenario_.latch_lead;
       int64_t offset =

@@ -53,6 +53,7 @@ struct Scenario {
   uint32_t frames = 1;
   PoseMode pose_mode = PoseMode::RENDER;
   uint32_t pose_first = 1;      // first latched pose in the pose set
+  double roll_degrees = 0.0;    // roll of every latched pose against the render pose
   AxiMemConfig memory;
   bool write_buffers = true;
 };

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <initializer_list>
 #include <string>
 
 #include "bat_bench.h"
@@ -593,8 +594,12 @@ void test_underflow(Bench& bench, Scenario sc) {
 
 // Split rule of the Interface Specification, section 9.11, written apart from
 // the model: the nonzero-weight texels of both pixels, in any valid channel,
-// span more than 4 in x or in y
-bool pair_splits(const EyeResult& result, uint32_t x, uint32_t y) {
+// span more than 4 in x or in y. Returns bit 0 for x and bit 1 for y.
+constexpr uint32_t SPLIT_X = 1;
+constexpr uint32_t SPLIT_Y = 2;
+
+uint32_t pair_splits(const EyeResult& result, uint32_t x, uint32_t y) {
+  uint32_t axes = 0;
   for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
     int64_t x_lo = INT64_MAX, x_hi = INT64_MIN, y_lo = INT64_MAX, y_hi = INT64_MIN;
     bool valid = true;
@@ -609,13 +614,16 @@ bool pair_splits(const EyeResult& result, uint32_t x, uint32_t y) {
       x_hi = std::max(x_hi, u0 + ((sample.u & 255) != 0 ? 1 : 0));
       y_hi = std::max(y_hi, v0 + ((sample.v & 255) != 0 ? 1 : 0));
     }
-    if (valid && (x_hi - x_lo >= 4 || y_hi - y_lo >= 4)) return true;
+    if (valid && x_hi - x_lo >= 4) axes |= SPLIT_X;
+    if (valid && y_hi - y_lo >= 4) axes |= SPLIT_Y;
   }
-  return false;
+  return axes;
 }
 
 struct SplitCount {
   uint64_t pairs = 0;       // pairs the rule splits
+  uint64_t x_only = 0;      // of those, pairs split by their span in x alone
+  uint64_t y_only = 0;      // and in y alone
   uint64_t one_pair = 0;    // four-pixel groups with exactly one split pair
   uint64_t both_pairs = 0;  // four-pixel groups with both pairs split
   uint64_t stalls = 0;      // expected STEP_STALLS at the build's PIX_PER_CLK
@@ -625,8 +633,14 @@ SplitCount count_splits(const EyeResult& result) {
   SplitCount count;
   for (uint32_t y = 0; y < result.height; ++y) {
     for (uint32_t x = 0; x + 3 < result.width; x += 4) {
-      bool left = pair_splits(result, x, y);
-      bool right = pair_splits(result, x + 2, y);
+      uint32_t left_axes = pair_splits(result, x, y);
+      uint32_t right_axes = pair_splits(result, x + 2, y);
+      for (uint32_t axes : {left_axes, right_axes}) {
+        count.x_only += axes == SPLIT_X;
+        count.y_only += axes == SPLIT_Y;
+      }
+      bool left = left_axes != 0;
+      bool right = right_axes != 0;
       count.pairs += uint64_t(left) + uint64_t(right);
       count.one_pair += left != right;
       count.both_pairs += left && right;
@@ -637,9 +651,10 @@ SplitCount count_splits(const EyeResult& result) {
   return count;
 }
 
-void test_step_split(Bench& bench, Scenario sc) {
+void test_step_split(Bench& bench, Scenario sc, double roll) {
   sc.buffer_width = 512;
   sc.buffer_height = 256;
+  sc.roll_degrees = roll;
   // At 2.6 the even pixels' fractions cycle through fifths, so pairs split in
   // a fixed pattern that gives four-pixel groups with none, one and two splits
   sc.eye[0].source_scale = 2.6;
@@ -655,9 +670,11 @@ void test_step_split(Bench& bench, Scenario sc) {
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     SplitCount count = count_splits(model.eye[eye]);
     uint32_t counted = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_STEP_STALLS_OFFSET));
-    std::printf("step split eye %d, %d pixels per clock: %llu split pairs, %llu groups with one "
-                "and %llu with both pairs split, STEP_STALLS %u, expected %llu, model %llu\n",
-                eye, BAT_PIX_PER_CLK, (unsigned long long)count.pairs,
+    std::printf("step split eye %d, %d pixels per clock, roll %.0f: %llu split pairs (%llu by x "
+                "alone, %llu by y alone), %llu groups with one and %llu with both pairs split, "
+                "STEP_STALLS %u, expected %llu, model %llu\n",
+                eye, BAT_PIX_PER_CLK, roll, (unsigned long long)count.pairs,
+                (unsigned long long)count.x_only, (unsigned long long)count.y_only,
                 (unsigned long long)count.one_pair, (unsigned long long)count.both_pairs, counted,
                 (unsigned long long)count.stalls, (unsigned long long)model.eye[eye].step_stalls);
     std::string prefix = "eye " + std::to_string(eye) + " ";
@@ -669,12 +686,16 @@ void test_step_split(Bench& bench, Scenario sc) {
     bench.check(model.eye[eye].split_pairs == count.pairs,
                 prefix + "model split pairs differ from the split rule");
     total.pairs += count.pairs;
+    total.x_only += count.x_only;
+    total.y_only += count.y_only;
     total.one_pair += count.one_pair;
     total.both_pairs += count.both_pairs;
   }
 
   // The scene must tell the counting rules apart
   bench.check(total.pairs > 0, "the scales produced no split pair");
+  if (roll == 0.0) bench.check(total.x_only > 0, "no pair split by its span in x alone");
+  if (roll != 0.0) bench.check(total.y_only > 0, "no pair split by its span in y alone");
   if (BAT_PIX_PER_CLK == 4) {
     bench.check(total.one_pair > 0 && total.both_pairs > 0,
                 "no four-pixel group with one split pair, or none with two");
@@ -1213,12 +1234,14 @@ int main(int argc, char** argv) {
   int format = -1;
   uint32_t cell = 64;
   int push_offset = 0;
+  double roll = 0.0;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (std::strncmp(argv[i], "+format=", 8) == 0) format = std::atoi(argv[i] + 8);
     if (std::strncmp(argv[i], "+cell=", 6) == 0) cell = uint32_t(std::atoi(argv[i] + 6));
     if (std::strncmp(argv[i], "+push_offset=", 13) == 0) push_offset = std::atoi(argv[i] + 13);
+    if (std::strncmp(argv[i], "+roll=", 6) == 0) roll = std::atof(argv[i] + 6);
   }
 
   Bench bench(test, seed, argc, argv);
@@ -1255,7 +1278,7 @@ int main(int argc, char** argv) {
   } else if (test == "underflow") {
     test_underflow(bench, sc);
   } else if (test == "step_split") {
-    test_step_split(bench, sc);
+    test_step_split(bench, sc, roll);
   } else if (test == "mesh_error") {
     test_mesh_error(bench, sc);
   } else if (test == "line_overrun") {
