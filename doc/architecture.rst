@@ -54,7 +54,10 @@ and then on to the tag unit's frontier.
 
 Every interface below uses a packed structure of ``bat_pkg``. A valid and
 ready pair transfers in a cycle where both are high. Interfaces marked push
-have no ready, and the receiver accepts one transfer per cycle.
+have no ready, and the receiver accepts one transfer per cycle. From the
+walker to the reorder buffer the pixel pipeline moves one group per transfer,
+an array of one record per pair lane under one valid (section 9). The
+table below lists the interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +103,7 @@ have no ready, and the receiver accepts one transfer per cycle.
      - Internal to the eye
    * - walk
      - tag
-     - ``bat_pair_t``
+     - ``bat_pair_t`` per pair lane
      - Valid and ready
    * - tag
      - axi_rd
@@ -129,12 +132,13 @@ have no ready, and the receiver accepts one transfer per cycle.
        last beats
    * - tag
      - filter
-     - ``bat_request_t``
+     - ``bat_request_t`` per pair lane
      - Valid and ready; valid only when the fill frontier has passed the
        request's miss number
    * - filter
      - texstore
-     - read enable, and one enable and one slot per channel and bank
+     - read enable, and one enable and one slot per pair lane, channel and
+       bank
      - Data one cycle later
    * - texstore
      - filter
@@ -142,7 +146,7 @@ have no ready, and the receiver accepts one transfer per cycle.
      - Level, registered; the filter pops no request while it is high
    * - filter
      - rob
-     - ``bat_rob_write_t``
+     - ``bat_rob_write_t`` per pair lane
      - Push
    * - rob
      - walk
@@ -177,17 +181,19 @@ The corner path walks the band's corner columns left to right. For each column
 it issues the top corner's three channels and then the bottom corner's, reads
 the mesh ring once per corner and interpolates the directions in a six-stage
 pipeline. Requests wait in a 16-entry queue for the vertex transform. At most
-four corner columns are issued ahead of the interpolator, and the column FIFO
-holds four, so every result that the vertex transform pushes has space and the
-corner path runs at least two blocks ahead.
+four corner columns are issued ahead of the interpolator, eight with four
+pixels per clock, and the column FIFO holds as many, so every result that the
+vertex transform pushes has space and the corner path runs at least two blocks
+ahead.
 
 The interpolator takes a block's left and right corner columns, computes the
 forward-difference constants of the block in a four-stage setup pipeline while
-the previous block is running, and then produces one pixel pair per clock with
-no gap between blocks or between bands whose columns are ready. The pair order
-inside a block of 16 by 4 pixels is given below. Pairs go down each pair column
-before moving right, so a lane's footprint stays in the same tiles for four
-pairs.
+the previous block is running, and then produces one group of PIX_PER_CLK
+pixels per clock with no gap between blocks or between bands whose columns
+are ready. With two pixels per clock a group is one pixel pair, and the pair
+order inside a block of 16 by 4 pixels is given below. Pairs go down each pair
+column before moving right, so a lane's footprint stays in the same tiles for
+four pairs. Section 9.2 gives the order for one and four pixels per clock.
 
 .. list-table::
    :header-rows: 1
@@ -208,24 +214,26 @@ pairs.
      - 0 to 3
      - 16 i + 14 and 16 i + 15
 
-The band's last pair is pair 31 of its last block. Each pair passes eight
-output stages (coordinate rounding, three stages of edge distance, the fade
-multiply and its clamp) into a 16-entry pair FIFO, and the interpolator issues a
-pair only when it holds a credit for a FIFO entry. The first pair of a frame
-carries the frame-start flag, which makes the tag unit take the new buffer
-descriptor and, when the buffer changed, clear every line.
+The band's last group is the last group of its last block, on line 3. Each
+group passes eight output stages (coordinate rounding, three stages of edge
+distance, the fade multiply and its clamp), built once per pixel of the group,
+into a 16-entry pair FIFO of groups. The interpolator issues a group only when
+it holds a credit for a FIFO entry. The first group of a frame carries the
+frame-start flag, which makes the tag unit take the new buffer descriptor and,
+when the buffer changed, clear every line.
 
 When the walker stops in the middle of a band, because of an abandonment or a
-vsync, it sends one empty pair marked as the last of its band. That pair
-closes every open lane run in the tag unit and so returns every reference. No
-empty pair is sent for a band none of whose pairs has been sent. After the
+vsync, it sends one empty group marked as the last of its band in every lane.
+That group closes every open lane run in the tag unit and so returns every
+reference. No empty group is sent for a band none of whose groups has been
+sent. After the
 abandonment of band b the walker restarts at band b + 2, and after a vsync it
 starts the new frame at band 0. Requests already queued for the vertex
 transform still go out, and their results are dropped.
 
 A WALK_IDLE event is counted in every cycle in which the walker has a claimed
 band not yet fully sent, or waits for a band whose buffer is free, and offers
-no pair to the tag unit.
+no group to the tag unit.
 
 4. Tag Unit
 ===========
@@ -233,8 +241,8 @@ no pair to the tag unit.
 The tag store is split into four banks by the tile class (tile x + 2 tile y)
 mod 4. Each bank owns CACHE_LINES / 4 slots in 8-way sets and checks one tag
 per clock. Line valid, fill pending, reference counts and the last-use stamp
-are flops, so a reset clears them at once. The mapper works one pair ahead and
-writes a release into the request of a lane's last pair. Misses are numbered
+are flops, so a reset clears them at once. The mapper works one request ahead
+and writes a release into the request that ends a lane's run. Misses are numbered
 per eye when their way is allocated, and every request records the newest
 miss number at its creation. The fill path marks completed misses in a
 bitmap, and a frontier advances over them in order. The filter pops a request
@@ -323,18 +331,42 @@ hit and victim decision, the same path that already gated the lookup issue.
 5. Reorder Buffer
 =================
 
-The band store holds two bands of four lines by MAX_WIDTH pixels. Each band
-buffer has its own one-port RAMs, one per pixel position of a word, so that a
-pair write never needs a write mask. A word holds max(2, PIX_PER_CLK) pixels. Writes carry their band
-number and frame epoch and are dropped unless that band of the current frame
-owns the buffer. A write of an abandoned band therefore cannot land in the
-band that reuses its buffer, and a write of a frame cut short by an early
-vsync cannot land in the new frame's band of the same number. The abandoned
-band's queued requests still pass the tag unit and filter and return their
-references, but their writes are dropped.
+The band store holds two bands of four lines by MAX_WIDTH pixels. A word
+holds one beat of PIX_PER_CLK pixels. Each band buffer has its own one-port
+RAMs, one per pixel position of a word, so that no write needs a write mask.
+Writes carry their band number and frame epoch and are dropped unless that
+band of the current frame owns the buffer. A write of an abandoned band
+therefore cannot land in the band that reuses its buffer, and a write of a
+frame cut short by an early vsync cannot land in the new frame's band of the
+same number. The abandoned band's queued requests still pass the tag unit
+and filter and return their references, but their writes are dropped.
 
-The band store takes one write per pair lane and clock (section 9), each
-with its own pixel mask, and the formatter sends PIX_PER_CLK pixels per beat.
+The filter writes one group per clock, a ``bat_rob_write_t`` per pair lane
+(section 9), and every pixel of a group lands in one word. The table below
+gives the word and the RAM column of each pixel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Word of a write
+     - Column of slot s in lane g
+   * - 1
+     - 2 xpair + pix_valid[1]
+     - 0, from slot 0
+   * - 2
+     - xpair
+     - s
+   * - 4
+     - xpair / 2, from a lane that holds a pixel
+     - 2g + s
+
+A column is written when its pixel is valid in pix_valid. Band, line, epoch
+and the last-of-band flag are taken from lane 0, and ``bat_rob_chk`` asserts
+that every lane of a group carries the same values. It also asserts that
+every pixel of the active width is written exactly once between the claim
+of a buffer and the completion of its band. The formatter reads one word
+per beat.
 
 6. Texel Store
 ==============
@@ -386,7 +418,9 @@ below.
 ---------------
 
 Every fill beat enters the eye's write queue whole, with its slot, texel mask
-and 768 data bits, and sets one pending bit per lane from its mask. For each
+and 768 data bits, and sets one pending bit per lane from its mask. With two
+bank groups (section 9.4) an entry keeps its data once and a pending bit for
+every lane of both groups. For each
 lane and sub-bank the write candidate is the oldest entry still pending there.
 In one clock a lane can therefore land writes in every sub-bank it does not
 read, and the writes of one lane to one sub-bank land in arrival order. An
@@ -415,7 +449,8 @@ The queue figures are given in the table below.
 -----------------------
 
 A read and a write that meet on one sub-bank of one lane in the same clock
-resolve in favour of the read, and the write waits in the queue. The store
+resolve in favour of the read, and the write waits in the queue. A read of
+one bank group holds only that group's writes. The store
 raises a registered stall for the next clock when the queue holds 6 or more
 entries after a clock, or when the head entry has waited 16 clocks without
 retiring. While the stall is high the filter accepts no request, so no read
@@ -430,7 +465,9 @@ back-pressure.
 The fill-done of the AXI master comes with the last beat of its fill. It
 enters a record queue in arrival order, tagged with the queue entry of that
 beat, and is marked landed when that entry retires. The head record goes to
-the tag unit in the clock its entry retires or later, one per clock. Entries
+the tag unit in the clock its entry retires or later, one per clock. An entry
+retires only when every lane of every group has written it, so with two bank
+groups a fill-done leaves after its writes have landed in both. Entries
 retire in order and the records follow the same order, so the fill-dones
 reach the tag unit in the order of their last beats. With no conflict a beat in clock t is written in
 t + 1, and its fill-done reaches the tag unit in t + 2. The frontier, and
@@ -470,9 +507,13 @@ record leaves per clock.
 The bound checker counts stalled clocks in every run and reports them at the
 end of the simulation. The measured stalls are listed below. In the unit test
 every read enables a random 70 % of the lanes at random slots, so the
-sub-banks read are spread evenly, which is harsher than a footprint. Its
-fills start in 30 % of the clocks, a quarter of them as runs of 16 to 63
-fills at one beat per clock, or in every clock.
+sub-banks read are spread evenly, which is harsher than a footprint. With
+four pixels per clock both groups are read in this way. With one pixel per
+clock a read enables one lane in a random 70 % of the physical banks,
+because a footprint never enables more, so it reads at most 12 of the 24
+RAM lanes and stalls far less often. The fills start in 30 % of the clocks,
+a quarter of them as runs of 16 to 63 fills at one beat per clock, or in
+every clock.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +531,24 @@ fills at one beat per clock, or in every clock.
        clocks
      - 74.61 %
      - ``make test TESTS="texstore_s1 texstore_s2"``
+   * - Unit test at PIX_PER_CLK 1, fills in 30 % of clocks with runs
+     - 0.19 % (seed 1), 0.19 % (seed 2)
+     - ``make test TESTS="texstore_p1_s1 texstore_p1_s2"``
+   * - Unit test at PIX_PER_CLK 1, one beat per clock
+     - 0.26 % (seed 1), 0.24 % (seed 2)
+     - ``make test TESTS="texstore_p1_s1 texstore_p1_s2"``
+   * - Unit test at PIX_PER_CLK 1, every beat meeting reads
+     - 74.61 %
+     - ``make test TESTS="texstore_p1_s1 texstore_p1_s2"``
+   * - Unit test at PIX_PER_CLK 4, fills in 30 % of clocks with runs
+     - 7.99 % (seed 1), 7.82 % (seed 2)
+     - ``make test TESTS="texstore_p4_s1 texstore_p4_s2"``
+   * - Unit test at PIX_PER_CLK 4, one beat per clock
+     - 10.69 % (seed 1), 10.70 % (seed 2)
+     - ``make test TESTS="texstore_p4_s1 texstore_p4_s2"``
+   * - Unit test at PIX_PER_CLK 4, every beat meeting reads
+     - 74.61 %
+     - ``make test TESTS="texstore_p4_s1 texstore_p4_s2"``
    * - Three frames at 2,880 pixels with a 15-degree roll, both eyes
      - 0 of 1,374,063 clocks per eye, no underflow line
      - ``make test TESTS=perf_throughput``
@@ -498,8 +557,16 @@ fills at one beat per clock, or in every clock.
      - ``make test TESTS=perf_throughput_pitch``
 
 In the same unit runs a fill-done reached the tag unit 4.5 clocks after its
-last beat on average and 35 clocks at most, and with reads of its sub-bank in
-every clock a lone beat's fill-done came 18 clocks after the beat.
+last beat on average and 35 clocks at most, 3.4 and 35 clocks at
+PIX_PER_CLK 1 and 4.8 and 35 clocks at 4. With reads of its sub-bank in every
+clock a lone beat's fill-done came 18 clocks after the beat at every rate.
+With four pixels per clock this holds when only one group is read, and with
+one pixel per clock when only the RAM of the beat's tile rows is read. A
+beat whose sub-bank is read only in the other group, or whose half mask
+misses the RAM read, gave its fill-done 2 clocks after the beat. In an
+RGBA16F fill whose first half is held, both halves retire together 18 clocks
+after the first beat. When the second half is held it reaches the head only
+when the first retires, and the fill-done comes after 20 clocks.
 
 7. Cache Sizing
 ================
@@ -680,35 +747,156 @@ pix_valid 00 in every lane.
 The interpolator produces one group per clock. Inside a block of 16 by 4
 pixels the groups go down each group column over the four lines before
 moving right, as the pairs do with two pixels per clock. A block therefore
-takes 64, 32 or 16 clocks for one, two or four pixels per clock. With four
-pixels per clock the corner path must issue a corner column every 16 clocks
-to keep its lead of two blocks, which is 12 corner requests of both eyes to
-the shared vertex transform in that time.
+takes 64, 32 or 16 clocks for one, two or four pixels per clock. Group k of
+block i lies on line k mod 4 in group column c = fl(k / 4), as the table
+below shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Groups per block
+     - Pixels of group column c
+     - Lane records
+   * - 1
+     - 64
+     - 16 i + c
+     - xpair 8 i + fl(c / 2), pix_valid 01 for even c and 10 for odd c
+   * - 2
+     - 32
+     - 16 i + 2 c and 16 i + 2 c + 1
+     - xpair 8 i + c
+   * - 4
+     - 16
+     - 16 i + 4 c to 16 i + 4 c + 3
+     - lane g holds 16 i + 4 c + 2 g and the next pixel, xpair 8 i + 2 c + g
+
+The setup pipeline keeps its four stages at every rate and computes the
+constants of every pixel of a group. The runner, output stages and pair FIFO
+are built for PIX_PER_CLK pixels, so a one-pixel build holds a single pixel's
+accumulators and fade datapath. The FIFO stores the group's coordinates, fades
+and tag once, and the lane records are formed at its output. An empty group
+carries no pixel in any lane, and its lane g has xpair g.
+
+With four pixels per clock the corner path must deliver a corner column every
+16 clocks to keep its lead of two blocks, which is 12 corner requests of both
+eyes to the shared vertex transform in that time. A change of slice empties
+the corner path before the new slice's first request, so the eight columns
+issued ahead at this rate hold the interpolator busy across the change. At the
+start of a frame the corner path has no lead, and when the vertex transform
+takes a request in only half of the cycles the first band can wait a few
+cycles between its first blocks.
+
+The walker bench's throughput runs gave the figures below, measured by
+``make test`` over every band of two frames of 2,880 by 16 pixels. The bench
+returns every corner 32 clocks after it takes the request, two more than
+VX_LATENCY, and a shared run takes a request in a random half of the cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - PIX_PER_CLK
+     - Corner requests taken
+     - Groups
+     - Cycles
+   * - walk_p1_throughput_c16
+     - 1
+     - Every cycle
+     - 92,160
+     - 92,160
+   * - walk_p1_throughput_shared
+     - 1
+     - Half
+     - 92,160
+     - 92,160
+   * - walk_throughput_c16
+     - 2
+     - Every cycle
+     - 46,080
+     - 46,080
+   * - walk_throughput_shared
+     - 2
+     - Half
+     - 46,080
+     - 46,080
+   * - walk_p4_throughput_c16
+     - 4
+     - Every cycle
+     - 23,040
+     - 23,040
+   * - walk_p4_throughput_c64
+     - 4
+     - Every cycle
+     - 23,040
+     - 23,040
+   * - walk_p4_throughput_shared
+     - 4
+     - Half
+     - 23,040
+     - 23,040
+   * - walk_p4_throughput_shared_s12
+     - 4
+     - Half
+     - 23,040
+     - 23,047
 
 9.3 Tag Unit
 ------------
 
 Each pair lane has its own 12 tag lanes (channel and tile class), with their
 own runs and releases, and the mapper maps every lane of the group in the
-same clock. A bank job holds the references of one request to that bank,
-one per pair lane and channel (``LANE_REFS``, index lane times 3 plus
-channel), and references to one tile are merged into one lookup, so a job
-has at most 6 lookups and the bank still checks one per clock. A pop of the
-request queue releases up to 6 references per bank, and the bank merges them
-with the lookup's increment into one write per count. The request queue
-stores one entry per group, holding only the built lanes and slots.
+same clock. A run continues only within its own pair lane, so two lanes that
+read one tile hold one reference each. A bank job holds the references of
+one request to that bank, one per pair lane and channel (``LANE_REFS``, index
+lane times 3 plus channel). References to one tile are merged into one
+lookup, which is placed at the first of them, so a job has at most 6 lookups
+and the bank still checks one per clock. The tile compares of the merge are
+made in the mapper's last stage and registered with the request. A pop of
+the request queue releases up to 6 references per bank, and the bank merges
+them with the lookup's increment into one write per count.
+
+The request queue stores one entry per group. Band, line, flags and miss
+number are held once, and each pair lane adds its pix_valid, xpair, lane
+slots, releases and samples. With one pixel per clock only the slot 0
+samples are stored. The entry widths are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Queue entry (bits)
+   * - 1
+     - 339
+   * - 2
+     - 453
+   * - 4
+     - 875
 
 A pair lane is split as with two pixels per clock, and each lane decides on
-its own. A group in which any lane splits goes out as two requests, the
-first with slot 0 of every lane and the second with slot 1 of the split
-lanes and no pixel of the others. The split counts once in STEP_STALLS, as
-it does for one pair. With one pixel per clock a footprint is 2 by 2 texels
-and never splits.
+its own. A group in which any lane splits goes out as two requests. The
+first carries pixel 0 of every split lane and both pixels of the other
+lanes. The second carries pixel 1 of every split lane, while the other lanes
+have pix_valid 00 and no tag lane in use. The first request keeps the
+group's frame start and the second its band end. STEP_STALLS counts every
+split pair lane, so a frame gives the same count as with two pixels per
+clock. The first request of a split group counts one, and the second counts
+one more when both lanes split. With one pixel per clock a footprint is 2 by
+2 texels, and the mapper builds no split logic.
+
+The mapper, the run logic, the job build and the request queue each take a
+whole group in one clock, so the unit accepts one group per clock while its
+lookups hit and no group splits.
 
 9.4 Texel Store
 ---------------
 
 Each pair lane reads its own bank group, and every fill writes every group.
+The groups share the eye's one write queue, whose entries hold a pending bit
+for every lane of both groups, and its one record queue. An entry therefore
+retires, and its fill-done leaves, only once the beat has been written in
+both groups, and the one stall stops the reads of both. The banks of each
+rate are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -737,14 +925,59 @@ Each pair lane reads its own bank group, and every fill writes every group.
 With one pixel per clock a bank holds four texels of each line, those with
 the same x mod 2 and y mod 2. It is built as two one-port RAMs of 32 bits,
 one for tile rows 0 and 1 and one for rows 2 and 3, so each half beat of an
-RGBA16F fill writes whole words. A read takes one texel from one of them.
-The sub-banks, write queue, stall and fill-done rules of section 6 apply to
-every bank group unchanged, with a lane being one channel, bank and RAM.
+RGBA16F fill writes whole words. Texel (x, y) sits in the RAM of rows
+2 (y div 2) and 2 (y div 2) + 1, in the low half of the word when x < 2. The
+read port keeps its 16 lanes per channel at every rate, numbered
+4 (y mod 4) + (x mod 4). A lane enables the RAM that holds its texel and
+takes its half of the word read, so a one-pixel footprint, which touches
+every x mod 2 and y mod 2 once, enables at most one lane per bank. The
+sub-banks, write queue, stall and fill-done rules of section 6 apply to
+every bank group unchanged, with a lane being one channel, bank and RAM, so
+each eye has 24 lanes with one pixel per clock and 96 with four.
+
+The sub-banks of one eye are listed below. Each has CACHE_LINES / 4
+entries and is a ``bat_ram_1rw`` of section 8.1, so it is built from flops up
+to 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Sub-banks
+     - Sub-bank width
+     - Sub-bank bits at 8,192 lines
+     - Macros at 8,192 lines
+     - Macros at 4,096 lines
+   * - 1
+     - 96
+     - 32
+     - 65,536
+     - 96 x fakeram7_2048x39
+     - 384 x fakeram7_256x32
+   * - 2
+     - 192
+     - 16
+     - 32,768
+     - 192 x fakeram7_2048x39
+     - 768 x fakeram7_256x32
+   * - 4
+     - 384
+     - 16
+     - 32,768
+     - 384 x fakeram7_2048x39
+     - 1,536 x fakeram7_256x32
+
+At 1,024 lines a 32-bit sub-bank is one fakeram7_256x32 and a 16-bit one is
+built from flops. At 512 lines and fewer every sub-bank is built from flops.
 
 9.5 Filter and Reorder Buffer
 -----------------------------
 
 The filter builds one pixel datapath per built slot, so 1, 2 or 4 of them,
-and pops one group per clock. It writes one ``bat_rob_write_t`` per pair
-lane in the same clock, and the band store places each by its xpair and
-pix_valid.
+and pops one group per clock. Each pair lane has its own texel store read
+port and bank group, and the group's single enable and stall serve both. It
+writes one ``bat_rob_write_t`` per pair lane in the same clock, 8 clocks
+after the pop at every rate, and the band store places each by its xpair and
+pix_valid. With one pixel per clock the datapath of slot 0 filters the pixel
+whenever pix_valid is not 00, whichever of the two pixels it names, and the
+pixel field of slot 1 is written as zero.

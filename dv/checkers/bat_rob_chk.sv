@@ -5,10 +5,17 @@
 module bat_rob_chk
   import bat_pkg::*;
 #(
-    parameter int PIX_PER_CLK = 2
+    parameter  int PIX_PER_CLK = 2,
+    parameter  int MAX_WIDTH   = 2880,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
+
+    input logic [XPOS_W-1:0] active_width,
+
+    input logic                            filter_rob_write_valid,
+    input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
 
     input logic              walk_rob_band_start,
     input logic [BAND_W-1:0] walk_rob_band,
@@ -23,16 +30,20 @@ module bat_rob_chk
     input logic                           vid_tlast,
 
     // Internal state
-    input logic            out_push_ready,
-    input logic            s1_valid_q,
-    input logic            gen_active_q,
-    input logic            gen_black_q,
-    input logic            gen_buf_q,
-    input logic [1:0][1:0] buf_state_q,
-    input logic [1:0]      buf_free_deferred_q,
-    input logic            gen_read,
-    input logic            ram_wr_en,
-    input logic            write_buf
+    input logic                        out_push_ready,
+    input logic                        s1_valid_q,
+    input logic                        gen_active_q,
+    input logic                        gen_black_q,
+    input logic                        gen_buf_q,
+    input logic [            1:0][1:0] buf_state_q,
+    input logic [            1:0]      buf_free_deferred_q,
+    input logic                        gen_read,
+    input logic                        ram_wr_en,
+    input logic                        write_buf,
+    input logic [     XPOS_W-1:0]      write_word,
+    input logic [PIX_PER_CLK-1:0]      ram_wr_mask,
+    input logic [            1:0]      buf_claim,
+    input logic [            1:0]      buf_complete
 );
 
   localparam logic [1:0] BUF_COMPLETE = 2'd2;
@@ -68,6 +79,51 @@ module bat_rob_chk
 
   a_tuser_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) vid_tvalid && vid_tuser |-> !line_open_q);
+
+  // ===========================================================================
+  // Filter write groups
+  // ===========================================================================
+  a_empty_has_no_pixel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_rob_write_valid && filter_rob_write[0].empty |-> filter_rob_write[0].pix_valid == '0);
+
+  if (PIX_PER_CLK == 1) begin : g_one_pixel
+    a_one_pixel_per_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid |-> filter_rob_write[0].pix_valid != 2'b11);
+  end
+
+  for (genvar lane = 1; lane < PAIR_LANES; lane++) begin : g_lane
+    bat_rob_write_t head;
+    bat_rob_write_t record;
+
+    assign head   = filter_rob_write[0];
+    assign record = filter_rob_write[lane];
+
+    a_group_fields_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid |-> record.band == head.band && record.line == head.line
+        && record.epoch == head.epoch && record.empty == head.empty
+        && record.last_of_band == head.last_of_band);
+
+    a_empty_lane_has_no_pixel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && record.empty |-> record.pix_valid == '0);
+
+    // Lane g of group m holds pair 2m + g
+    a_lane_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && record.pix_valid != '0 |-> record.xpair[0] == 1'(lane));
+
+    a_head_position :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && head.pix_valid != '0 |-> head.xpair[0] == 1'b0);
+
+    a_lanes_share_word :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      filter_rob_write_valid && head.pix_valid != '0 && record.pix_valid != '0
+        |-> head.xpair[XPAIR_W-1:1] == record.xpair[XPAIR_W-1:1]);
+  end
 
   // ===========================================================================
   // Output queue credit
@@ -118,6 +174,76 @@ module bat_rob_chk
     end
   end
 
+  // ===========================================================================
+  // Band contents
+  // ===========================================================================
+  // Every pixel of a band is written exactly once between the claim of its
+  // buffer and its completion. Tracking starts with the first claim after
+  // reset.
+  logic [1:0] tracked_q;
+  bit         written    [2][BAND_LINES][MAX_WIDTH];
+  int         write_line;
+  int         pixel_x;
+  int         missing;
+
+  assign write_line = int'(filter_rob_write[0].line);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tracked_q <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (buf_claim[index]) begin
+          tracked_q[index] <= 1'b1;
+          for (int line = 0; line < BAND_LINES; line++) begin
+            for (int x = 0; x < MAX_WIDTH; x++) begin
+              written[index][line][x] = 1'b0;
+            end
+          end
+        end
+      end
+
+      if (ram_wr_en && tracked_q[write_buf]) begin
+        for (int column = 0; column < PIX_PER_CLK; column++) begin
+          if (ram_wr_mask[column]) begin
+            pixel_x = int'(write_word) * PIX_PER_CLK + column;
+            a_pixel_written_once :
+            assert (!written[write_buf][write_line][pixel_x])
+            else
+              $error(
+                  "bat_rob_chk: line %0d pixel %0d of buffer %0d written twice",
+                  write_line,
+                  pixel_x,
+                  write_buf
+              );
+            written[write_buf][write_line][pixel_x] = 1'b1;
+          end
+        end
+      end
+
+      for (int index = 0; index < 2; index++) begin
+        if (buf_complete[index] && tracked_q[index]) begin
+          missing = 0;
+          for (int line = 0; line < BAND_LINES; line++) begin
+            for (int x = 0; x < MAX_WIDTH; x++) begin
+              if (x < int'(active_width) && !written[index][line][x]) begin
+                missing = missing + 1;
+              end
+            end
+          end
+          a_band_complete_full :
+          assert (missing == 0)
+          else
+            $error(
+                "bat_rob_chk: band of buffer %0d completed with %0d pixels unwritten",
+                index,
+                missing
+            );
+        end
+      end
+    end
+  end
+
   a_abandon_counts_two :
   assert property (@(posedge clk) disable iff (!rst_n)
     rob_walk_abandon |-> rob_regs_band_abandoned ##1 rob_regs_band_abandoned);
@@ -125,10 +251,14 @@ module bat_rob_chk
 endmodule
 
 bind bat_rob bat_rob_chk #(
-    .PIX_PER_CLK(PIX_PER_CLK)
+    .PIX_PER_CLK(PIX_PER_CLK),
+    .MAX_WIDTH  (MAX_WIDTH)
 ) u_bat_rob_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .active_width           (frame_cfg.active_width),
+    .filter_rob_write_valid (filter_rob_write_valid),
+    .filter_rob_write       (filter_rob_write),
     .walk_rob_band_start    (walk_rob_band_start),
     .walk_rob_band          (walk_rob_band),
     .rob_walk_buf_free      (rob_walk_buf_free),
@@ -148,5 +278,9 @@ bind bat_rob bat_rob_chk #(
     .buf_free_deferred_q    (buf_free_deferred_q),
     .gen_read               (gen_read),
     .ram_wr_en              (ram_wr_en),
-    .write_buf              (write_buf)
+    .write_buf              (write_buf),
+    .write_word             (write_word),
+    .ram_wr_mask            (ram_wr_mask),
+    .buf_claim              (buf_claim),
+    .buf_complete           (buf_complete)
 );
