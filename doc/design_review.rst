@@ -245,9 +245,9 @@ that RTL was written.
      - A formatter that sent pixels straight from the band store output would
        need the output held while tready is low.
      - minor
-     - The formatter takes the word in the cycle after the read and keeps it
-       for a second beat, and tdata comes from the output queue, so the band
-       store runs without READ_HOLD.
+     - The formatter takes the word, which is one beat, in the cycle after
+       the read, and tdata comes from the output queue, so the band store
+       runs without READ_HOLD.
      - rob_s1, rob_s2, rob_p1_s3, rob_p4_s4 (pixel data compared)
    * - T1
      - A stamp of band and place in the line (eighths) was proposed. A line
@@ -371,3 +371,16 @@ that RTL was written.
      - texstore_p4_s1, texstore_p4_s2 (reads of one group only, on the
        beat's sub-bank every clock); a_done_after_writes and
        a_read_finds_nothing_queued in bat_texstore_chk over both groups
+   * - F5
+     - With one pixel per clock the lane table numbered group m as pixel
+       2m or 2m + 1, which runs past the line end at group MAX_WIDTH / 2.
+       A band store that placed a write by that numbering would leave half
+       of each line unwritten.
+     - minor
+     - Group m is pixel m, with xpair m / 2 and its position in pix_valid.
+       The band store word holds one pixel and the write goes to word
+       2 xpair + pix_valid[1]. The checker asserts that every pixel of a
+       band is written exactly once before the band completes, which also
+       catches a pixel left out of a split group.
+     - rob_p1_s3, top_p1_first_proof, top_p1_step_split;
+       a_pixel_written_once and a_band_complete_full in bat_rob_chk
