@@ -139,12 +139,28 @@ no other setting, unless noted below the table.
      - ``g_buffer[1].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_2048x39.u_macro``
      - 7
    * - ``bat_filter``
-     - 63,845
-     - 7,593
+     - 65,237
+     - 7,732
      - None
-     - 282.3
-     - Input ``tag_filter_req[24]``
-     - Output ``filter_texstore_rd_slot[109]``
+     - 280.7
+     - Input ``tag_filter_req[214]``
+     - Output ``filter_texstore_rd_slot[473]``
+     - 14
+   * - ``bat_filter``, PIX_PER_CLK 1
+     - 32,841
+     - 3,899
+     - None
+     - 367.3
+     - Input ``tag_filter_req[26]``
+     - Output ``filter_texstore_rd_slot[106]``
+     - 11
+   * - ``bat_filter``, PIX_PER_CLK 4
+     - 127,899
+     - 15,215
+     - None
+     - 280.4
+     - Input ``tag_filter_req[64]``
+     - Output ``filter_texstore_rd_slot[211]``
      - 13
    * - ``bat_texstore``
      - 78,106
@@ -177,7 +193,9 @@ merged, and none of their sources changed in those merges. The other units
 were synthesized on the final RTL. ``bat_texstore`` was run with
 ``BAT_PARAMS="CACHE_LINES 8192"``, the value ``bat_eye`` gives it, since the
 unit's own default is 4,096. Its rows at one and four pixels per clock add
-``PIX_PER_CLK 1`` or ``PIX_PER_CLK 4`` to the same setting.
+``PIX_PER_CLK 1`` or ``PIX_PER_CLK 4`` to the same setting, and those of
+``bat_filter`` were run with ``BAT_PARAMS="PIX_PER_CLK 1"`` or
+``BAT_PARAMS="PIX_PER_CLK 4"``.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -240,10 +258,20 @@ budgets leave 839 ps for a path from an input to an output.
      - 1,149.4
      - No path
    * - ``bat_filter``
-     - 609.1
-     - 1,191.7
+     - 659.9
+     - 1,191.5
      - 1,259.0
-     - 282.3
+     - 280.7
+   * - ``bat_filter``, PIX_PER_CLK 1
+     - 650.6
+     - 1,191.7
+     - 1,210.1
+     - 367.3
+   * - ``bat_filter``, PIX_PER_CLK 4
+     - 584.0
+     - 1,149.6
+     - 1,238.2
+     - 280.4
    * - ``bat_texstore``
      - 1,316.2
      - 966.7
