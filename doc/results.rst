@@ -211,6 +211,80 @@ exact. Its overfetch is 1.015 to 1.016. Both runs stay in the test list as
 known issues. The throughput target is stated for the 32-bit formats
 (Interface Specification, section 8.8), and these runs hold RGBA16F to it.
 
+2.2 Four Pixels per Clock
+-------------------------
+
+The runs ``perf_p4_throughput`` and ``perf_p4_throughput_s12`` use the build
+``perf_p4`` (``dv/top/perf_p4/test.f``), which sets MAX_WIDTH to 4,096 and
+PIX_PER_CLK to 4 and leaves the other parameters at their defaults. The window
+is 4,096 pixels by 256 lines, centred on a square panel of 4,096 lines. The
+display takes a four-pixel beat in every cycle of the 1,024 active beats of a
+line, and a line lasts 1,164 cycles, so it is busy for 88% of its period. The
+roll is 15 degrees and there is no spread. The buffer is 4,096 texels square
+at scale 1.0 and 4,916 texels square at scale 1.2. The requirement is zero
+underflow lines on both eyes at scale 1.0. The run at scale 1.2 is reported
+as measured and is not held to a target.
+
+Each run renders one frame from a cleared cache. Its 64 bands hold two that
+are rendered before the first line and 62 that are rendered while lines are
+sent, so one frame measures the steady rate, and a second frame would only
+add a warm cache. A run simulates 317,050 cycles, which took 611 and 648
+seconds on the loaded machine. The results per eye are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Scale 1.0, eye 0
+     - Scale 1.0, eye 1
+     - Scale 1.2, eye 0
+     - Scale 1.2, eye 1
+   * - UNDERFLOW_LINES
+     - 62
+     - 62
+     - 62
+     - 62
+   * - Black lines seen by the display
+     - 62
+     - 62
+     - 62
+     - 62
+   * - ABANDONED_BANDS
+     - 0
+     - 0
+     - 0
+     - 0
+   * - TAG_STALLS
+     - 378
+     - 402
+     - 1,638
+     - 1,638
+   * - WALK_IDLE
+     - 5,366
+     - 5,635
+     - 5,441
+     - 5,604
+   * - Overfetch of the cold frame
+     - 1.002
+     - 1.002
+     - 1.005
+     - 1.005
+   * - Result
+     - missed
+     - missed
+     - reported
+     - reported
+
+The scale 1.0 columns were measured by ``make test TESTS=perf_p4_throughput``
+and the scale 1.2 columns by ``make test TESTS=perf_p4_throughput_s12``. The
+target is missed. At both scales the black lines are lines 8, 12 and so on
+to 252, the first line of every band from band 2 on, and every other line is
+exact. A band's buffer is freed when the last line of the band two before it
+has been sent (Interface Specification, section 8.5). Here that leaves about
+4,790 cycles until the band's first line, for four lines that take 4,096
+clocks at four pixels per clock before the memory latency of 300 to 600
+cycles. Both runs stay in the test list as known issues.
+
 3. Late Latch
 =============
 
@@ -436,7 +510,8 @@ cycles per second. A one-frame run of 462,842 cycles took 84 to 320 seconds
 and a three-frame run of 1,374,042 cycles about 430 seconds, against the
 900-second limit of a single run. The runs of sections 2.1 and 4.1 simulated
 1,427 to 6,637 cycles per second and took 114 to 617 seconds each, the
-two-frame ``perf_throughput_s8`` being the longest. The same runs simulate
+two-frame ``perf_throughput_s8`` being the longest. The runs of section 2.2
+simulated 490 and 519 cycles per second. The same runs simulate
 faster on an idle machine, but no rate on an idle machine was measured with
 every checker bound.
 
@@ -444,7 +519,8 @@ every checker bound.
 ===============
 
 The test list holds no measured run in RGBA8 sRGB or RGB10A2, at the other
-parameter values of the sweep except MAX_WIDTH 4,096, of throughput at
-MAX_WIDTH 4,096, or of RGBA16F with a chromatic spread. The overfetch checks
+parameter values of the sweep except MAX_WIDTH 4,096 and PIX_PER_CLK 4, of
+throughput at MAX_WIDTH 4,096 with two pixels per clock, or of RGBA16F with a
+chromatic spread. The overfetch checks
 hold only frames that start with a cleared cache, so a frame that keeps the cache of the previous one is reported and not
 checked. The figures above therefore say nothing about those cases.

@@ -313,7 +313,8 @@ buffer is 0.061, 0.053 and 0.063 texel.
 
 The table below gives the outcome of ``make test`` on the top-level runs,
 with every checker of ``dv/checkers/`` bound. Run times are wall-clock on a
-shared, loaded machine.
+shared, loaded machine. The rows of the runs of section 2.1 were measured by
+``make test TESTS="<runs>"`` with the runs named in the row.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +365,20 @@ shared, loaded machine.
    * - top_accuracy_c16, top_accuracy_c32, top_accuracy_c64
      - pass, section 4
      - 22 s, 38 s, 33 s
+   * - top_p1_smoke, top_p1_first_proof, top_p1_edges,
+       top_p1_mem_random, top_p1_step_split, top_p1_step_split_roll,
+       top_p1_early_vsync, top_p1_reset
+     - pass (STEP_STALLS 0 where the rule splits up to 4,096 pairs per eye)
+     - 18 s, 51 s, 15 s, 36 s, 19 s, 19 s, 74 s, 66 s
+   * - top_p4_smoke, top_p4_edges, top_p4_early_vsync
+     - pass
+     - 24 s, 21 s, 108 s
+   * - top_p4_first_proof, top_p4_mem_random, top_p4_step_split,
+       top_p4_step_split_roll, top_p4_reset
+     - fail, known issue. Every pixel is exact, and STEP_STALLS counts every
+       split pair (for example 1,664 and 4,096 in top_p4_step_split where
+       the rule gives 1,216 and 2,048)
+     - not recorded
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
