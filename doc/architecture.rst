@@ -246,12 +246,13 @@ reference count is written once per cycle with the lookup's increment and
 every release's decrement merged, a rule that comes from a counterexample of
 the tag pipeline model. Releases are registered at the bank before they reach
 the counts, so a line becomes free one cycle after the filter's pop and never
-earlier, and a bank is idle only once its last release has been applied. A count saturates the lookup at 63 references, so the
-lookup waits. At most 1,024 misses (fewer in caches below 1,024 lines) lie
-between the frontier and the newest miss, and a lookup that would allocate
-beyond that window waits.
+earlier, and a bank is idle only once its last release has been applied. A hit
+waits while its references would take the line's count above 63, and a lookup
+takes up to 6 references with four pixels per clock. At most 1,024 misses
+(fewer in caches below 1,024 lines) lie between the frontier and the newest
+miss, and a lookup that would allocate beyond that window waits.
 
-The first pair of a frame waits until the previous frame's lookups and miss
+The first group of a frame waits until the previous frame's lookups and miss
 addresses have left the banks. It then latches the buffer descriptor and,
 when the frame took a new buffer, clears every line valid flag. Lines with
 references or fills pending keep them, so they are not reallocated until
