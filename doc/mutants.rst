@@ -167,9 +167,9 @@ anchoring.
    :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
    :widths: 6, 12, 22, 8, 40, 40, 16, 10
 
-   "M001","bat_tag","rtl/bat_tag_bank.sv:540","control","if (!rst_n) begin","if (rst_n) begin","tag_small_chroma","2:4a6dc6e9"
-   "M002","bat_tag","rtl/bat_tag_bank.sv:496","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
-   "M003","bat_tag","rtl/bat_tag_bank.sv:131","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
+   "M001","bat_tag","rtl/bat_tag_bank.sv:576","control","if (!rst_n) begin","if (rst_n) begin","tag_small_chroma","2:85eaa655"
+   "M002","bat_tag","rtl/bat_tag_bank.sv:561","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
+   "M003","bat_tag","rtl/bat_tag_bank.sv:136","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
    "M005","bat_tag","rtl/bat_tag_map.sv:233","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
    "M006","bat_tag","rtl/bat_tag_map.sv:164","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
@@ -196,4 +196,4 @@ anchoring.
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
    "M031","bat_filter","rtl/bat_filter.sv:166","data","assign y_low = samp_y_low + 3'(DY);","assign y_low = samp_y_low - 3'(DY);","filter_s1",""
-   "M032","bat_tag","rtl/bat_tag_bank.sv:308","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
+   "M032","bat_tag","rtl/bat_tag_bank.sv:310","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""

@@ -6,8 +6,9 @@ lanes
 
 [options]
 prove: mode prove
-lanes: mode bmc
-lanes: depth 10
+prove: depth 3
+lanes: mode prove
+lanes: depth 3
 bmc: mode bmc
 bmc: depth 20
 tag: mode bmc
@@ -15,8 +16,8 @@ tag: depth 12
 timeout 180
 
 [engines]
-prove: abc pdr
-lanes: abc bmc3
+prove: smtbmc yices
+lanes: smtbmc yices
 bmc: smtbmc yices
 tag: abc bmc3
 
