@@ -240,8 +240,8 @@ machine of 8 cores. A run that does not finish within 300 seconds fails.
 ``make model`` passes when the two message runs and variants 2 and 3 find no
 error and variants 0 and 1 end on the counterexample listed. The run that
 added variant 3 failed on variant 0, which ended on the counterexample of
-variant 1 (see the known issues in the README). The runs of variants
-0 and 1 show that the model detects both hazards of section 7.
+variant 1. That is a known issue of the threaded search. The runs of
+variants 0 and 1 show that the model detects both hazards of section 7.
 
 7. Findings
 ===========
