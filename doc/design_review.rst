@@ -286,10 +286,11 @@ that RTL was written.
        lookup issue. With the age compare in stage 1 the bank missed 450 MHz
        by 768.4 ps at SLOTS 256 before placement (set_s1 to the alloc
        output), so the age order is now compared at issue and registered.
-       That form has 328.6 ps of slack at SLOTS 256, and the default size
-       has not been timed.
+       That form has 328.6 ps of slack at SLOTS 256. Stage 1 now decides
+       from a registered copy of its set, so the line arrays are no longer
+       read on this path. The default size has not been timed.
      - make synth-unit UNIT=bat_tag_bank at SLOTS 256 with mock memories and
-       syn/sta_unit.tcl; the 2,048-slot run did not finish
+       syn/sta_unit.tcl; the 2,048-slot runs did not finish
    * - T5
      - The row buffer is written in a cycle in which the lookup in stage 1
        allocates into the same set and merges. If the written flag were set,
@@ -303,10 +304,12 @@ that RTL was written.
      - If the pending flag of an allocation moved to a later stage, the next
        lookup of the set could take the same way again.
      - major
-     - Only the releases were moved a stage earlier, into a register at the
-       bank. The increment and the pending flag of an allocation are still
-       written in the allocation's own cycle, so the next lookup sees them.
-     - a_alloc_free_line in bat_tag_bank_chk and the tag bank proof
+     - The pending flag of an allocation is written in the allocation's own
+       cycle. Its increment reaches the count flops one cycle later, and the
+       next lookup decides from a copy of its set that is read with both
+       already applied.
+     - a_set_view and a_alloc_free_line in bat_tag_bank_chk; a_view_count,
+       a_view_state and a_alloc_free_line in the tag bank proof
    * - X1
      - An RGBA16F line whose first beat fails and whose second beat succeeds.
        If the second beat were queued with its own texels, they would land

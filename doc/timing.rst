@@ -317,9 +317,18 @@ what was not measured.
        requirement is not measured
    * - ``bat_eye``
      - Not run, for the same reason as ``bat_top``
+   * - ``bat_tag_bank``
+     - Not finished at its default 2,048 slots. Two runs of ``make
+       synth-unit UNIT=bat_tag_bank`` were made, one on the bank whose stage
+       1 read the line flops directly, and one on the registered set copy of
+       the Belfort-ATW Microarchitecture, section 4, with
+       ``BAT_PARAMS="PAIR_LANES 2"`` (six releases a cycle). Both were still
+       in technology mapping when they were stopped, after about 170 and 130
+       minutes, on a machine at a load average of about 22 on 8 cores
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
-       technology mapping after 60 minutes and was stopped
+       technology mapping after 60 minutes and was stopped. It was not run
+       again after the tag bank change, because the bank run did not finish
    * - Every unit
      - Not placed or routed, so no figure includes wires, the clock tree or
        hold timing
