@@ -122,18 +122,24 @@ module bat_walk_interp
   // ===========================================================================
   // The left column of the next block waits here, and the FIFO head is its
   // right column. A band's first column only becomes the waiting left one.
+  // Data registers take enables without the stop term, which keeps the stop
+  // input's fan-out to the control flops. What they load in a stop cycle is
+  // never read.
   logic                                            left_valid_q;
   bat_corner_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0] left_q;
   logic        [    BLOCK_W-1:0]                   left_block_q;
   logic        [ SETUP_STAGES:1]                   setup_valid_q;
   logic                                            bank_valid_q;
   logic                                            bank_load;
+  logic                                            bank_take;
+  logic                                            setup_take;
   logic                                            setup_start;
   logic                                            left_load;
 
   assign left_load = column_valid && column.first && !stop;
-  assign setup_start = column_valid && !column.first && left_valid_q && !bank_valid_q
-                    && (setup_valid_q == '0) && !stop;
+  assign setup_take = column_valid && !column.first && left_valid_q && !bank_valid_q
+                   && (setup_valid_q == '0);
+  assign setup_start = setup_take && !stop;
   assign column_ready = left_load || setup_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,7 +155,7 @@ module bat_walk_interp
   end
 
   always_ff @(posedge clk) begin
-    if (left_load || setup_start) begin
+    if ((column_valid && column.first) || setup_take) begin
       left_q <= column.corner;
     end
   end
@@ -222,7 +228,7 @@ module bat_walk_interp
 
   // Stage 1: corner differences
   always_ff @(posedge clk) begin
-    if (setup_start) begin
+    if (setup_take) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         for (int axis = 0; axis < AXES; axis++) begin
           corner00_s1[channel][axis] <= left_coord[0][channel][axis];
@@ -357,6 +363,7 @@ module bat_walk_interp
   lane_t [  NUM_CHANNELS-1:0][        AXES-1:0]           step_stride_q;
   logic  [      CREDIT_W-1:0]                             credit_q;
   logic                                                   credit_ok;
+  logic                                                   advance;
   logic                                                   block_end;
   logic                                                   column_end;
   logic                                                   marker_pending_q;
@@ -365,11 +372,13 @@ module bat_walk_interp
   logic  [      OUT_STAGES:1]                             out_valid_q;
 
   assign credit_ok = (credit_q != '0);
-  assign issue = run_valid_q && credit_ok && !stop;
+  assign advance = run_valid_q && credit_ok;
+  assign issue = advance && !stop;
   assign marker_issue = marker_pending_q && credit_ok && !issue;
   assign column_end = (line_q == 2'd3);
   assign block_end = column_end && (group_column_q == GROUP_COLUMN_W'(GROUP_COLUMNS - 1));
-  assign bank_load = bank_valid_q && !stop && (!run_valid_q || (issue && block_end));
+  assign bank_take = bank_valid_q && (!run_valid_q || (advance && block_end));
+  assign bank_load = bank_take && !stop;
   assign band_done = issue && block_end && run_last_q;
   // Groups already in the output stages still use this frame's fade values
   assign busy = marker_pending_q || (out_valid_q != '0);
@@ -395,7 +404,7 @@ module bat_walk_interp
   end
 
   always_ff @(posedge clk) begin
-    if (bank_load) begin
+    if (bank_take) begin
       run_band_q    <= bank_q.band;
       run_block_q   <= bank_q.block;
       run_last_q    <= bank_q.last;
@@ -406,7 +415,7 @@ module bat_walk_interp
       top_next_q    <= bank_q.top_next;
       top_stride_q  <= bank_q.top_stride;
       step_stride_q <= bank_q.step_stride;
-    end else if (issue) begin
+    end else if (advance) begin
       for (int pixel = 0; pixel < PIXELS; pixel++) begin
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
           for (int axis = 0; axis < AXES; axis++) begin
@@ -514,7 +523,7 @@ module bat_walk_interp
         .gain        (gain_q),
         .width_limit (width_limit_q),
         .height_limit(height_limit_q),
-        .load        (issue || marker_issue),
+        .load        (advance || marker_issue),
         .clear       (marker_issue),
         .stage_valid (out_valid_q[OUT_STAGES-1:1]),
         .acc         (acc_q[pixel]),
