@@ -173,7 +173,7 @@ anchoring.
    "M005","bat_tag","rtl/bat_tag_map.sv:233","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
    "M006","bat_tag","rtl/bat_tag_map.sv:164","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
-   "M008","bat_walk","rtl/bat_walk_interp.sv:217","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
+   "M008","bat_walk","rtl/bat_walk_interp.sv:223","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
    "M009","bat_walk","rtl/bat_walk_interp.sv:116","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
    "M010","bat_walk","rtl/bat_walk.sv:669","data","assign work_waiting = (bands_open_q != '0)","assign work_waiting = (bands_open_q == '0)","walk_random_c16",""
    "M011","bat_mesh","rtl/bat_mesh.sv:307","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1",""
