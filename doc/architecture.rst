@@ -778,6 +778,36 @@ VX_LATENCY, and a shared run takes a request in a random half of the cycles.
      - 23,040
      - 23,047
 
+The walker's size follows the pixel rate. ``make synth-unit UNIT=bat_walk``,
+with ``BAT_PARAMS="PIX_PER_CLK 1"`` or ``"PIX_PER_CLK 4"`` for the other
+rates, gave the figures below before placement at the slow corner. The worst
+path at every rate runs from ``rob_walk_abandon_band`` through the abandon
+test to ``walk_rob_band_start`` or ``walk_mesh_rd_en``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PIX_PER_CLK
+     - Cells
+     - Area (µm²)
+     - Worst slack (ps)
+     - Worst register-to-register slack (ps)
+   * - 1
+     - 81,205
+     - 11,478
+     - -4.2
+     - 766.3
+   * - 2
+     - 124,977
+     - 17,634
+     - 108.4
+     - 641.0
+   * - 4
+     - 220,521
+     - 30,902
+     - 33.0
+     - 405.3
+
 9.3 Tag Unit
 ------------
 
