@@ -288,9 +288,10 @@ that RTL was written.
        output), so the age order is now compared at issue and registered.
        That form has 328.6 ps of slack at SLOTS 256. Stage 1 now decides
        from a registered copy of its set, so the line arrays are no longer
-       read on this path. The default size has not been timed.
-     - make synth-unit UNIT=bat_tag_bank at SLOTS 256 with mock memories and
-       syn/sta_unit.tcl; the 2,048-slot runs did not finish
+       read on this path, and at the default 2,048 slots with two pair lanes
+       the bank has 508.0 ps of slack on this path before placement.
+     - make synth-unit UNIT=bat_tag_bank with BAT_PARAMS="PAIR_LANES 2" and
+       syn/sta_unit.tcl
    * - T5
      - The row buffer is written in a cycle in which the lookup in stage 1
        allocates into the same set and merges. If the written flag were set,

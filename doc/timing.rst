@@ -154,6 +154,15 @@ no other setting, unless noted below the table.
      - ``queue_head_q[2]``
      - Output ``texstore_tag_fill_done_valid``
      - 14
+   * - ``bat_tag_bank``
+     - 265,950
+     - 37,674
+     - 6 fakeram7_128x64
+     - 508.0
+     - ``set_s1[5]``
+     - ``u_tag_ram.g_macros.g_row[0].g_column[0].u_tile.g_128x64.u_macro``
+       (``addr_in[0]``)
+     - 27
 
 ``bat_regs``, ``bat_homography``, ``bat_recip`` and ``bat_vxform`` were
 synthesized before the RAM wrapper, texel store and tag bank changes were
@@ -161,6 +170,15 @@ merged, and none of their sources changed in those merges. The other units
 were synthesized on the final RTL. ``bat_texstore`` was run with
 ``BAT_PARAMS="CACHE_LINES 8192"``, the value ``bat_eye`` gives it, since the
 unit's own default is 4,096.
+
+``bat_tag_bank`` was run at its default 2,048 slots with
+``BAT_PARAMS="PAIR_LANES 2"``, which builds six releases a cycle, and with
+``PNR_WORK=/tmp/pnr_tagbank/a2``. Its worst path runs from the stage 1 set
+through the row-buffer compare and the hit and victim decision to the tag
+RAM address. The build with one pair lane was not run on its own. The
+figure comes from the registered set copy of the Belfort-ATW
+Microarchitecture, section 4. The bank as it was before, with stage 1
+reading the line flops, did not finish (section 6).
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -232,6 +250,11 @@ budgets leave 839 ps for a path from an input to an output.
      - 968.3
      - 808.9
      - No path
+   * - ``bat_tag_bank``
+     - 508.0
+     - 714.5
+     - 633.4
+     - 722.5
 
 4. Timing Fixes
 ===============
@@ -317,18 +340,16 @@ what was not measured.
        requirement is not measured
    * - ``bat_eye``
      - Not run, for the same reason as ``bat_top``
-   * - ``bat_tag_bank``
-     - Not finished at its default 2,048 slots. Two runs of ``make
-       synth-unit UNIT=bat_tag_bank`` were made, one on the bank whose stage
-       1 read the line flops directly, and one on the registered set copy of
-       the Belfort-ATW Microarchitecture, section 4, with
-       ``BAT_PARAMS="PAIR_LANES 2"`` (six releases a cycle). Both were still
-       in technology mapping when they were stopped, after about 170 and 130
-       minutes, on a machine at a load average of about 22 on 8 cores
+   * - ``bat_tag_bank`` before the set copy
+     - Not finished. ``make synth-unit UNIT=bat_tag_bank`` at 2,048 slots on
+       the bank whose stage 1 read the line flops was still in technology
+       mapping when it was stopped after 155 minutes, on a machine at a load
+       average of about 22 on 8 cores. The run with the set copy took about
+       115 minutes on the same machine
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped. It was not run
-       again after the tag bank change, because the bank run did not finish
+       again after the tag bank change, for lack of time
    * - Every unit
      - Not placed or routed, so no figure includes wires, the clock tree or
        hold timing
