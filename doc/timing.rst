@@ -174,7 +174,7 @@ unit's own default is 4,096.
 ``bat_tag_bank`` was run at its default 2,048 slots with
 ``BAT_PARAMS="PAIR_LANES 2"``, which builds six releases a cycle, and with
 ``PNR_WORK=/tmp/pnr_tagbank/a2``. Its worst path runs from the stage 1 set
-through the row-buffer compare and the hit and victim decision to the tag
+through the row-buffer select, the tag compare and the stage 1 decision to the tag
 RAM address. The build with one pair lane was not run on its own. The
 figure comes from the registered set copy of the Belfort-ATW
 Microarchitecture, section 4. The bank as it was before, with stage 1
@@ -345,7 +345,7 @@ what was not measured.
        the bank whose stage 1 read the line flops was still in technology
        mapping when it was stopped after 155 minutes, on a machine at a load
        average of about 22 on 8 cores. The run with the set copy took about
-       115 minutes on the same machine
+       100 minutes on the same machine
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped. It was not run
