@@ -751,7 +751,8 @@ The pixel pipeline carries PIX_PER_CLK pixels per clock as pair lanes. A pair
 lane is one ``bat_pair_t`` record and everything that the tag unit, texel
 store and filter build for it. The lanes of one clock form a group, which
 moves through every interface as one transfer with one valid and one ready.
-The lane records of a group carry the same band, line and flags.
+The lane records of a group carry the same band, line and flags. Group m of
+a line is the m-th group of that line in x, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -764,8 +765,8 @@ The lane records of a group carry the same band, line and flags.
    * - 1
      - 1
      - 1
-     - 2m or 2m + 1, held in slot 0
-     - m
+     - m, held in slot 0
+     - fl(m / 2)
    * - 2
      - 1
      - 2
@@ -778,8 +779,8 @@ The lane records of a group carry the same band, line and flags.
      - 2m + g
 
 With one pixel per clock the pixel's coordinates, samples and result always
-sit in slot 0 of its record, and pix_valid gives its position, 01 for the
-even pixel and 10 for the odd one. Slot 1 is not built. An empty marker has
+sit in slot 0 of its record, and pix_valid gives its position, 01 for an
+even m and 10 for an odd m. Slot 1 is not built. An empty marker has
 pix_valid 00 in every lane.
 
 9.2 Walk Order

@@ -26,6 +26,10 @@ X5 from the same review of the texel store's sub-banks and write queue, made
 from the specification, the microarchitecture and a short proposal before
 that RTL was written.
 
+Rows F1 to F7 come from a review of the pixel-rate change (two pair lanes
+with four pixels per clock, one pixel with one), made from the specification
+and the microarchitecture before its RTL was written.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20
@@ -362,6 +366,16 @@ that RTL was written.
      - Not changed. The swept sizes are built and simulated, and
        ``make synth`` takes the default size.
      - lint of CACHE_LINES 256, 512 and 1,024, top_c256_first_proof
+   * - F1
+     - With four pixels per clock a group in which only one pair lane splits
+       went out as slot 0 of every lane and then slot 1 of the split lane
+       alone, so pixel 3 of a group whose lane 0 splits was never filtered.
+     - major
+     - The first request carries both pixels of every lane that does not
+       split and pixel 0 of the split lanes, and the second pixel 1 of the
+       split lanes.
+     - tag_p4_steps (fails unless one-lane splits occur), top_p4_step_split,
+       top_p4_step_split_roll; a_pixel_written_once in bat_rob_chk
    * - F2
      - With four pixels per clock and a write queue per bank group, a beat
        held by reads in group 1 only would let group 0 send its fill-done
@@ -375,6 +389,25 @@ that RTL was written.
      - texstore_p4_s1, texstore_p4_s2 (reads of one group only, on the
        beat's sub-bank every clock); a_done_after_writes and
        a_read_finds_nothing_queued in bat_texstore_chk over both groups
+   * - F3
+     - With four pixels per clock the two pair lanes start runs on different
+       tiles of one bank, and with a vertical chromatic spread of 10 to 12
+       texels at scale 1.2 the busiest of the four banks needs 1.00 to 1.03
+       lookups per clock (20 to 22 in a 16-clock block), so on hits the
+       rate falls to about 3.9 pixels per clock on average.
+     - major
+     - Not changed. Eight tag banks would change the slot map, the set index
+       and the texel-store sub-banks. The limit is listed in the README's
+       known issues.
+     - Not measured. perf_p4_throughput runs without spread, and no run at
+       four pixels per clock has a chromatic spread
+   * - F4
+     - Counting a split group once gave half the STEP_STALLS of two pixels
+       per clock for a frame whose pairs all split.
+     - minor
+     - Every split pair lane counts once, so a frame counts the same with 2
+       and 4.
+     - tag_p4_steps, top_p4_step_split, top_p4_step_split_roll
    * - F5
      - With one pixel per clock the lane table numbered group m as pixel
        2m or 2m + 1, which runs past the line end at group MAX_WIDTH / 2.
@@ -388,3 +421,17 @@ that RTL was written.
        catches a pixel left out of a split group.
      - rob_p1_s3, top_p1_first_proof, top_p1_step_split;
        a_pixel_written_once and a_band_complete_full in bat_rob_chk
+   * - F6
+     - With six references a lookup must wait from a count of 58, and a
+       test of a full count alone would let the 6-bit count wrap.
+     - minor
+     - A lookup waits while its count plus its references would exceed 63.
+     - tag_p4_count_max; a_take_no_overflow and a_count_wait_exact in the
+       tag-bank proofs
+   * - F7
+     - The throughput target named no pixel rate, and one pixel per clock
+       cannot feed the default display.
+     - minor
+     - Interface section 8.8 gives the display rate for each PIX_PER_CLK.
+     - perf_p4_throughput (fails, README known issues), top_p1 runs at
+       their own display timing

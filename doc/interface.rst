@@ -921,7 +921,13 @@ The throughput target (no underflow) and the overfetch target (DRAM bytes
 per frame at most 1.25 times the unique 64-byte lines touched) are stated for
 the 32-bit formats, whose 64-byte tiles the bandwidth budget assumes, at the
 default CACHE_LINES of 8,192, for scale up to 1.2, rotation deltas up to 15
-degrees and memory latency between 300 and 600 cycles. RGBA16F moves 128 bytes
+degrees and memory latency between 300 and 600 cycles. They hold at the
+default display rate, about 88% of the stream's beats, with PIX_PER_CLK 2.
+With PIX_PER_CLK 4 the throughput target is measured on a 4,096-pixel window
+whose display takes a beat in 88% of the cycles at scale 1.0 and a 15-degree
+roll, and four pixels per clock are sustained only while the cache hits. With
+PIX_PER_CLK 1 a stream carries at most 450 Mpixel/s, so the display rate must
+stay within 88% of that. RGBA16F moves 128 bytes
 per tile, and the swept caches of 256 to 4,096 lines hold less than one tile
 row of a full-width band, so their figures are measured and reported. The
 overfetch target holds for every active width up to MAX_WIDTH.
@@ -1142,8 +1148,8 @@ A pixel pair is pixels 2m and 2m + 1 of one line. With PIX_PER_CLK of 2 or
 the texels with nonzero weight of both pixels together, inside or outside the
 buffer, span more than 4 texels in x or in y. With PIX_PER_CLK of 4 the two
 pairs of pixels 4m to 4m + 3 are decided separately, and the four pixels take
-two clocks when either pair splits. Each such split counts once in
-STEP_STALLS. With PIX_PER_CLK of 1 no pixel is split and STEP_STALLS stays
+two clocks when either pair splits. Each split pair counts once in
+STEP_STALLS, so a frame gives the same count with 2 and 4. With PIX_PER_CLK of 1 no pixel is split and STEP_STALLS stays
 zero. A split gives the same pixels as no split.
 
 9.12 Filter and Output

@@ -205,26 +205,26 @@ listed below.
      - Expectation that depends on PIX_PER_CLK
    * - top_p1_first_proof, top_p4_first_proof
      - 1
-     - STEP_STALLS 0 with PIX_PER_CLK 1. With 4, 252 and 178 over the three
-       frames, against 396 and 279 split pairs
+     - STEP_STALLS 0 with PIX_PER_CLK 1. With 4, 396 and 279 over the three
+       frames, one per split pair as with 2
    * - top_p1_edges, top_p4_edges
      - 1
      - No pair splits in this scene, so STEP_STALLS is 0 at both settings
    * - top_p1_mem_random, top_p4_mem_random
      - 4
-     - STEP_STALLS 0 with PIX_PER_CLK 1. With 4, 180 and 118 over the two
-       frames, against 287 and 201 split pairs
+     - STEP_STALLS 0 with PIX_PER_CLK 1. With 4, 287 and 201 over the two
+       frames, one per split pair
    * - top_p1_step_split, top_p4_step_split
      - 1
      - With PIX_PER_CLK 4, eye 0 has 768 groups with one split pair and 448
-       with two, so STEP_STALLS is 1,216 where counting pairs gives 1,664,
-       and eye 1 gives 2,048. The run fails unless both kinds of group
-       occur. With PIX_PER_CLK 1 the rule would split 1,664 and 4,096 pairs
-       and STEP_STALLS must be 0
+       with two, so STEP_STALLS is 1,664 and eye 1 gives 4,096, the same as
+       with 2. The run fails unless both kinds of group occur. With
+       PIX_PER_CLK 1 the rule would split 1,664 and 4,096 pairs and
+       STEP_STALLS must be 0
    * - top_p1_step_split_roll, top_p4_step_split_roll
      - 2
      - With PIX_PER_CLK 4, eye 0 has 1,030 groups with one split pair and
-       eye 1 2,048 with two, so STEP_STALLS is 1,030 and 2,048. With 1 it
+       eye 1 2,048 with two, so STEP_STALLS is 1,030 and 4,096. With 1 it
        must be 0
    * - top_p1_early_vsync, top_p4_early_vsync
      - 10

@@ -177,10 +177,8 @@ void FrameModel::render_eye(const FrameConfig& config, int eye, EyeResult& out) 
         if (with_alt) out.pixels_alt[pixel] = bat_pack_pixel(comp_alt[0], comp_alt[1], comp_alt[2]);
       }
 
-      // Step stalls of the horizontal pairs. Four pixels per clock decide the
-      // two pairs of a group apart and stall the group once, and one pixel
-      // per clock never splits.
-      bool group_split = false;
+      // Step stalls of the horizontal pairs. Two and four pixels per clock
+      // count every split pair, and one pixel per clock never splits.
       for (uint32_t x = 0; x + 1 < width && !samples_only_; x += 2) {
         bool split = false;
         for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
@@ -189,14 +187,7 @@ void FrameModel::render_eye(const FrameConfig& config, int eye, EyeResult& out) 
                                   &line_fp[size_t(x + 1) * NUM_CHANNELS + channel]) != 0;
         }
         if (split) ++out.split_pairs;
-        if (config.pix_per_clk == 2 && split) ++out.step_stalls;
-        if (config.pix_per_clk == 4) {
-          group_split |= split;
-          if (x % 4 == 2) {
-            if (group_split) ++out.step_stalls;
-            group_split = false;
-          }
-        }
+        if (config.pix_per_clk > 1 && split) ++out.step_stalls;
       }
     }
   }

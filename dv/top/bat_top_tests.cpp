@@ -646,8 +646,7 @@ SplitCount count_splits(const EyeResult& result) {
       count.both_pairs += left && right;
     }
   }
-  if (BAT_PIX_PER_CLK == 2) count.stalls = count.pairs;
-  if (BAT_PIX_PER_CLK == 4) count.stalls = count.one_pair + count.both_pairs;
+  if (BAT_PIX_PER_CLK > 1) count.stalls = count.pairs;
   return count;
 }
 
