@@ -249,55 +249,15 @@ bitmap, and a frontier advances over them in order. The filter pops a request
 only once the frontier has passed its number.
 
 A bank queues the lookups of each request and reads a set's eight tags from
-one word of its tag RAM, deciding hit or miss in the next cycle. Releases are
-registered at the bank before they reach the counts, so a line becomes free
-one cycle after the filter's pop and never earlier, and a bank is idle only
-once its last release has been applied. A count holds at most 63
-references. A lookup that hits waits while its line's count plus its own
-references would exceed 63, so a lookup of six references at two pair lanes
-waits from a count of 58, and a count never wraps. At most 1,024 misses
-(fewer in caches below 1,024 lines) lie between the frontier and the newest
-miss, and a lookup that would allocate beyond that window waits.
-
-The line state is updated in three steps, so that no decision reads the
-line arrays of the bank and no count is read through a port. The steps are
-listed in the table below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Cycle
-     - Work
-   * - Set read
-     - Lookup issue (stage 0)
-     - The issued set's valid, pending and count flags are read from the line
-       flops and registered with every change of that cycle applied. These
-       are the releases, the fill, the clear, the lookup still in the update
-       step and the hit or allocation that stage 1 makes in the same cycle
-   * - Decision
-     - Stage 1
-     - Hit, victim and count room are decided from that copy. While the
-       lookup waits, its copy follows the releases, fills and clears of its
-       set
-   * - Update
-     - The cycle after stage 1
-     - The lookup's references and stamp reach the line flops. Each line adds
-       its own change, the lookup's increment less every release that names
-       it
-
-Valid and pending are written by the allocation itself. The rules below
-hold, and the bank checker asserts each of them.
-
-1. The copy in stage 1 equals the line flops with the lookup in the update
-   step applied. Stage 1 therefore sees every change at the same cycle as it
-   would by reading flops written in stage 1, and a referenced or pending
-   line is never reallocated.
-2. A lookup's references and stamp reach the line flops exactly one cycle
-   after its decision, and the next lookup's copy and age order include them.
-3. Each count is written once per cycle with the lookup's increment and every
-   release's decrement merged, a rule that comes from a counterexample of the
-   tag pipeline model.
+one word of its tag RAM, deciding hit or miss in the next cycle. Each
+reference count is written once per cycle with the lookup's increment and
+every release's decrement merged, a rule that comes from a counterexample of
+the tag pipeline model. Releases are registered at the bank before they reach
+the counts, so a line becomes free one cycle after the filter's pop and never
+earlier, and a bank is idle only once its last release has been applied. A count saturates the lookup at 63 references, so the
+lookup waits. At most 1,024 misses (fewer in caches below 1,024 lines) lie
+between the frontier and the newest miss, and a lookup that would allocate
+beyond that window waits.
 
 The first group of a frame waits until the previous frame's lookups and miss
 addresses have left the banks. It then latches the buffer descriptor and,
@@ -331,10 +291,9 @@ are those with no reference and no fill pending, in the order below.
        follows the bank's last allocation
 
 The age order of the set's eight ways is compared when the lookup is issued
-and registered, with the stamps of the lookup then leaving stage 1 and of the
-lookup in the update step forwarded, so stage 1 only combines that order with
-the free ways. No other event writes a stamp, so the order stays exact while
-the lookup waits.
+and registered, with the stamp written by the lookup then leaving stage 1
+forwarded, so stage 1 only combines that order with the free ways. No other
+event writes a stamp, so the order stays exact while the lookup waits.
 
 A line read by the leading channel of the chromatic spread is read again by
 another channel in every band until the trailing channel has passed it, so

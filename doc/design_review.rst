@@ -290,11 +290,9 @@ and the microarchitecture before its RTL was written.
        lookup issue. With the age compare in stage 1 the bank missed 450 MHz
        by 768.4 ps at SLOTS 256 before placement (set_s1 to the alloc
        output), so the age order is now compared at issue and registered.
-       That form has 328.6 ps of slack at SLOTS 256. Stage 1 now decides
-       from a registered copy of its set, so the line arrays are no longer
-       read on this path, and at the default 2,048 slots with two pair lanes
-       the bank has 508.0 ps of slack on this path before placement.
-     - make synth-unit UNIT=bat_tag_bank with BAT_PARAMS="PAIR_LANES 2" and
+       That form has 328.6 ps of slack at SLOTS 256. It is not timed at
+       the default 2,048 slots (README known issues).
+     - make synth-unit UNIT=bat_tag_bank BAT_PARAMS="SLOTS 256" and
        syn/sta_unit.tcl
    * - T5
      - The row buffer is written in a cycle in which the lookup in stage 1

@@ -71,8 +71,8 @@ at a load average of about 30 on 8 cores.
    * - ``bat_tag_bank_prove``
      - ``bat_tag_bank``, SLOTS 16 (2 sets of 8 ways), job, result and miss
        queues 2 deep
-     - smtbmc yices
-     - Unbounded, k-induction of depth 3
+     - abc pdr
+     - Unbounded
      - Proved
    * - ``bat_tag_bank_tag``
      - ``bat_tag_bank``, SLOTS 16, with ``a_watch_tag`` and
@@ -83,9 +83,9 @@ at a load average of about 30 on 8 cores.
    * - ``bat_tag_bank_lanes``
      - ``bat_tag_bank``, SLOTS 16, PAIR_LANES 2 (six references and six
        releases per cycle)
-     - smtbmc yices
-     - Unbounded, k-induction of depth 3
-     - Proved
+     - abc bmc3
+     - 10 cycles
+     - No failure within the bound
    * - ``bat_tag_frontier_prove``
      - ``bat_tag_frontier``, WINDOW 16
      - smtbmc yices
@@ -142,15 +142,10 @@ it. With two sets the tag RAM's row buffer moves between sets, so the tag
 properties cover its write-back and forwarding. PDR did not close them within
 the time limit, so they are compiled in only for the bounded task
 ``bat_tag_bank_tag`` (define ``BAT_WATCH_TAG``), and the prove task holds the
-others. The bounded task leaves out the count and pending properties, which
-the prove task proves without a bound, so that it reaches its bound within
-the time limit. ``bat_tag_bank_lanes`` proves the prove task's properties
-at two pair lanes, with six releases a cycle. Stage 1 decides from its own copy of
-the set, and the watched line's copy is compared with the line flops. PDR did
-not close that comparison within the time limit, while k-induction of depth 3
-does, so both tasks use k-induction. The allocation and overflow properties
-are stated for the watched line, which stands for every line because it is
-chosen freely. The properties are listed below.
+others. The prove task's properties at two pair lanes, with six releases a
+cycle, did not close under PDR within the time limit either, so
+``bat_tag_bank_lanes`` checks them to a bound. The properties are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -159,8 +154,7 @@ chosen freely. The properties are listed below.
      - Meaning
      - Checker counterpart
    * - ``a_alloc_free_line``
-     - An allocated victim has a zero reference count, counting the lookup in
-       the update step
+     - An allocated victim has a zero reference count
      - ``a_alloc_free_line``
    * - ``a_alloc_not_pending``
      - An allocated victim has no fill in flight
@@ -171,11 +165,6 @@ chosen freely. The properties are listed below.
    * - ``a_take_no_overflow``
      - A lookup never takes references past the count maximum
      - ``a_take_no_overflow``
-   * - ``a_count_wait_exact``
-     - A hit with room in the result queue waits for its count exactly while
-       the count and its references would exceed 63
-     - None. A counter of ``bat_tag_bank_chk`` shows hits held at the
-       maximum in ``tag_small_count_max``
    * - ``a_watch_count``
      - The line count equals the references taken minus those released, so
        no update is lost when a lookup and up to three releases (six with
@@ -185,14 +174,6 @@ chosen freely. The properties are listed below.
      - That difference stays between zero and the count maximum, so the
        count never wraps
      - ``a_take_no_overflow``, ``a_release_no_underflow``
-   * - ``a_view_count``
-     - Stage 1's copy of the watched line's count equals the line's count
-       with the lookup in the update step applied
-     - ``a_set_view``
-   * - ``a_view_state``
-     - Stage 1's copy of the watched line's valid and pending flags equals
-       the line flops
-     - ``a_set_view``
    * - ``a_watch_pending``
      - A line is pending from its allocation until a fill names it, and at no
        other time

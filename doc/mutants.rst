@@ -172,11 +172,11 @@ anchoring.
    :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
    :widths: 6, 12, 22, 8, 40, 40, 16, 10
 
-   "M001","bat_tag","rtl/bat_tag_bank.sv:576","control","if (!rst_n) begin","if (rst_n) begin","tag_small_chroma","2:85eaa655"
-   "M002","bat_tag","rtl/bat_tag_bank.sv:561","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
+   "M001","bat_tag","rtl/bat_tag_bank.sv:549","control","if (!rst_n) begin","if (rst_n) begin","tag_small_chroma","2:4a6dc6e9"
+   "M002","bat_tag","rtl/bat_tag_bank.sv:505","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
    "M003","bat_tag","rtl/bat_tag_bank.sv:136","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
-   "M005","bat_tag","rtl/bat_tag_map.sv:233","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
-   "M006","bat_tag","rtl/bat_tag_map.sv:164","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
+   "M005","bat_tag","rtl/bat_tag_map.sv:290","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
+   "M006","bat_tag","rtl/bat_tag_map.sv:194","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
    "M008","bat_walk","rtl/bat_walk_interp.sv:223","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
    "M009","bat_walk","rtl/bat_walk_interp.sv:116","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
@@ -187,9 +187,9 @@ anchoring.
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
    "M015","bat_filter","rtl/bat_filter.sv:202","control","&& (bank_s0[lane][pix][chan][texel] == BANK_W'(bank))) begin","&& (bank_s0[lane][pix][chan][texel] != BANK_W'(bank))) begin","filter_s1",""
    "M017","bat_filter","rtl/bat_filter.sv:185","data","&& !samp.outside[texel];","&& samp.outside[texel];","filter_s1",""
-   "M018","bat_rob","rtl/bat_rob.sv:189","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
-   "M019","bat_rob","rtl/bat_rob.sv:185","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
-   "M020","bat_rob","rtl/bat_rob.sv:135","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
+   "M018","bat_rob","rtl/bat_rob.sv:212","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
+   "M019","bat_rob","rtl/bat_rob.sv:208","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
+   "M020","bat_rob","rtl/bat_rob.sv:138","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
    "M021","bat_regs","rtl/bat_regs.sv:485","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:83","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
    "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
@@ -201,4 +201,4 @@ anchoring.
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
    "M031","bat_filter","rtl/bat_filter.sv:180","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
-   "M032","bat_tag","rtl/bat_tag_bank.sv:310","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
+   "M032","bat_tag","rtl/bat_tag_bank.sv:313","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""

@@ -99,23 +99,15 @@ models.
    oldest reference held is released first. The bank registers releases for a
    cycle before they reach the counts, which the model covers as a release
    made one cycle later.
-6. In the pipeline model the count update is one of four variants, chosen by
+6. In the pipeline model the count update is one of three variants, chosen by
    the constant VARIANT. Variant 0 is the architecture as written, where the
    lookup write-back and the filter release each write the count they read.
    Variant 1 merges both into one count write per cycle, but stage 2 still
    uses the set as read in stage 1. Variant 2 merges the writes and bypasses
    the stage 1 read, so stage 2 works on the current counts and tags.
-   Variant 3 is the built one. Stage 2 decides from a copy of the set's
-   valid, pending and count flags, taken at the stage 1 read with every
-   change of that cycle applied and kept current while the lookup waits. The
-   lookup's count write lands one cycle later, merged with that cycle's
-   release.
-7. Variants 2 and 3 take their victim by age and can end a band. Variants 0
-   and 1 take the first free way, as before, so that their counterexamples
-   stay those of the count update.
-8. In variant 3 tags and ages are taken from the lines, because the tag RAM's
-   row buffer and the stamp forwarding deliver them exactly. Those paths are
-   checked by the tag bank proof and by ``bat_tag_bank_chk``.
+7. Only variant 2, the built one, takes its victim by age and can end a
+   band. Variants 0 and 1 take the first free way, as before, so that their
+   counterexamples stay those of the count update.
 
 4. Not Modelled
 ===============
@@ -158,11 +150,7 @@ The models check the invariants below in every reachable state.
    * - Every count equals the references held by open runs and queued
        releases, so no reference leaks and none is lost
      - yes
-     - yes, counting a count write still in flight in variant 3
-   * - The copy that stage 2 decides from equals the lines, counting a count
-       write still in flight
-     - not modelled
-     - yes, in variant 3
+     - yes
    * - A pending line has exactly one miss in flight, and every fill returns
        once into its own slot
      - yes
@@ -230,18 +218,10 @@ machine of 8 cores. A run that does not finish within 300 seconds fails.
      - no error
      - 1,276,400
      - 61 s
-   * - tag_pipe_v3
-     - Pipeline model, variant 3, the built pipeline, with line ages and the
-       victim order
-     - no error
-     - 375,104
-     - 31 s
 
-``make model`` passes when the two message runs and variants 2 and 3 find no
-error and variants 0 and 1 end on the counterexample listed. The run that
-added variant 3 failed on variant 0, which ended on the counterexample of
-variant 1. That is a known issue of the threaded search. The runs of
-variants 0 and 1 show that the model detects both hazards of section 7.
+``make model`` passes when the two message runs and variant 2 find no error
+and variants 0 and 1 end on the counterexample listed. The runs of variants
+0 and 1 show that the model detects both hazards of section 7.
 
 7. Findings
 ===========
@@ -261,11 +241,3 @@ cycle with the sum of its lookup increment and its release decrement, and
 stage 2 must see the write-back of the previous lookup and the releases
 made since its read, either by a bypass or by holding a lookup that follows
 one to the same set.
-
-Variant 3 passes as well. Stage 2 may therefore decide from a registered
-copy of its set and leave the count write to the next cycle, as long as the
-copy is read with every change of its cycle applied, including the decision
-of the lookup ahead and the count write still in flight, and then follows
-every release and fill of its set. The model was also run with the copy's
-release or in-flight count write left out, and each of those runs ends on
-the invariant that the copy matches the lines.

@@ -186,15 +186,6 @@ no other setting, unless noted below the table.
      - ``queue_head_q[0]``
      - Output ``texstore_tag_fill_done_valid``
      - 14
-   * - ``bat_tag_bank``
-     - 265,950
-     - 37,674
-     - 6 fakeram7_128x64
-     - 508.0
-     - ``set_s1[5]``
-     - ``u_tag_ram.g_macros.g_row[0].g_column[0].u_tile.g_128x64.u_macro``
-       (``addr_in[0]``)
-     - 27
 
 ``bat_regs``, ``bat_homography``, ``bat_recip`` and ``bat_vxform`` were
 synthesized before the RAM wrapper, texel store and tag bank changes were
@@ -205,15 +196,6 @@ unit's own default is 4,096. Its rows at one and four pixels per clock add
 ``PIX_PER_CLK 1`` or ``PIX_PER_CLK 4`` to the same setting, and those of
 ``bat_filter`` were run with ``BAT_PARAMS="PIX_PER_CLK 1"`` or
 ``BAT_PARAMS="PIX_PER_CLK 4"``.
-
-``bat_tag_bank`` was run at its default 2,048 slots with
-``BAT_PARAMS="PAIR_LANES 2"``, which builds six releases a cycle, and with
-``PNR_WORK=/tmp/pnr_tagbank/a2``. Its worst path runs from the stage 1 set
-through the row-buffer select, the tag compare and the stage 1 decision to the tag
-RAM address. The build with one pair lane was not run on its own. The
-figure comes from the registered set copy of the Belfort-ATW
-Microarchitecture, section 4. The bank as it was before, with stage 1
-reading the line flops, did not finish (section 6).
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -305,11 +287,6 @@ budgets leave 839 ps for a path from an input to an output.
      - 958.7
      - 798.4
      - No path
-   * - ``bat_tag_bank``
-     - 508.0
-     - 714.5
-     - 633.4
-     - 722.5
 
 4. Timing Fixes
 ===============
@@ -395,12 +372,15 @@ what was not measured.
        requirement is not measured
    * - ``bat_eye``
      - Not run, for the same reason as ``bat_top``
-   * - ``bat_tag_bank`` before the set copy
-     - Not finished. ``make synth-unit UNIT=bat_tag_bank`` at 2,048 slots on
-       the bank whose stage 1 read the line flops was still in technology
-       mapping when it was stopped after 155 minutes, on a machine at a load
-       average of about 22 on 8 cores. The run with the set copy took about
-       100 minutes on the same machine
+   * - ``bat_tag_bank``
+     - Not finished. ``make synth-unit UNIT=bat_tag_bank`` at 2,048 slots was
+       still in technology mapping when it was stopped after 155 minutes, on
+       a machine at a load average of about 22 on 8 cores. A version of the
+       bank that decides from a registered copy of its set and updates every
+       line's count with its own adder took about 100 minutes with
+       ``BAT_PARAMS="PAIR_LANES 2"`` and gave 265,950 cells, 37,674 square
+       micrometres and 508.0 ps of slack. It is not part of the design,
+       because it slowed every simulation with tag banks five to ten times
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped. It was not run

@@ -6,9 +6,8 @@ lanes
 
 [options]
 prove: mode prove
-prove: depth 3
-lanes: mode prove
-lanes: depth 3
+lanes: mode bmc
+lanes: depth 10
 bmc: mode bmc
 bmc: depth 20
 tag: mode bmc
@@ -16,8 +15,8 @@ tag: depth 12
 timeout 180
 
 [engines]
-prove: smtbmc yices
-lanes: smtbmc yices
+prove: abc pdr
+lanes: abc bmc3
 bmc: smtbmc yices
 tag: abc bmc3
 

@@ -10,41 +10,25 @@ module bat_tag_bank_formal
     localparam int LOCAL_W = $clog2(SLOTS),
     localparam int WAY_W   = $clog2(TAG_WAYS)
 ) (
-    input logic                                              clk,
-    input logic                                              rst_n,
-    input logic                                              alloc,
-    input logic                                              lookup_take,
-    input logic             [        WAY_W-1:0]              victim_way,
-    input logic             [      LOCAL_W-1:0]              local_slot_s1,
-    input logic             [              2:0]              refs,
-    input bat_tag_release_t                                  release_lanes,
-    input logic                                              fill_valid,
-    input logic             [      LOCAL_W-1:0]              fill_slot,
-    input logic             [        SLOTS-1:0]              line_pending_q,
-    input logic             [        SLOTS-1:0][COUNT_W-1:0] line_count_q,
-    input logic             [        SLOTS-1:0]              line_valid_q,
-    input logic                                              valid_s1,
-    input bat_tag_lookup_t                                   lookup_s1,
-    input bat_tile_t        [     TAG_WAYS-1:0]              tag_row_s1,
-    input logic             [LOCAL_W-WAY_W-1:0]              set_s1,
-    input logic             [     TAG_WAYS-1:0]              set_valid_s1,
-    input logic             [     TAG_WAYS-1:0]              set_pending_s1,
-    input logic             [     TAG_WAYS-1:0][COUNT_W-1:0] set_count_s1,
-    input logic                                              hit,
-    input logic                                              result_room,
-    input logic                                              done_s1,
-    input logic                                              take_valid_s2,
-    input logic             [      LOCAL_W-1:0]              take_slot_s2,
-    input logic             [              2:0]              take_refs_s2
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         alloc,
+    input logic                                         lookup_take,
+    input logic             [   WAY_W-1:0]              victim_way,
+    input logic             [ LOCAL_W-1:0]              local_slot_s1,
+    input logic             [         2:0]              refs,
+    input bat_tag_release_t                             release_lanes,
+    input logic                                         fill_valid,
+    input logic             [ LOCAL_W-1:0]              fill_slot,
+    input logic             [   SLOTS-1:0]              line_pending_q,
+    input logic             [   SLOTS-1:0][COUNT_W-1:0] line_count_q,
+    input logic             [   SLOTS-1:0]              line_valid_q,
+    input logic                                         valid_s1,
+    input bat_tag_lookup_t                              lookup_s1,
+    input bat_tile_t        [TAG_WAYS-1:0]              tag_row_s1
 );
 
   localparam int WIDE_W = COUNT_W + 1;
-
-  // A line's count with the take of the update stage applied
-  function automatic logic [COUNT_W-1:0] count_of(logic [LOCAL_W-1:0] line);
-    return line_count_q[line] + ((take_valid_s2 && take_slot_s2 == line) ?
-        COUNT_W'(take_refs_s2) : '0);
-  endfunction
 
   function automatic logic [2:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
     logic [2:0] drops;
@@ -85,7 +69,7 @@ module bat_tag_bank_formal
 
     always_comb begin
       assume (!checks_on || !release_lanes.valid[index] ||
-              count_of(slot) >= COUNT_W'(drops_on(release_lanes, slot)));
+              line_count_q[slot] >= COUNT_W'(drops_on(release_lanes, slot)));
     end
   end
 
@@ -94,14 +78,29 @@ module bat_tag_bank_formal
   end
 
   // ===========================================================================
-  // Allocation at the victim
+  // Allocation and count range
   // ===========================================================================
   logic [LOCAL_W-1:0] victim_slot;
 
   assign victim_slot = {local_slot_s1[LOCAL_W-1:WAY_W], victim_way};
 
   always_comb begin
+    a_alloc_free_line : assert (!checks_on || !alloc || line_count_q[victim_slot] == '0);
+  end
+
+  always_comb begin
+    a_alloc_not_pending : assert (!checks_on || !alloc || !line_pending_q[victim_slot]);
+  end
+
+  always_comb begin
     a_alloc_at_victim : assert (!checks_on || !alloc || local_slot_s1 == victim_slot);
+  end
+
+  always_comb begin
+    a_take_no_overflow :
+    assert (!checks_on || !lookup_take
+                                 || {1'b0, line_count_q[local_slot_s1]} + WIDE_W'(refs)
+                                 <= WIDE_W'(COUNT_MAX));
   end
 
   // ===========================================================================
@@ -140,61 +139,8 @@ module bat_tag_bank_formal
     end
   end
 
-  // The tag task leaves out the count and pending properties, which the prove
-  // task proves without a bound, to keep its bound within the time limit
-`ifndef BAT_WATCH_TAG
-
   always_comb begin
-    a_watch_count : assert (!checks_on || {1'b0, count_of(watch_slot)} == watch_count_q);
-  end
-
-  // Allocation and count range, stated for the watched line, which stands for
-  // every line because it is chosen freely
-  always_comb begin
-    a_alloc_free_line :
-    assert (!checks_on || !alloc || victim_slot != watch_slot || count_of(watch_slot) == '0);
-  end
-
-  always_comb begin
-    a_alloc_not_pending :
-    assert (!checks_on || !alloc || victim_slot != watch_slot || !line_pending_q[watch_slot]);
-  end
-
-  // A hit on the watched line waits for its count exactly while the count and
-  // its references would pass the maximum
-  always_comb begin
-    a_count_wait_exact :
-    assert (!checks_on || !valid_s1 || !lookup_s1.valid || !hit || !result_room
-            || local_slot_s1 != watch_slot
-            || done_s1 == ({1'b0, count_of(
-        watch_slot
-    )} + WIDE_W'(refs) <= WIDE_W'(COUNT_MAX)));
-  end
-
-  always_comb begin
-    a_take_no_overflow :
-    assert (!checks_on || !lookup_take || local_slot_s1 != watch_slot || {1'b0, count_of(
-        watch_slot
-    )} + WIDE_W'(refs) <= WIDE_W'(COUNT_MAX));
-  end
-
-  // Stage 1 decides from its own copy of the watched line's state
-  logic watch_in_view;
-
-  assign watch_in_view = valid_s1 && (set_s1 == watch_slot[LOCAL_W-1:WAY_W]);
-
-  always_comb begin
-    a_view_count :
-    assert (!checks_on || !watch_in_view || set_count_s1[watch_slot[WAY_W-1:0]] == count_of(
-        watch_slot
-    ));
-  end
-
-  always_comb begin
-    a_view_state :
-    assert (!checks_on || !watch_in_view
-                              || (set_valid_s1[watch_slot[WAY_W-1:0]] == line_valid_q[watch_slot]
-                              && set_pending_s1[watch_slot[WAY_W-1:0]] == line_pending_q[watch_slot]));
+    a_watch_count : assert (!checks_on || {1'b0, line_count_q[watch_slot]} == watch_count_q);
   end
 
   always_comb begin
@@ -204,8 +150,6 @@ module bat_tag_bank_formal
   always_comb begin
     a_watch_pending : assert (!checks_on || line_pending_q[watch_slot] == watch_pending_q);
   end
-
-`endif
 
   // ===========================================================================
   // Watched line's tag through the one-port RAM and the row buffer
@@ -258,15 +202,5 @@ bind bat_tag_bank bat_tag_bank_formal #(
     .line_valid_q  (line_valid_q),
     .valid_s1      (valid_s1),
     .lookup_s1     (lookup_s1),
-    .tag_row_s1    (tag_row_s1),
-    .set_s1        (set_s1),
-    .set_valid_s1  (set_valid_s1),
-    .set_pending_s1(set_pending_s1),
-    .set_count_s1  (set_count_s1),
-    .hit           (hit),
-    .result_room   (result_room),
-    .done_s1       (done_s1),
-    .take_valid_s2 (take_valid_s2),
-    .take_slot_s2  (take_slot_s2),
-    .take_refs_s2  (take_refs_s2)
+    .tag_row_s1    (tag_row_s1)
 );

@@ -247,13 +247,13 @@ module bat_tag_bank
   // ===========================================================================
   // Stage 1: hit, victim and wait
   // ===========================================================================
-  logic [WAYS-1:0] set_valid_s1;
-  logic [WAYS-1:0] set_pending_s1;
-  count_t [WAYS-1:0] set_count_s1;
+  logic [WAYS-1:0] set_valid;
+  logic [WAYS-1:0] set_pending;
   logic [WAYS-1:0][WAYS-1:0] older_s1;
   logic [WAYS-1:0] aged_valid;
   logic [WAYS-1:0] invalid_free;
   logic [WAYS-1:0] oldest_free;
+  count_t [WAYS-1:0] set_count;
   logic [WAYS-1:0] hit_vector;
   logic [WAYS-1:0] free_vector;
   logic [WAYS-1:0] victim_pool;
@@ -272,15 +272,18 @@ module bat_tag_bank
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      hit_vector[way]  = set_valid_s1[way] && (tag_row_s1[way] == lookup_s1.tile);
-      free_vector[way] = (set_count_s1[way] == '0) && !set_pending_s1[way];
+      set_valid[way]   = line_valid_q[{set_s1, WAY_W'(way)}];
+      set_pending[way] = line_pending_q[{set_s1, WAY_W'(way)}];
+      set_count[way]   = line_count_q[{set_s1, WAY_W'(way)}];
+      hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);
+      free_vector[way] = (set_count[way] == '0) && !set_pending[way];
     end
-    invalid_free = free_vector & ~set_valid_s1;
+    invalid_free = free_vector & ~set_valid;
   end
 
   // Oldest last use among the free valid ways, from the age order of stage 0
   always_comb begin
-    aged_valid = free_vector & set_valid_s1;
+    aged_valid = free_vector & set_valid;
     for (int way = 0; way < WAYS; way++) begin
       oldest_free[way] = aged_valid[way];
       for (int other = 0; other < WAYS; other++) begin
@@ -318,7 +321,7 @@ module bat_tag_bank
   assign hit = (hit_vector != '0);
   assign refs = REFS_W'($countones(lookup_s1.ref_mask[REFS-1:0]));
   // A miss takes a free way, so only a hit can find its count full
-  assign count_room = !hit || (({1'b0, set_count_s1[hit_way]} + (COUNT_W + 1)'(refs))
+  assign count_room = !hit || (({1'b0, set_count[hit_way]} + (COUNT_W + 1)'(refs))
       <= (COUNT_W + 1)'(COUNT_MAX));
 
   logic result_push_ready;
@@ -459,100 +462,41 @@ module bat_tag_bank
 
   assign idle = (job_count == '0) && !valid_s1 && (miss_count == '0) && (release_valid_q == '0);
 
-  // ===========================================================================
-  // Update stage: take register
-  // ===========================================================================
-  // A lookup's references and stamp reach the line flops one cycle after
-  // stage 1, together with the releases of that cycle. The set view of the
-  // next lookup already counts them, so the delay is not seen at stage 1.
+  // At most one lookup, a release per reference lane and one fill touch the lines in a
+  // cycle. Each touched count is written with the sum of every change to it,
+  // so writes to the same line carry the same value.
   logic lookup_take;
   logic allocate;
   logic fill_invalidate;
-  logic take_valid_s2;
-  logic [LOCAL_W-1:0] take_slot_s2;
-  logic [REFS_W-1:0] take_refs_s2;
-  stamp_t take_stamp_s2;
+  logic [REFS-1:0][LOCAL_W-1:0] release_local;
+  count_t take_count;
+  count_t [REFS-1:0] release_count;
 
   assign lookup_take = done_s1 && lookup_s1.valid;
   assign allocate = alloc;
   assign fill_invalidate = fill_valid && fill_error;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_valid_s2 <= 1'b0;
-    end else begin
-      take_valid_s2 <= lookup_take;
+  function automatic count_t updated_count(logic [LOCAL_W-1:0] line, count_t current);
+    count_t value;
+    value = current;
+    if (lookup_take && local_slot_s1 == line) begin
+      value = value + COUNT_W'(refs);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_take) begin
-      take_slot_s2  <= local_slot_s1;
-      take_refs_s2  <= refs;
-      take_stamp_s2 <= stamp_s1;
+    for (int index = 0; index < REFS; index++) begin
+      if (release_q.valid[index] && release_q.slot[index][LOCAL_W-1:0] == line) begin
+        value = value - COUNT_W'(1);
+      end
     end
-  end
-
-  // ===========================================================================
-  // Update stage: counts
-  // ===========================================================================
-  // Every line adds its own merged change, the take's references less the
-  // releases that name it, so no count is read through a port. Slots are
-  // decoded in two halves and each line ANDs one bit of each.
-  localparam int LOW_W = LOCAL_W / 2;
-  localparam int HIGH_W = LOCAL_W - LOW_W;
-
-  typedef struct packed {
-    logic [(1 << HIGH_W)-1:0] high;
-    logic [(1 << LOW_W)-1:0]  low;
-  } line_decode_t;
-
-  function automatic line_decode_t decode_line(logic enable, logic [LOCAL_W-1:0] line);
-    line_decode_t decoded;
-    decoded = '0;
-    decoded.high[line[LOCAL_W-1:LOW_W]] = enable;
-    decoded.low[line[LOW_W-1:0]] = 1'b1;
-    return decoded;
+    return value;
   endfunction
 
-  line_decode_t take_decode_s2;
-  line_decode_t [REFS-1:0] release_decode;
-
   always_comb begin
-    take_decode_s2 = decode_line(take_valid_s2, take_slot_s2);
     for (int index = 0; index < REFS; index++) begin
-      release_decode[index] =
-          decode_line(release_q.valid[index], release_q.slot[index][LOCAL_W-1:0]);
+      release_local[index] = release_q.slot[index][LOCAL_W-1:0];
+      release_count[index] =
+          updated_count(release_local[index], line_count_q[release_local[index]]);
     end
-  end
-
-  logic [SLOTS-1:0] line_take;
-  logic [SLOTS-1:0][REFS_W-1:0] line_drops;
-  count_t [SLOTS-1:0] count_next;
-  logic [SLOTS-1:0] count_write;
-
-  // Per-line decode, built as generate blocks because the synthesis frontend
-  // limits the number of procedural loop iterations
-  for (genvar line = 0; line < SLOTS; line++) begin : g_line
-    localparam int HIGH = line >> LOW_W;
-    localparam int LOW = line % (1 << LOW_W);
-
-    logic [REFS-1:0] drop_here;
-
-    for (genvar index = 0; index < REFS; index++) begin : g_release
-      assign drop_here[index] = release_decode[index].high[HIGH] && release_decode[index].low[LOW];
-    end
-
-    assign line_take[line]  = take_decode_s2.high[HIGH] && take_decode_s2.low[LOW];
-    assign line_drops[line] = REFS_W'($countones(drop_here));
-  end
-
-  always_comb begin
-    for (int line = 0; line < SLOTS; line++) begin
-      count_write[line] = line_take[line] || (line_drops[line] != '0);
-      count_next[line] = line_count_q[line] + (line_take[line] ? COUNT_W'(take_refs_s2) : '0)
-          - COUNT_W'(line_drops[line]);
-    end
+    take_count = updated_count(local_slot_s1, set_count[way_s1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -561,28 +505,17 @@ module bat_tag_bank
         line_count_q[line] <= '0;
       end
     end else begin
-      for (int line = 0; line < SLOTS; line++) begin
-        if (count_write[line]) begin
-          line_count_q[line] <= count_next[line];
+      for (int index = 0; index < REFS; index++) begin
+        if (release_q.valid[index]) begin
+          line_count_q[release_local[index]] <= release_count[index];
         end
       end
-    end
-  end
-
-  // ===========================================================================
-  // Update stage: stamps, valid and pending
-  // ===========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int line = 0; line < SLOTS; line++) begin
-        line_stamp_q[line] <= '0;
+      if (lookup_take) begin
+        line_count_q[local_slot_s1] <= take_count;
       end
-    end else if (take_valid_s2) begin
-      line_stamp_q[take_slot_s2] <= take_stamp_s2;
     end
   end
 
-  // Valid and pending are written by the allocation itself
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_q <= '0;
@@ -612,88 +545,16 @@ module bat_tag_bank
     end
   end
 
-  // ===========================================================================
-  // Stage 0: set view
-  // ===========================================================================
-  // The issued set's valid, pending and count flags are read at issue with
-  // every change of the issue cycle applied, including the take in flight to
-  // the flops and the decision of stage 1 in that cycle. While the lookup
-  // waits, its copy follows the releases, fills and clears of its set.
-  function automatic logic [REFS_W-1:0] drops_on(logic [LOCAL_W-1:0] line);
-    logic [REFS_W-1:0] drops;
-    drops = '0;
-    for (int index = 0; index < REFS; index++) begin
-      drops = drops + REFS_W'(release_q.valid[index] && release_q.slot[index][LOCAL_W-1:0] == line);
-    end
-    return drops;
-  endfunction
-
-  logic same_set;
-  logic [WAYS-1:0] taken_now;
-  logic [WAYS-1:0] allocated_now;
-  logic [WAYS-1:0] read_valid;
-  logic [WAYS-1:0] read_pending;
-  count_t [WAYS-1:0] read_count;
-  count_t [WAYS-1:0] read_taken_count;
-  logic [WAYS-1:0] held_valid;
-  logic [WAYS-1:0] held_pending;
-  count_t [WAYS-1:0] held_count;
-  logic [WAYS-1:0] view_valid;
-  logic [WAYS-1:0] view_pending;
-  count_t [WAYS-1:0] view_count;
-
-  assign same_set = (set_s1 == issue_set);
-
-  // Issued set, read through the flops
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      logic [LOCAL_W-1:0] line;
-      line = {issue_set, WAY_W'(way)};
-      read_valid[way] = line_valid_q[line] && !clear_valid
-          && !(fill_invalidate && fill_slot == line);
-      read_pending[way] = line_pending_q[line] && !(fill_valid && fill_slot == line);
-      read_count[way] = line_count_q[line] - COUNT_W'(drops_on(line));
-      if (take_valid_s2 && take_slot_s2 == line) begin
-        read_count[way] = read_count[way] + COUNT_W'(take_refs_s2);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int line = 0; line < SLOTS; line++) begin
+        line_stamp_q[line] <= '0;
       end
-      read_taken_count[way] = read_count[way] + COUNT_W'(refs);
+    end else if (lookup_take) begin
+      line_stamp_q[local_slot_s1] <= stamp_s1;
     end
   end
 
-  // Waiting set, from its own copy
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      logic [LOCAL_W-1:0] line;
-      line = {set_s1, WAY_W'(way)};
-      held_valid[way] = set_valid_s1[way] && !clear_valid
-          && !(fill_invalidate && fill_slot == line);
-      held_pending[way] = set_pending_s1[way] && !(fill_valid && fill_slot == line);
-      held_count[way] = set_count_s1[way] - COUNT_W'(drops_on(line));
-    end
-  end
-
-  // Stage 1 decision of this cycle, applied last
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      taken_now[way] = lookup_take && same_set && (way_s1 == WAY_W'(way));
-      allocated_now[way] = allocate && same_set && (way_s1 == WAY_W'(way));
-      if (issue) begin
-        view_valid[way]   = read_valid[way] || allocated_now[way];
-        view_pending[way] = read_pending[way] || allocated_now[way];
-        view_count[way]   = taken_now[way] ? read_taken_count[way] : read_count[way];
-      end else begin
-        view_valid[way]   = held_valid[way];
-        view_pending[way] = held_pending[way];
-        view_count[way]   = held_count[way];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    set_valid_s1   <= view_valid;
-    set_pending_s1 <= view_pending;
-    set_count_s1   <= view_count;
-  end
 
   // ===========================================================================
   // Stage 0: age order of the issued set
@@ -703,43 +564,22 @@ module bat_tag_bank
   // writes in the issue cycle is forwarded, and the order then holds while
   // the issued lookup waits.
   stamp_t [WAYS-1:0] issue_age;
-  stamp_t taken_age;
-  logic [WAYS-1:0] older_than_taken;
-  logic [WAYS-1:0] younger_than_taken;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       logic [LOCAL_W-1:0] line;
       stamp_t last_use;
       line = {issue_set, WAY_W'(way)};
-      last_use = line_stamp_q[line];
-      if (take_valid_s2 && take_slot_s2 == line) begin
-        last_use = take_stamp_s2;
-      end
+      last_use = (lookup_take && local_slot_s1 == line) ? stamp_s1 : line_stamp_q[line];
       issue_age[way] = job_head.stamp - last_use;
-    end
-    taken_age = job_head.stamp - stamp_s1;
-    for (int way = 0; way < WAYS; way++) begin
-      older_than_taken[way]   = issue_age[way] > taken_age;
-      younger_than_taken[way] = taken_age > issue_age[way];
     end
   end
 
-  // A way taken in the issue cycle compares with its new stamp, which is
-  // selected last because the take is known late
   always_ff @(posedge clk) begin
     if (issue) begin
       for (int way = 0; way < WAYS; way++) begin
         for (int other = 0; other < WAYS; other++) begin
-          if (way == other) begin
-            older_s1[way][other] <= 1'b0;
-          end else if (taken_now[way]) begin
-            older_s1[way][other] <= younger_than_taken[other];
-          end else if (taken_now[other]) begin
-            older_s1[way][other] <= older_than_taken[way];
-          end else begin
-            older_s1[way][other] <= issue_age[way] > issue_age[other];
-          end
+          older_s1[way][other] <= issue_age[way] > issue_age[other];
         end
       end
     end

@@ -57,7 +57,6 @@ run_model tag_pipe_v0 model/bat_tag_pipe.m 's/^  VARIANT : 0;/  VARIANT : 0;/' \
 run_model tag_pipe_v1 model/bat_tag_pipe.m 's/^  VARIANT : 0;/  VARIANT : 1;/' \
   "stage 2 allocated a way that is referenced or pending"
 run_model tag_pipe_v2 model/bat_tag_pipe.m 's/^  VARIANT : 0;/  VARIANT : 2;/' pass
-run_model tag_pipe_v3 model/bat_tag_pipe.m 's/^  VARIANT : 0;/  VARIANT : 3;/' pass
 
 echo "model: $failures failed"
 [ $failures -eq 0 ]

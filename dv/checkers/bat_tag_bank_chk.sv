@@ -23,7 +23,6 @@ module bat_tag_bank_chk
     input logic                                                valid_s1,
     input logic               [     TAG_WAYS-1:0]              hit_vector,
     input logic                                                hit,
-    input logic                                                count_room,
     input logic                                                alloc,
     input logic                                                lookup_take,
     input logic               [        WAY_W-1:0]              victim_way,
@@ -37,18 +36,9 @@ module bat_tag_bank_chk
     input logic               [        SLOTS-1:0][COUNT_W-1:0] line_count_q,
     input logic               [        SLOTS-1:0][STAMP_W-1:0] line_stamp_q,
     input logic               [      STAMP_W-1:0]              stamp_s1,
-    input logic               [LOCAL_W-WAY_W-1:0]              set_s1,
-    input logic               [     TAG_WAYS-1:0]              set_valid_s1,
-    input logic               [     TAG_WAYS-1:0]              set_pending_s1,
-    input logic               [     TAG_WAYS-1:0][COUNT_W-1:0] set_count_s1,
-    input logic                                                take_valid_s2,
-    input logic               [      LOCAL_W-1:0]              take_slot_s2,
-    input logic               [              2:0]              take_refs_s2,
-    input logic               [      STAMP_W-1:0]              take_stamp_s2,
     input bat_tag_lookup_t                                     lookup_s1,
     input bat_tile_t          [     TAG_WAYS-1:0]              tag_row_s1,
     input logic                                                issue,
-    input logic               [LOCAL_W-WAY_W-1:0]              issue_set,
     input logic                                                row_write,
     input logic                                                row_flush,
     input logic                                                done_s1,
@@ -61,16 +51,6 @@ module bat_tag_bank_chk
   // refresh a checker's own nets before it samples them
   function automatic logic [LOCAL_W-1:0] victim_of(logic [LOCAL_W-1:0] slot, logic [WAY_W-1:0] way);
     return {slot[LOCAL_W-1:WAY_W], way};
-  endfunction
-
-  // A line's count and stamp with the take of the update stage applied
-  function automatic logic [COUNT_W-1:0] count_of(logic [LOCAL_W-1:0] line);
-    return line_count_q[line] + ((take_valid_s2 && take_slot_s2 == line) ?
-        COUNT_W'(take_refs_s2) : '0);
-  endfunction
-
-  function automatic logic [STAMP_W-1:0] stamp_of(logic [LOCAL_W-1:0] line);
-    return (take_valid_s2 && take_slot_s2 == line) ? take_stamp_s2 : line_stamp_q[line];
   endfunction
 
   function automatic logic [2:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
@@ -113,16 +93,16 @@ module bat_tag_bank_chk
 
   // A line with references or a fill in flight is never replaced
   a_alloc_free_line :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> count_of(
-      victim_of(local_slot_s1, victim_way)
-  ) == '0 && !line_pending_q[victim_of(
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> line_count_q[victim_of(
+      local_slot_s1, victim_way
+  )] == '0 && !line_pending_q[victim_of(
       local_slot_s1, victim_way
   )]);
 
   a_take_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> ({1'b0, count_of(
-      local_slot_s1
-  )} + (COUNT_W + 1)'(refs)) <= (COUNT_W + 1)'(COUNT_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_take |-> ({1'b0, line_count_q[local_slot_s1]} + (COUNT_W + 1)'(refs))
+      <= (COUNT_W + 1)'(COUNT_MAX));
 
   a_take_refs :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> refs != '0);
@@ -140,18 +120,16 @@ module bat_tag_bank_chk
     for (int way = 0; way < TAG_WAYS; way++) begin
       logic [LOCAL_W-1:0] line;
       line = victim_of(local_slot_s1, WAY_W'(way));
-      way_free[way] = (count_of(line) == '0) && !line_pending_q[line];
+      way_free[way] = (line_count_q[line] == '0) && !line_pending_q[line];
       way_invalid[way] = !line_valid_q[line];
-      way_age[way] = stamp_s1 - stamp_of(line);
+      way_age[way] = stamp_s1 - line_stamp_q[line];
     end
     for (int way = 0; way < TAG_WAYS; way++) begin
       if (way_free[way] && way_invalid[way] && line_valid_q[chosen]) begin
         victim_order_ok = 1'b0;
       end
       if (way_free[way] && !way_invalid[way] && line_valid_q[chosen]
-          && way_age[way] > (stamp_s1 - stamp_of(
-              chosen
-          ))) begin
+          && way_age[way] > (stamp_s1 - line_stamp_q[chosen])) begin
         victim_order_ok = 1'b0;
       end
     end
@@ -159,41 +137,6 @@ module bat_tag_bank_chk
 
   a_victim_order :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> victim_order_ok);
-
-  // ===========================================================================
-  // Set view
-  // ===========================================================================
-  // Stage 1 decides from a copy of its set taken at issue. The copy must match
-  // the line flops with the take of the update stage applied.
-  function automatic logic view_matches();
-    logic same;
-    same = 1'b1;
-    for (int way = 0; way < TAG_WAYS; way++) begin
-      logic [LOCAL_W-1:0] line;
-      line = {set_s1, WAY_W'(way)};
-      if (set_count_s1[way] != count_of(
-              line
-          ) || set_valid_s1[way] != line_valid_q[line] ||
-              set_pending_s1[way] != line_pending_q[line]) begin
-        same = 1'b0;
-      end
-    end
-    return same;
-  endfunction
-
-  a_set_view :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> view_matches());
-
-  // A take lands in the flops in the next cycle
-  a_take_lands :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_take |=> take_valid_s2 && take_slot_s2 == $past(
-      local_slot_s1
-  ) && take_refs_s2 == $past(
-      refs
-  ) && take_stamp_s2 == $past(
-      stamp_s1
-  ));
 
   // ===========================================================================
   // Tag RAM port
@@ -240,18 +183,15 @@ module bat_tag_bank_chk
   // ===========================================================================
   for (genvar index = 0; index < LANE_REFS; index++) begin : g_release
     a_release_held :
-    assert property (@(posedge clk) disable iff (!rst_n) release_q.valid[index] |-> count_of(
-        release_q.slot[index][LOCAL_W-1:0]
-    ) != '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_q.valid[index] |-> line_count_q[release_q.slot[index][LOCAL_W-1:0]] != '0);
   end
 
   a_releases_within_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     (release_q.valid[2:0] == 3'b111 && release_q.slot[0] == release_q.slot[1]
       && release_q.slot[1] == release_q.slot[2])
-      |-> count_of(
-      release_q.slot[0][LOCAL_W-1:0]
-  ) >= COUNT_W'(3));
+      |-> line_count_q[release_q.slot[0][LOCAL_W-1:0]] >= COUNT_W'(3));
 
   // A lookup and a release meeting on one line both land in its count. The
   // expected counts are formed at the clock edge and compared a cycle later.
@@ -269,9 +209,7 @@ module bat_tag_bank_chk
     end else begin
       take_last <= lookup_take;
       take_slot_last <= local_slot_s1;
-      take_count_expected <= count_of(
-          local_slot_s1
-      ) + COUNT_W'(refs) - COUNT_W'(drops_on(
+      take_count_expected <= line_count_q[local_slot_s1] + COUNT_W'(refs) - COUNT_W'(drops_on(
           release_q, local_slot_s1
       ));
       for (int index = 0; index < LANE_REFS; index++) begin
@@ -279,9 +217,9 @@ module bat_tag_bank_chk
         slot = release_q.slot[index][LOCAL_W-1:0];
         drop_last[index] <= release_q.valid[index];
         drop_slot_last[index] <= slot;
-        drop_count_expected[index] <= count_of(
-            slot
-        ) + ((lookup_take && local_slot_s1 == slot) ? COUNT_W'(refs) : '0) - COUNT_W'(drops_on(
+        drop_count_expected[index] <= line_count_q[slot]
+            + ((lookup_take && local_slot_s1 == slot) ? COUNT_W'(refs) : '0)
+            - COUNT_W'(drops_on(
             release_q, slot
         ));
       end
@@ -289,15 +227,13 @@ module bat_tag_bank_chk
   end
 
   a_count_update :
-  assert property (@(posedge clk) disable iff (!rst_n) take_last |-> count_of(
-      take_slot_last
-  ) == take_count_expected);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_last |-> line_count_q[take_slot_last] == take_count_expected);
 
   for (genvar index = 0; index < LANE_REFS; index++) begin : g_drop
     a_release_update :
-    assert property (@(posedge clk) disable iff (!rst_n) drop_last[index] |-> count_of(
-        drop_slot_last[index]
-    ) == drop_count_expected[index]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      drop_last[index] |-> line_count_q[drop_slot_last[index]] == drop_count_expected[index]);
   end
 
   // Every fill completes a miss of its own line
@@ -321,9 +257,9 @@ module bat_tag_bank_chk
 
   for (genvar index = 0; index < LANE_REFS; index++) begin : g_release_room
     a_release_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) release_q.valid[index] |-> count_of(
-        release_q.slot[index][LOCAL_W-1:0]
-    ) >= COUNT_W'(drops_on(
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_q.valid[index] |-> line_count_q[release_q.slot[index][LOCAL_W-1:0]]
+        >= COUNT_W'(drops_on(
         release_q, release_q.slot[index][LOCAL_W-1:0]
     )));
   end
@@ -353,12 +289,6 @@ module bat_tag_bank_chk
   int unsigned allocs_back_to_back;
   int unsigned row_flushes;
   int unsigned write_with_merge;
-  int unsigned landing_with_release;
-  int unsigned take_over_landing;
-  int unsigned take_over_landing_release;
-  int unsigned read_over_take;
-  int unsigned read_over_landing;
-  int unsigned count_waits;
   logic alloc_last;
   logic [LOCAL_W-WAY_W-1:0] alloc_set_last;
 
@@ -369,31 +299,7 @@ module bat_tag_bank_chk
       allocs_back_to_back <= 0;
       row_flushes <= 0;
       write_with_merge <= 0;
-      landing_with_release <= 0;
-      take_over_landing <= 0;
-      take_over_landing_release <= 0;
-      read_over_take <= 0;
-      read_over_landing <= 0;
-      count_waits <= 0;
     end else begin
-      if (valid_s1 && lookup_s1.valid && hit && !count_room) begin
-        count_waits <= count_waits + 1;
-      end
-      if (take_valid_s2 && drops_on(release_q, take_slot_s2) != '0) begin
-        landing_with_release <= landing_with_release + 1;
-      end
-      if (lookup_take && take_valid_s2 && take_slot_s2 == local_slot_s1) begin
-        take_over_landing <= take_over_landing + 1;
-        if (drops_on(release_q, local_slot_s1) != '0) begin
-          take_over_landing_release <= take_over_landing_release + 1;
-        end
-      end
-      if (issue && lookup_take && local_slot_s1[LOCAL_W-1:WAY_W] == issue_set) begin
-        read_over_take <= read_over_take + 1;
-      end
-      if (issue && take_valid_s2 && take_slot_s2[LOCAL_W-1:WAY_W] == issue_set) begin
-        read_over_landing <= read_over_landing + 1;
-      end
       if (lookup_take && drops_on(release_q, local_slot_s1) != '0) begin
         take_with_release <= take_with_release + 1;
       end
@@ -417,12 +323,6 @@ module bat_tag_bank_chk
     $display(
         "%m: row buffer written ahead of an allocation %0d times, written and merged %0d times",
         row_flushes, write_with_merge);
-    $display(
-        "%m: take landing with a release of its line %0d times, lookup of the landing line %0d times (%0d with a release)",
-        landing_with_release, take_over_landing, take_over_landing_release);
-    $display("%m: set read over a stage 1 take %0d times, over a landing take %0d times",
-             read_over_take, read_over_landing);
-    $display("%m: hits held at the count maximum %0d cycles", count_waits);
   end
 
 endmodule
