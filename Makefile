@@ -23,7 +23,7 @@ VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert \
                    -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
                    --prefix Vtb -o Vtb $(WAIVERS)
 
-.PHONY: all lint test coverage elab model mutants synth synth-unit pnr clean FORCE
+.PHONY: all lint test coverage elab model mutants synth synth-unit pnr pnr-check clean FORCE
 
 all: lint test elab
 
@@ -145,9 +145,17 @@ synth-unit:
 	set -o pipefail; BAT_UNIT=$(UNIT) PNR_WORK=$(PNR_WORK) sta -no_init -exit syn/sta_unit.tcl \
 	  | tee $(PNR_WORK)/$(UNIT)/sta_setup.log
 
+# make pnr lays out one unit at its default size, then reads its routed
+# timing per corner and checks the flow's reports with syn/check_pnr.py
 pnr:
 	mkdir -p $(PNR_WORK)/$(UNIT)
-	$(call ORFS,$(UNIT),$(UNIT)) BAT_REDUCED=1
+	$(call ORFS,$(UNIT),$(UNIT))
+	$(MAKE) pnr-check
+
+pnr-check:
+	$(call ORFS,$(UNIT),$(UNIT)) run RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl \
+	  RUN_LOG_NAME_STEM=sta_corners
+	python3 syn/check_pnr.py --work $(PNR_WORK)/$(UNIT) --unit $(UNIT)
 
 clean:
 	rm -rf build

@@ -1,8 +1,8 @@
 # =============================================================================
 # config.mk: OpenROAD flow settings for ASAP7
 # =============================================================================
-# Set by the project Makefile: BAT_ROOT (repository), BAT_DESIGN (top module),
-# BAT_REDUCED (1 for a unit at reduced size) and BAT_PARAMS (name value pairs).
+# Set by the project Makefile: BAT_ROOT (repository), BAT_DESIGN (top module)
+# and BAT_PARAMS (name value pairs).
 
 BAT_ROOT   ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BAT_DESIGN ?= bat_top
