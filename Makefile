@@ -23,7 +23,8 @@ VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert \
                    -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
                    --prefix Vtb -o Vtb $(WAIVERS)
 
-.PHONY: all lint test coverage elab model mutants synth synth-unit pnr pnr-check clean FORCE
+.PHONY: all lint test coverage elab model mutants synth synth-unit pnr pnr-check gate-sim \
+        gate-reset clean FORCE
 
 all: lint test elab
 
@@ -156,6 +157,32 @@ pnr-check:
 	$(call ORFS,$(UNIT),$(UNIT)) run RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl \
 	  RUN_LOG_NAME_STEM=sta_corners
 	python3 syn/check_pnr.py --work $(PNR_WORK)/$(UNIT) --unit $(UNIT)
+
+# =============================================================================
+# Netlist checks, outside CI
+# =============================================================================
+# Both use the synthesized netlist of the unit's make pnr or make synth-unit
+# build. gate-sim runs one top-level test with that unit as its netlist, and
+# gate-reset starts the netlist from X in Icarus and checks that its control
+# outputs are known after reset.
+GATE_TEST    ?= first_proof
+GATE_SEED    ?= 1
+GATE_NETLIST  = $(call SYNTH_NETLIST,$(UNIT))
+ASAP7_MODELS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+gate-sim:
+	VERILATOR="$(VERILATOR)" VERILATOR_FLAGS="$(VERILATOR_FLAGS)" FLOW_HOME=$(FLOW_HOME) \
+	  syn/gate_sim.sh $(UNIT) $(GATE_NETLIST) $(GATE_TEST) $(GATE_SEED)
+
+gate-reset:
+	mkdir -p build/gate_$(UNIT)
+	iverilog -g2012 -o build/gate_$(UNIT)/reset.vvp rtl/bat_pkg.sv \
+	  dv/gate/$(UNIT)_reset_tb.sv $(GATE_NETLIST) $$(cat dv/macros/macros.f) \
+	  $(ASAP7_MODELS)/asap7sc7p5t_*_RVT_*.v $(ASAP7_MODELS)/empty.v \
+	  > build/gate_$(UNIT)/reset_build.log 2>&1 \
+	  || { cat build/gate_$(UNIT)/reset_build.log >&2; exit 1; }
+	set -o pipefail; vvp -n build/gate_$(UNIT)/reset.vvp | tee build/gate_$(UNIT)/reset.log
+	grep -q '^PASS' build/gate_$(UNIT)/reset.log
 
 clean:
 	rm -rf build

@@ -1,0 +1,96 @@
+// =============================================================================
+// bat_rob_reset_tb.sv: bat_rob netlist leaves reset with known flags
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module bat_rob_reset_tb;
+  import bat_pkg::*;
+
+  localparam int PIX_PER_CLK = 2;
+  localparam int RESET_CYCLES = 4;
+  localparam int CHECK_CYCLES = 32;
+
+  logic                                     clk = 1'b0;
+  logic                                     rst_n = 1'b0;
+  bat_frame_cfg_t                           frame_cfg = '0;
+  bat_eye_buf_t                             eye_buf = '0;
+  bat_rob_write_t                           filter_rob_write = '0;
+  logic           [                    1:0] rob_walk_buf_free;
+  logic                                     rob_walk_abandon;
+  logic           [             BAND_W-1:0] rob_walk_abandon_band;
+  logic           [PIXEL_W*PIX_PER_CLK-1:0] vid_tdata;
+  logic                                     vid_tvalid;
+  logic                                     vid_tuser;
+  logic                                     vid_tlast;
+  logic                                     rob_seq_first_beat;
+  logic           [             LINE_W-1:0] rob_seq_first_beat_line;
+  logic                                     rob_seq_timing_error;
+  logic                                     rob_regs_underflow_line;
+  logic                                     rob_regs_band_abandoned;
+  logic                                     rob_regs_line_sent;
+  logic           [                   10:0] flags;
+  int                                       errors = 0;
+
+  always #1.111 clk = ~clk;
+
+  bat_rob u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .frame_cfg              (frame_cfg),
+      .eye_buf                (eye_buf),
+      .seq_rob_frame_start    (1'b0),
+      .seq_rob_early_vsync    (1'b0),
+      .seq_rob_line_start     (1'b0),
+      .seq_rob_line           ('0),
+      .filter_rob_write_valid (1'b0),
+      .filter_rob_write       (filter_rob_write),
+      .walk_rob_band_start    (1'b0),
+      .walk_rob_band          ('0),
+      .rob_walk_buf_free      (rob_walk_buf_free),
+      .rob_walk_abandon       (rob_walk_abandon),
+      .rob_walk_abandon_band  (rob_walk_abandon_band),
+      .vid_tdata              (vid_tdata),
+      .vid_tvalid             (vid_tvalid),
+      .vid_tready             (1'b1),
+      .vid_tuser              (vid_tuser),
+      .vid_tlast              (vid_tlast),
+      .rob_seq_first_beat     (rob_seq_first_beat),
+      .rob_seq_first_beat_line(rob_seq_first_beat_line),
+      .rob_seq_timing_error   (rob_seq_timing_error),
+      .rob_regs_underflow_line(rob_regs_underflow_line),
+      .rob_regs_band_abandoned(rob_regs_band_abandoned),
+      .rob_regs_line_sent     (rob_regs_line_sent)
+  );
+
+  // Control outputs
+  assign flags = {
+    rob_walk_buf_free,
+    rob_walk_abandon,
+    vid_tvalid,
+    vid_tuser,
+    vid_tlast,
+    rob_seq_first_beat,
+    rob_seq_timing_error,
+    rob_regs_underflow_line,
+    rob_regs_band_abandoned,
+    rob_regs_line_sent
+  };
+
+  initial begin
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (CHECK_CYCLES) begin
+      @(negedge clk);
+      if ($isunknown(flags)) begin
+        errors++;
+        $display(
+            "FAIL %0t: unknown flag bits %b of {buf_free[1:0] abandon tvalid tuser tlast first_beat timing_error underflow_line band_abandoned line_sent}",
+            $time, flags);
+      end
+    end
+    if (errors == 0) $display("PASS bat_rob flags known for %0d cycles after reset", CHECK_CYCLES);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// =============================================================================
+// bat_seq_reset_tb.sv: bat_seq netlist leaves reset with known flags
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module bat_seq_reset_tb;
+  import bat_pkg::*;
+
+  localparam int RESET_CYCLES = 4;
+  localparam int CHECK_CYCLES = 32;
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  bat_frame_cfg_t               regs_frame_cfg = '0;
+  logic                         seq_regs_latch;
+  logic                         seq_regs_timing_error;
+  logic                         seq_regs_latch_cycles_valid;
+  logic           [CYCLE_W-1:0] seq_regs_latch_cycles;
+  logic           [CYCLE_W-1:0] seq_regs_line_period;
+  logic                         seq_homography_start;
+  logic           [SLICE_W-1:0] seq_homography_slice;
+  logic                         seq_frame_start;
+  logic                         seq_early_vsync;
+  logic                         seq_line_start;
+  logic           [ LINE_W-1:0] seq_line;
+  logic                         seq_line_first;
+  logic           [        7:0] flags;
+  int                           errors = 0;
+
+  always #1.111 clk = ~clk;
+
+  bat_seq u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .disp_vsync                 (1'b0),
+      .disp_line_start            (1'b0),
+      .regs_frame_cfg             (regs_frame_cfg),
+      .seq_regs_latch             (seq_regs_latch),
+      .seq_regs_timing_error      (seq_regs_timing_error),
+      .seq_regs_latch_cycles_valid(seq_regs_latch_cycles_valid),
+      .seq_regs_latch_cycles      (seq_regs_latch_cycles),
+      .seq_regs_line_period       (seq_regs_line_period),
+      .homography_seq_busy        (1'b0),
+      .seq_homography_start       (seq_homography_start),
+      .seq_homography_slice       (seq_homography_slice),
+      .seq_frame_start            (seq_frame_start),
+      .seq_early_vsync            (seq_early_vsync),
+      .seq_line_start             (seq_line_start),
+      .seq_line                   (seq_line),
+      .seq_line_first             (seq_line_first),
+      .rob_seq_first_beat         (1'b0),
+      .rob_seq_first_beat_line    ('0)
+  );
+
+  // Control outputs
+  assign flags = {
+    seq_regs_latch,
+    seq_regs_timing_error,
+    seq_regs_latch_cycles_valid,
+    seq_homography_start,
+    seq_frame_start,
+    seq_early_vsync,
+    seq_line_start,
+    seq_line_first
+  };
+
+  initial begin
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (CHECK_CYCLES) begin
+      @(negedge clk);
+      if ($isunknown(flags)) begin
+        errors++;
+        $display(
+            "FAIL %0t: unknown flag bits %b of {latch timing_error latch_cycles_valid homography_start frame_start early_vsync line_start line_first}",
+            $time, flags);
+      end
+    end
+    if (errors == 0) $display("PASS bat_seq flags known for %0d cycles after reset", CHECK_CYCLES);
+    $finish;
+  end
+
+endmodule
