@@ -153,9 +153,12 @@ pnr:
 	$(call ORFS,$(UNIT),$(UNIT))
 	$(MAKE) pnr-check
 
+# PNR_STAGE=5_1_grt or 4_cts reports an unfinished layout, and then fails
+PNR_STAGE ?= 6_final
+
 pnr-check:
-	$(call ORFS,$(UNIT),$(UNIT)) run RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl \
-	  RUN_LOG_NAME_STEM=sta_corners
+	BAT_PNR_STAGE=$(PNR_STAGE) $(call ORFS,$(UNIT),$(UNIT)) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl RUN_LOG_NAME_STEM=sta_corners
 	python3 syn/check_pnr.py --work $(PNR_WORK)/$(UNIT) --unit $(UNIT)
 
 # =============================================================================

@@ -13,6 +13,7 @@ SLACK_LINE = re.compile(r"bat_slack (\w+) (setup|hold) (?:(-?\d+\.\d) (\S+)|none
 PORT_LINE = re.compile(r"bat_port (\w+) (max|min) (input|output) (\S*)$")
 NETS_LINE = re.compile(r"bat_nets (\d+) unrouted (\d+)$")
 UNROUTED_LINE = re.compile(r"bat_unrouted (\S+)$")
+STAGE_LINE = re.compile(r"bat_stage (\w+)$")
 EXTERNAL_LINE = re.compile(r"^\s*(-?\d+\.\d)\s+(-?\d+\.\d)\s+(?:[\^v]\s+)?(input|output) external delay$")
 
 
@@ -65,6 +66,7 @@ def check_corners(path, corners, expected, failures):
     nets = None
     section = None
     seen_delays = set()
+    unrouted = []
     for line in text.splitlines():
         if line.startswith("bat_"):
             section = None
@@ -85,7 +87,12 @@ def check_corners(path, corners, expected, failures):
                 continue
             match = UNROUTED_LINE.match(line)
             if match:
-                failures.append(f"unrouted net {match.group(1)}")
+                unrouted.append(match.group(1))
+                continue
+            match = STAGE_LINE.match(line)
+            if match:
+                if match.group(1) != "6_final":
+                    failures.append(f"{path}: reports stage {match.group(1)}, not the routed design")
                 continue
             failures.append(f"{path}: unparsed line: {line}")
         elif section and "external delay" in line:
@@ -115,8 +122,9 @@ def check_corners(path, corners, expected, failures):
                     failures.append(f"{path}: no {delay} {kind} delay read at {corner}")
     if nets is None:
         failures.append(f"{path}: no net count")
-    elif nets[1] != 0:
-        failures.append(f"{nets[1]} of {nets[0]} nets unrouted")
+    elif nets[1] != 0 or unrouted:
+        shown = " ".join(unrouted[:10]) + (" ..." if len(unrouted) > 10 else "")
+        failures.append(f"{nets[1]} of {nets[0]} nets unrouted: {shown}")
     return slacks
 
 

@@ -2,12 +2,22 @@
 # sta_corners.tcl: routed slack per corner and unrouted nets
 # =============================================================================
 # Run through the flow's run target after finish, so the flow's settings are
-# in the environment.
+# in the environment. BAT_PNR_STAGE names an earlier database to report
+# instead (5_1_grt or 4_cts), with estimated parasitics.
+
+set stage [expr {[info exists ::env(BAT_PNR_STAGE)] ? $::env(BAT_PNR_STAGE) : "6_final"}]
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
+if { $stage == "6_final" } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} elseif { $stage == "5_1_grt" } {
+  estimate_parasitics -global_routing
+} else {
+  estimate_parasitics -placement
+}
+puts "bat_stage $stage"
 
 # =============================================================================
 # Worst slack per corner
