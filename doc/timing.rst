@@ -276,32 +276,241 @@ The ``bat_walk`` figure before the fix was measured with
 ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, because the coordinate
 delay line was still inferred as a memory at that point.
 
-5. Top Level
-============
+5. Top Level and Eye
+====================
 
-``bat_top`` at the default size has no netlist and no slack figure. The run
-below was started on the final RTL.
+5.1 Runs
+--------
 
-.. code-block:: sh
+The requirement is judged on ``bat_top``, which holds two ``bat_eye``
+instances and the shared units, so ``bat_eye`` is run first. The runs below
+used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, were started under
+``ulimit -v 14000000`` and were measured with ``/usr/bin/time -v``.
 
-   make synth PNR_WORK=/tmp/bat_pnr_synth/top SYNTH_HIERARCHICAL=1 \
-     SYNTH_MOCK_LARGE_MEMORIES=1
+.. list-table::
+   :header-rows: 1
 
-The frontend elaborated the whole design at the default size in about three
-minutes, and the run was then stopped after 18 minutes, still in the design
-check that follows process conversion, before any optimization. The units it contains add up to more than 870,000
-cells before the two tag units are counted, about seven times ``bat_walk``,
-whose synthesis alone took 41 minutes on the same loaded machine, so the full
-run could not finish in the time available. ``bat_eye`` was not run for the
-same reason. The requirement of no negative setup slack at the top level is
-therefore not measured.
+   * - Run
+     - Design
+     - Command
+     - Tag bank
+     - Outcome
+     - Wall time
+     - Peak memory
+   * - 1
+     - ``bat_eye``
+     - ``make synth-unit UNIT=bat_eye``
+     - Line state read straight from the line flops
+     - Stopped in ABC mapping
+     - 36 min 56 s
+     - 5.4 GB
+   * - 2
+     - ``bat_eye``
+     - ``make synth-unit UNIT=bat_eye ABC_AREA=1``
+     - Line state decided from a registered copy of the set
+     - ABC killed by the kernel when the machine ran out of memory
+     - 69 min 49 s
+     - 11.3 GB (ABC)
+
+An earlier run of ``bat_top`` with ``SYNTH_HIERARCHICAL=1`` and
+``SYNTH_MOCK_LARGE_MEMORIES=1`` was stopped after 18 minutes in the first
+design check.
+
+5.2 Where the Time Goes
+-----------------------
+
+The next table gives the steps of both runs, timed from the log of the
+flow's synthesis script.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Run 1
+     - Run 2
+   * - Frontend (slang) and the canonical netlist
+     - 15 s
+     - 1.5 min
+   * - Coarse synthesis up to memory collection
+     - 16 min
+     - 14 min
+   * - Of which the design checks before and after flattening
+     - 3.5 min and 5 min
+     - 1.5 min and 1.5 min
+   * - Fine synthesis and technology mapping
+     - 12 min
+     - 27 min
+   * - Clean-up and flop mapping
+     - 4.5 min
+     - 9 min
+   * - Gates handed to ABC
+     - 1,306,031
+     - 1,288,672
+   * - ABC mapping
+     - Speed script, stopped after 3.5 min
+     - Area script, killed after 18.5 min
+
+Before ABC the longest single passes of run 1 are the two design checks. The
+check spends its time building its cell edge database, and the four tag banks
+of run 1 hold the widest cells of the design (the 12,288-bit multiplexers
+over the line state). A check of one such tag bank on its own took 53 s. The
+restructured tag bank of run 2 cuts both checks to 1.5 minutes. The other
+steps of run 2 took longer and held more memory (6.6 GB against 5.0 GB after
+technology mapping), while several other synthesis runs loaded the machine.
+
+ABC is the step that decides the run time. The speed script runs five rounds
+of ``&syn2``, ``&if``, ``&synch2`` and ``&nf`` over the whole flattened eye,
+and ``bat_walk``, whose netlist has 126,642 cells, took 41 minutes in all.
+Run 1 was stopped there, because a mapping of that size with the speed script
+was expected to take hours, and the machine was needed for the layout of
+section 6. ``ABC_AREA=1`` selects the flow's area script, which maps once
+after one ``dch`` pass. Both scripts map the same logic, so the netlist stays
+correct and only its delay and area change. ``SYNTH_HIERARCHICAL=1`` was not
+tried, because it runs the coarse passes twice and keeps both design checks.
+
+In run 2 ABC held 11.3 GB after 18.5 minutes, beside 6.7 GB in yosys, and was
+killed by the kernel when the shared machine ran out of memory. The run did
+not reach the 14 GB address-space limit of its own shell. ``bat_top`` was not
+started, because ``bat_eye`` never produced a netlist.
 
 The unit figures give every port a budget of 30 percent of the period. A path
 between units with logic on both sides of the boundary meets timing at the
 top level only if each side fits its budget, and no such path has been timed
 as a whole.
 
-6. Misses and Runs Not Made
+6. Layout
+=========
+
+6.1 Flow
+--------
+
+``make pnr UNIT=<unit>`` runs the whole OpenROAD flow on one unit at its
+default size, with the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
+synthesis. The flow reads the SS libraries for the WC corner and the FF
+libraries for the BC corner, and the one SDC applies the maximum and minimum
+port delays at both corners. After the flow, ``syn/sta_corners.tcl`` loads the
+final database with its extracted parasitics and lists the worst setup and
+hold slack of each corner, the external delays of one timed input and one
+timed output at each corner and check, and every signal net with more than
+one pin and no wire. ``syn/check_pnr.py`` then reads that list, the router's
+DRC report and the flow's metrics. It fails on a missing report, a line it
+cannot parse, an unrouted net, a router DRC violation, negative setup or hold
+slack at either corner, or a port delay that differs from the SDC.
+
+The layout is done unit by unit, because the whole design is far larger than
+what routes in this machine's memory. ``bat_rob`` (the smallest unit with RAM
+macros) and ``bat_seq`` (a small unit of logic only) were chosen.
+
+6.2 Results
+-----------
+
+``bat_rob`` was started with ``make pnr UNIT=bat_rob PNR_WORK=/tmp/pnr_synth
+NUM_CORES=3``. Synthesis, floorplan, macro placement, placement, clock tree
+synthesis and global routing finished in about 24 minutes. Detailed routing
+was stopped after 16 minutes, at 20 percent of its first pass with 127
+violations open and 6.6 GB in use, to give the machine to the eye synthesis of
+section 5. The layout therefore has no routed figure and has not passed. The
+flow keeps the global-route database, so ``make pnr`` resumes at detailed
+routing.
+
+The table below gives the figures of that database. Area, utilisation and
+counts come from the flow's global-route metrics, and the slack from ``make
+pnr-check UNIT=bat_rob PNR_WORK=/tmp/pnr_synth PNR_STAGE=5_1_grt``, which
+times it with parasitics estimated from the global routes and then fails,
+because the design is not routed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_rob``
+   * - Stage reached
+     - Global routing
+   * - Cells from synthesis
+     - 3,452
+   * - Instances after clock tree and repair
+     - 14,889 (12 macros, 14,877 standard and tap cells)
+   * - Hold buffers inserted at clock tree synthesis
+     - 971
+   * - Instance area (um\ :sup:`2`)
+     - 41,674 (40,644 in macros)
+   * - Utilisation
+     - 40.6 percent
+   * - Macros
+     - 12 fakeram7_2048x39
+   * - WC setup slack (ps)
+     - 3.7
+   * - WC hold slack (ps)
+     - 55.5
+   * - BC setup slack (ps)
+     - 845.6
+   * - BC hold slack (ps)
+     - 1.3
+
+The WC setup margin is thin because of hold repair. The clock reaches the
+macros about 430 ps after the clock port at WC, and the minimum input delay is
+only 111 ps, so the repair places long chains of hold buffers on the paths
+from the ``filter_rob_write`` inputs to the macros. The worst WC setup path,
+from ``filter_rob_write[71]`` to the write enable of a band-store macro,
+passes 47 hold buffers, 24 of them before its first logic gate. The port delays do not account for the clock
+tree latency, which a unit inside ``bat_eye`` would share with its neighbours.
+
+``bat_seq`` was not laid out in the time available, because the eye
+synthesis ran in its place.
+
+
+7. Netlist Checks
+=================
+
+Both checks take the synthesized netlist (``1_2_yosys.v``) of a unit's ``make
+pnr`` or ``make synth-unit`` build. The figures below used the ``bat_rob``
+netlist of the layout build in section 6.
+
+``make gate-sim UNIT=<unit>`` rebuilds the netlist's cells from their Liberty
+functions and flattens them into the unit with yosys, because Verilator cannot
+read the UDP tables of the cell library's Verilog models. The top-level
+testbench is then built with that netlist in place of the unit's RTL, with
+the RAM macro models and the bound checkers of every other unit, and one test
+is run against the reference model (``first_proof`` with seed 1 unless
+``GATE_TEST`` and ``GATE_SEED`` are given). The netlist has no parameters, so
+the top must keep the unit's default sizes.
+
+``make gate-reset UNIT=<unit>`` builds the netlist in Icarus with the ASAP7
+cell models (the ``RVT`` Verilog files of the platform and ``empty.v``) and
+the macro models. Every flop starts at X. The testbench
+``dv/gate/<unit>_reset_tb.sv`` holds reset for four cycles with every input
+at zero, and then checks that the unit's valid, ready and flag outputs are
+known on each of the 32 cycles after release.
+
+The table below gives the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Measured by
+   * - ``top_first_proof`` with ``bat_rob`` of both eyes as its netlist
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_rob PNR_WORK=/tmp/pnr_synth``
+   * - The same test with a deliberate test bug in a copy of the netlist
+       (the buffer that drives ``vid_tdata[5]`` replaced by an inverter)
+     - Fail, 4,096 pixel mismatches in each of the three frames of both eyes
+     - ``make gate-sim UNIT=bat_rob GATE_NETLIST=<copy>``
+   * - ``bat_rob`` netlist from X through reset
+     - Fail. ``vid_tuser`` and ``vid_tlast`` are unknown on all 32 cycles,
+       and every other flag is known
+     - ``make gate-reset UNIT=bat_rob PNR_WORK=/tmp/pnr_synth``
+
+``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
+which are not reset, so they stay unknown after reset until the first beat
+is written, while ``vid_tvalid`` is low. The RTL simulations start every flop
+at a random value and cannot show this. The fix belongs in ``bat_rob``
+(qualify both flags with ``vid_tvalid``, or reset their FIFO bits), which was
+not changed here.
+
+8. Misses and Runs Not Made
 ===========================
 
 No unit that was timed misses 450 MHz before placement. The list below gives
@@ -313,13 +522,16 @@ what was not measured.
    * - Design
      - Status
    * - ``bat_top``
-     - Not synthesized at the default size (section 5). The top-level
-       requirement is not measured
+     - Not synthesized at the default size. The top-level requirement is not
+       measured (section 5)
    * - ``bat_eye``
-     - Not run, for the same reason as ``bat_top``
+     - Not finished. Run 1 was stopped and run 2 was killed in ABC mapping
+       (section 5), so there is no netlist and no slack figure
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
-   * - Every unit
-     - Not placed or routed, so no figure includes wires, the clock tree or
+   * - ``bat_rob``
+     - Laid out up to global routing only (section 6)
+   * - ``bat_seq`` and every other unit
+     - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing
