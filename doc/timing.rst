@@ -464,7 +464,9 @@ synthesis ran in its place.
 
 Both checks take the synthesized netlist (``1_2_yosys.v``) of a unit's ``make
 pnr`` or ``make synth-unit`` build. The figures below used the ``bat_rob``
-netlist of the layout build in section 6.
+netlist of the layout build in section 6 and the ``bat_seq`` netlist of
+``make synth-unit UNIT=bat_seq PNR_WORK=/tmp/pnr_synth`` on the current RTL,
+which gave the same 8,906 cells and 254.4 ps of slack as section 3.
 
 ``make gate-sim UNIT=<unit>`` rebuilds the netlist's cells from their Liberty
 functions and flattens them into the unit with yosys, because Verilator cannot
@@ -502,6 +504,9 @@ The table below gives the results.
      - Fail. ``vid_tuser`` and ``vid_tlast`` are unknown on all 32 cycles,
        and every other flag is known
      - ``make gate-reset UNIT=bat_rob PNR_WORK=/tmp/pnr_synth``
+   * - ``bat_seq`` netlist from X through reset
+     - Pass, every flag known on all 32 cycles
+     - ``make gate-reset UNIT=bat_seq PNR_WORK=/tmp/pnr_synth``
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
