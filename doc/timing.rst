@@ -413,39 +413,56 @@ section 5. The layout therefore has no routed figure and has not passed. The
 flow keeps the global-route database, so ``make pnr`` resumes at detailed
 routing.
 
-The table below gives the figures of that database. Area, utilisation and
-counts come from the flow's global-route metrics, and the slack from ``make
-pnr-check UNIT=bat_rob PNR_WORK=/tmp/pnr_synth PNR_STAGE=5_1_grt``, which
-times it with parasitics estimated from the global routes and then fails,
-because the design is not routed.
+``bat_seq`` was started the same way later, with ``make pnr UNIT=bat_seq
+PNR_WORK=/tmp/pnr_synth NUM_CORES=3`` on the netlist of section 7, and had
+reached detailed routing when work on it stopped, so it has no routed figure
+either.
+
+The table below gives the figures of the global-route databases. Area,
+utilisation and counts come from the flow's global-route metrics, and the
+slack from ``make pnr-check UNIT=<unit> PNR_WORK=/tmp/pnr_synth
+PNR_STAGE=5_1_grt``, which times the database with parasitics estimated from
+the global routes and then fails, because the design is not routed.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - ``bat_rob``
+     - ``bat_seq``
    * - Stage reached
+     - Global routing
      - Global routing
    * - Cells from synthesis
      - 3,452
+     - 8,906
    * - Instances after clock tree and repair
      - 14,889 (12 macros, 14,877 standard and tap cells)
+     - 10,455
    * - Hold buffers inserted at clock tree synthesis
      - 971
+     - 405
    * - Instance area (um\ :sup:`2`)
      - 41,674 (40,644 in macros)
+     - 1,308
    * - Utilisation
      - 40.6 percent
+     - 43.7 percent
    * - Macros
      - 12 fakeram7_2048x39
+     - None
    * - WC setup slack (ps)
      - 3.7
+     - 157.6
    * - WC hold slack (ps)
      - 55.5
+     - 12.5
    * - BC setup slack (ps)
      - 845.6
+     - 874.8
    * - BC hold slack (ps)
      - 1.3
+     - 0.4
 
 The WC setup margin is thin because of hold repair. The clock reaches the
 macros about 430 ps after the clock port at WC, and the minimum input delay is
@@ -454,9 +471,6 @@ from the ``filter_rob_write`` inputs to the macros. The worst WC setup path,
 from ``filter_rob_write[71]`` to the write enable of a band-store macro,
 passes 47 hold buffers, 24 of them before its first logic gate. The port delays do not account for the clock
 tree latency, which a unit inside ``bat_eye`` would share with its neighbours.
-
-``bat_seq`` was not laid out in the time available, because the eye
-synthesis ran in its place.
 
 
 7. Netlist Checks
@@ -535,8 +549,8 @@ what was not measured.
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
-   * - ``bat_rob``
+   * - ``bat_rob`` and ``bat_seq``
      - Laid out up to global routing only (section 6)
-   * - ``bat_seq`` and every other unit
+   * - Every other unit
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing
