@@ -415,8 +415,8 @@ routing.
 
 ``bat_seq`` was started the same way later, with ``make pnr UNIT=bat_seq
 PNR_WORK=/tmp/pnr_synth NUM_CORES=3`` on the netlist of section 7, and had
-reached detailed routing when work on it stopped, so it has no routed figure
-either.
+reached 90 percent of the first detailed-routing pass, with 732 violations
+open, when work on it stopped, so it has no routed figure either.
 
 The table below gives the figures of the global-route databases. Area,
 utilisation and counts come from the flow's global-route metrics, and the
@@ -510,7 +510,11 @@ The table below gives the results.
      - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
        reference model
      - ``make gate-sim UNIT=bat_rob PNR_WORK=/tmp/pnr_synth``
-   * - The same test with a deliberate test bug in a copy of the netlist
+   * - ``top_first_proof`` with ``bat_seq`` as its netlist
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_seq PNR_WORK=/tmp/pnr_synth``
+   * - The ``bat_rob`` test with a deliberate test bug in a copy of the netlist
        (the buffer that drives ``vid_tdata[5]`` replaced by an inverter)
      - Fail, 4,096 pixel mismatches in each of the three frames of both eyes
      - ``make gate-sim UNIT=bat_rob GATE_NETLIST=<copy>``
