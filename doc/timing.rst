@@ -415,8 +415,9 @@ routing.
 
 ``bat_seq`` was started the same way later, with ``make pnr UNIT=bat_seq
 PNR_WORK=/tmp/pnr_synth NUM_CORES=3`` on the netlist of section 7, and had
-reached 90 percent of the first detailed-routing pass, with 732 violations
-open, when work on it stopped, so it has no routed figure either.
+finished the first detailed-routing pass with 1,626 violations. It was
+stopped in the repair passes that follow, after 6 minutes of detailed
+routing, so it has no routed figure either.
 
 The table below gives the figures of the global-route databases. Area,
 utilisation and counts come from the flow's global-route metrics, and the
