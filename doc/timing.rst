@@ -363,7 +363,7 @@ used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, were started under
      - ``bat_eye``
      - ``make synth-unit UNIT=bat_eye ABC_AREA=1``
      - Line state decided from a registered copy of the set, a version not
-       kept in the design (section 7)
+       kept in the design (section 8)
      - ABC killed by the kernel when the machine ran out of memory
      - 69 min 49 s
      - 11.3 GB (ABC)
