@@ -774,7 +774,8 @@ Each beat carries PIX_PER_CLK pixels. Pixel p of the beat is
 ACTIVE_WIDTH / PIX_PER_CLK beats, with ``tlast`` on the last beat. ``tuser``
 is set on the first beat of the first active line of each frame and on no
 other beat. ``tdata``, ``tuser`` and ``tlast`` hold while ``tvalid`` is high
-and ``tready`` is low, and ``tvalid`` does not fall before the beat is taken.
+and ``tready`` is low, and ``tvalid`` does not fall before the beat is taken. While
+``tvalid`` is low, ``tuser`` and ``tlast`` are low.
 
 Active line a of a frame is sent after the line-start pulse of display line
 FIRST_ACTIVE + a, counting the vsync line as 0. The first beat is offered in

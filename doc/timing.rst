@@ -131,10 +131,10 @@ no other setting, unless noted below the table.
      - ``g_ring[1].u_bank_even.g_macros.g_row[0].g_column[0].u_tile.g_64x28.u_macro``
      - 5
    * - ``bat_rob``
-     - 3,452
-     - 40,707
+     - 3,253
+     - 40,672
      - 12 fakeram7_2048x39
-     - 1,005.4
+     - 976.1
      - Input ``filter_rob_write[66]``
      - ``g_buffer[1].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_2048x39.u_macro``
      - 7
@@ -253,9 +253,9 @@ budgets leave 839 ps for a path from an input to an output.
      - 1,023.6
      - No path
    * - ``bat_rob``
-     - 1,510.5
-     - 1,005.4
-     - 1,149.4
+     - 1,498.2
+     - 976.1
+     - 1,125.5
      - No path
    * - ``bat_filter``
      - 659.9
@@ -575,10 +575,14 @@ The table below gives the results.
        (the buffer that drives ``vid_tdata[5]`` replaced by an inverter)
      - Fail, 4,096 pixel mismatches in each of the three frames of both eyes
      - ``make gate-sim UNIT=bat_rob GATE_NETLIST=<copy>``
-   * - ``bat_rob`` netlist from X through reset
+   * - ``bat_rob`` netlist from X through reset, before the fix below
      - Fail. ``vid_tuser`` and ``vid_tlast`` are unknown on all 32 cycles,
        and every other flag is known
      - ``make gate-reset UNIT=bat_rob PNR_WORK=/tmp/pnr_synth``
+   * - ``bat_rob`` netlist from X through reset, after the fix
+     - Pass, every flag known on all 32 cycles
+     - ``make synth-unit UNIT=bat_rob PNR_WORK=/tmp/pnr_integ``, then
+       ``make gate-reset UNIT=bat_rob PNR_WORK=/tmp/pnr_integ``
    * - ``bat_seq`` netlist from X through reset
      - Pass, every flag known on all 32 cycles
      - ``make gate-reset UNIT=bat_seq PNR_WORK=/tmp/pnr_synth``
@@ -586,9 +590,10 @@ The table below gives the results.
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
 is written, while ``vid_tvalid`` is low. The RTL simulations start every flop
-at a random value and cannot show this. The fix belongs in ``bat_rob``
-(qualify both flags with ``vid_tvalid``, or reset their FIFO bits), which was
-not changed here.
+at a random value and cannot show this. Both flags are now held low while
+``vid_tvalid`` is low. The ``bat_rob`` rows of section 3 come from the same
+synthesis run as the passing check. The layout of section 6 and the netlist
+simulation above used the netlist from before the fix.
 
 8. Misses and Runs Not Made
 ===========================

@@ -496,10 +496,12 @@ module bat_rob
       .count     (out_count)
   );
 
+  // The queue entries are not reset, so the flags are held low without a
+  // beat to keep them known after reset
   assign vid_tvalid = out_valid;
   assign vid_tdata  = out_beat.data;
-  assign vid_tuser  = out_beat.tuser;
-  assign vid_tlast  = out_beat.tlast;
+  assign vid_tuser  = out_valid && out_beat.tuser;
+  assign vid_tlast  = out_valid && out_beat.tlast;
   assign out_take   = out_valid && vid_tready;
   assign line_busy  = gen_active_q || s1_valid_q || (out_count != '0);
 
