@@ -254,8 +254,9 @@ reference count is written once per cycle with the lookup's increment and
 every release's decrement merged, a rule that comes from a counterexample of
 the tag pipeline model. Releases are registered at the bank before they reach
 the counts, so a line becomes free one cycle after the filter's pop and never
-earlier, and a bank is idle only once its last release has been applied. A count saturates the lookup at 63 references, so the
-lookup waits. At most 1,024 misses (fewer in caches below 1,024 lines) lie
+earlier, and a bank is idle only once its last release has been applied.
+A hit waits while its count plus the lookup's references, up to six with
+four pixels per clock, would exceed 63. At most 1,024 misses (fewer in caches below 1,024 lines) lie
 between the frontier and the newest miss, and a lookup that would allocate
 beyond that window waits.
 
