@@ -879,11 +879,13 @@ taken on the left-eye stream, minus the latch cycle of section 8.3, plus one.
 -----------------------
 
 Each eye renders its frame in bands of four active lines, numbered from 0 at
-the top. Two band buffers per eye hold rendered bands. Band b of a frame is
-rendered after its frame start, into buffer b mod 2, and only when that buffer
-has been freed. A buffer is freed when the last line of its band has been sent
-or when its band is abandoned. The bands of a slice are rendered only after
-that slice's latch.
+the top. Band buffers per eye hold rendered bands: two with PIX_PER_CLK 1 or
+2, and three with PIX_PER_CLK 4, where a band's four lines take nearly all of
+the four line periods of the band before it. Bands are rendered in order,
+after their frame start, and band b is rendered only when a band buffer has
+been freed for it. A buffer is freed when the last line of its band has been
+sent or when its band is abandoned. The bands of a slice are rendered only
+after that slice's latch.
 
 When active line a starts and band a >> 2 is complete, the line is sent from
 the band buffer. When the band is not complete, the line is sent black, is
@@ -892,8 +894,10 @@ completes later serves its remaining lines normally.
 
 When the last line of band b starts and band b is still incomplete, bands b
 and b+1 are abandoned: the remaining lines of both are sent black and counted
-as underflows, both buffers are freed at once, the rendering restarts at band
-b+2, and ABANDONED_BANDS counts two.
+as underflows, the buffers of both are freed at once, and ABANDONED_BANDS
+counts two. Rendering goes on at band b+2: a band b+2 that has already taken
+a buffer (possible only with three buffers) keeps it and its rendering, and
+otherwise the rendering restarts at band b+2.
 
 8.6 Line Start During a Line
 ----------------------------
@@ -909,8 +913,8 @@ ignored for sending.
 
 A vsync that arrives before the last active line of the current frame has
 started is an early vsync. The line being sent is finished, the rendering of
-the old frame stops and its queued work drains without output, both band
-buffers are freed, band numbering restarts at 0, FRAME_RESTARTS and a timing
+the old frame stops and its queued work drains without output, every band
+buffer is freed, band numbering restarts at 0, FRAME_RESTARTS and a timing
 error are counted, and the new frame starts as in section 8.2. A vsync that
 arrives later than usual needs no action, because the previous frame has then
 sent all its lines.
