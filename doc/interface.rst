@@ -677,7 +677,8 @@ Each eye has the counters below at base 0x300 (eye 0) and 0x340 (eye 1).
      - Cycles the tag unit held back a ready pixel pair
    * - +0x10
      - WALK_IDLE
-     - Cycles the walker had a free band buffer but no pair to send
+     - Cycles the walker offered no pair while it held a claimed band not yet
+       fully sent or had a free band buffer for its next band
    * - +0x14, +0x18
      - FRAME_BYTES_LO, HI
      - Texel bytes read for this eye in the last complete frame
@@ -892,8 +893,8 @@ the band buffer. When the band is not complete, the line is sent black, is
 counted in UNDERFLOW_LINES and sets UNDERFLOW0 or UNDERFLOW1. A band that
 completes later serves its remaining lines normally.
 
-When the last line of band b starts and band b is still incomplete, bands b
-and b+1 are abandoned: the remaining lines of both are sent black and counted
+When the last line of band b starts and band b is still incomplete and not
+already abandoned, bands b and b+1 are abandoned: the remaining lines of both are sent black and counted
 as underflows, the buffers of both are freed at once, and ABANDONED_BANDS
 counts two. Rendering goes on at band b+2: a band b+2 that has already taken
 a buffer (possible only with three buffers) keeps it and its rendering, and
@@ -932,10 +933,19 @@ With PIX_PER_CLK 4 the throughput target is measured on a 4,096-pixel window
 whose display takes a beat in 88% of the cycles at scale 1.0 and a 15-degree
 roll, and four pixels per clock are sustained only while the cache hits. With
 PIX_PER_CLK 1 a stream carries at most 450 Mpixel/s, so the display rate must
-stay within 88% of that. RGBA16F moves 128 bytes
-per tile, and the swept caches of 256 to 4,096 lines hold less than one tile
-row of a full-width band, so their figures are measured and reported. The
-overfetch target holds for every active width up to MAX_WIDTH.
+stay within 88% of that. The blanking of each line must also cover the memory
+latency. A buffer is released when the last line of its band has been read,
+which leaves the band that takes it next 5P - B cycles (two buffers) or 9P - B
+cycles (three) before that band's first line, for 4B clocks of rendering,
+where P is the line period and B the beats of a line. With two buffers 5(P -
+B) must therefore exceed the memory latency and the pipeline, about 700
+cycles at a latency of 600. The default panel gives 1,300 (P of 1,700, B of
+1,440). A display with shorter blanking, such as a 1,024-pixel line at 88% of
+the beats with PIX_PER_CLK 1, is outside the throughput target.
+
+RGBA16F moves 128 bytes per tile, and the swept caches of 256 to 4,096 lines
+hold less than one tile row of a full-width band, so their figures are
+measured and reported. The overfetch target holds for every active width up to MAX_WIDTH.
 
 9. Arithmetic
 =============
