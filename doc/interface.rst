@@ -885,8 +885,9 @@ the top. Band buffers per eye hold rendered bands: two with PIX_PER_CLK 1 or
 the four line periods of the band before it. Bands are rendered in order,
 after their frame start, and band b is rendered only when a band buffer has
 been freed for it. A buffer is freed when the last line of its band has been
-sent or when its band is abandoned. The bands of a slice are rendered only
-after that slice's latch.
+sent or when its band is abandoned, and a buffer still held at a frame start
+(a band whose last line was ignored under section 8.6) is freed then. The
+bands of a slice are rendered only after that slice's latch.
 
 When active line a starts and band a >> 2 is complete, the line is sent from
 the band buffer. When the band is not complete, the line is sent black, is
@@ -937,9 +938,9 @@ stay within 88% of that. The blanking of each line must also cover the memory
 latency. A buffer is released when the last line of its band has been read,
 which leaves the band that takes it next 5P - B cycles (two buffers) or 9P - B
 cycles (three) before that band's first line, for 4B clocks of rendering,
-where P is the line period and B the beats of a line. With two buffers 5(P -
-B) must therefore exceed the memory latency and the pipeline, about 700
-cycles at a latency of 600. The default panel gives 1,300 (P of 1,700, B of
+where P is the line period and B the beats of a line. With two buffers the
+blanking 5(P - B) must therefore exceed the memory latency and the pipeline,
+about 700 cycles at a latency of 600. The default panel gives 1,300 (P of 1,700, B of
 1,440). A display with shorter blanking, such as a 1,024-pixel line at 88% of
 the beats with PIX_PER_CLK 1, is outside the throughput target.
 
