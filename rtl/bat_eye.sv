@@ -109,7 +109,7 @@ module bat_eye
 
   logic walk_rob_band_start;
   logic [BAND_W-1:0] walk_rob_band;
-  logic [1:0] rob_walk_buf_free;
+  logic rob_walk_buf_free;
   logic rob_walk_abandon;
   logic [BAND_W-1:0] rob_walk_abandon_band;
 

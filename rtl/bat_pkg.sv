@@ -222,6 +222,11 @@ package bat_pkg;
     return (pix_per_clk < 2) ? 1 : 2;
   endfunction
 
+  // Band buffers per eye, a third at four pixels per clock
+  function automatic int band_buffers(int pix_per_clk);
+    return (pix_per_clk > 2) ? 3 : 2;
+  endfunction
+
   // ===========================================================================
   // Walker to tag unit: one pixel pair
   // ===========================================================================

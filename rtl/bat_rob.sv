@@ -32,7 +32,7 @@ module bat_rob
     // Band ownership
     input  logic              walk_rob_band_start,
     input  logic [BAND_W-1:0] walk_rob_band,
-    output logic [       1:0] rob_walk_buf_free,
+    output logic              rob_walk_buf_free,
     output logic              rob_walk_abandon,
     output logic [BAND_W-1:0] rob_walk_abandon_band,
 
@@ -57,7 +57,9 @@ module bat_rob
   // ===========================================================================
   // A word holds one beat, PIX_PER_CLK pixels, so the writes of a group touch
   // one word and every beat reads exactly one word.
-  localparam int BUFFERS = 2;
+  localparam int BAND_BUFFERS = band_buffers(PIX_PER_CLK);
+  localparam int BUF_IDX_W = $clog2(BAND_BUFFERS);
+  localparam logic [BUF_IDX_W-1:0] LAST_BUF = BUF_IDX_W'(BAND_BUFFERS - 1);
   localparam int LANE_PIX = lane_pixels(PIX_PER_CLK);
   localparam int WORD_PIX = PIX_PER_CLK;
   localparam int WORD_W = WORD_PIX * PIXEL_W;
@@ -99,14 +101,17 @@ module bat_rob
     BUF_COMPLETE = 2'd2
   } buf_state_e;
 
-  buf_state_e     [   BUFFERS-1:0]             buf_state_q;
-  logic           [   BUFFERS-1:0][BAND_W-1:0] buf_band_q;
-  logic           [   BUFFERS-1:0]             buf_free_deferred_q;
-  logic           [   BUFFERS-1:0]             buf_free_now;
-  logic           [   BUFFERS-1:0]             buf_claim;
-  logic           [   BUFFERS-1:0]             buf_complete;
-  logic                                        abandon_valid_q;
-  logic           [    BAND_W-1:0]             abandon_through_q;
+  buf_state_e     [BAND_BUFFERS-1:0]             buf_state_q;
+  logic           [BAND_BUFFERS-1:0][BAND_W-1:0] buf_band_q;
+  logic           [BAND_BUFFERS-1:0]             buf_epoch_q;
+  logic           [BAND_BUFFERS-1:0]             buf_free_deferred_q;
+  logic           [BAND_BUFFERS-1:0]             buf_free_now;
+  logic           [BAND_BUFFERS-1:0]             buf_claim;
+  logic           [BAND_BUFFERS-1:0]             buf_complete;
+  logic           [   BUF_IDX_W-1:0]             claim_ptr_q;
+  logic                                          claim_accept;
+  logic                                          abandon_valid_q;
+  logic           [      BAND_W-1:0]             abandon_through_q;
 
   // ===========================================================================
   // Filter write
@@ -114,22 +119,23 @@ module bat_rob
   // The lanes of a group share band, line and flags, which are read from
   // lane 0, and each lane brings its own pixel mask.
   /* verilator lint_off UNUSEDSIGNAL */
-  bat_rob_write_t                              write_head;
+  bat_rob_write_t                                write_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        write_buf;
-  logic                                        write_owned;
-  logic                                        write_in_line;
-  logic                                        write_any_pixel;
-  logic                                        ram_wr_en;
-  logic           [    ADDR_W-1:0]             ram_wr_addr;
-  logic           [  WORD_PIX-1:0]             ram_wr_mask;
-  logic           [    WORD_W-1:0]             ram_wr_data;
-  logic           [WORD_IDX_W-1:0]             write_word;
+  logic           [BAND_BUFFERS-1:0]             write_match;
+  logic           [BAND_BUFFERS-1:0]             write_target;
+  logic                                          write_owned;
+  logic                                          write_in_line;
+  logic                                          write_any_pixel;
+  logic                                          ram_wr_en;
+  logic           [      ADDR_W-1:0]             ram_wr_addr;
+  logic           [    WORD_PIX-1:0]             ram_wr_mask;
+  logic           [      WORD_W-1:0]             ram_wr_data;
+  logic           [  WORD_IDX_W-1:0]             write_word;
 
   // Frame epoch
   // A write from a frame cut short by an early vsync carries the old parity
   // and is dropped, even when its band number owns a buffer again.
-  logic                                        epoch_q;
+  logic                                          epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,10 +146,15 @@ module bat_rob
   end
 
   assign write_head = filter_rob_write[0];
-  assign write_buf = write_head.band[0];
-  assign write_owned = (buf_state_q[write_buf] == BUF_CLAIMED)
-      && (buf_band_q[write_buf] == write_head.band)
-      && (write_head.epoch == epoch_q);
+
+  // Owner of the write's band
+  for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_write_match
+    assign write_match[index] = (buf_state_q[index] == BUF_CLAIMED)
+        && (buf_band_q[index] == write_head.band) && (buf_epoch_q[index] == write_head.epoch);
+  end
+
+  assign write_target = write_match & ~(write_match - BAND_BUFFERS'(1));
+  assign write_owned  = (write_match != '0) && (write_head.epoch == epoch_q);
 
   // Word of the group
   if (PIX_PER_CLK == 1) begin : g_word_pixel
@@ -179,11 +190,27 @@ module bat_rob
   assign ram_wr_en = filter_rob_write_valid && write_owned && write_in_line
       && !write_head.empty && write_any_pixel;
 
-  for (genvar index = 0; index < BUFFERS; index++) begin : g_complete
-    assign buf_complete[index] = filter_rob_write_valid && write_owned
-        && (write_buf == 1'(index)) && write_head.last_of_band;
-    assign buf_claim[index] = walk_rob_band_start && (walk_rob_band[0] == 1'(index))
-        && !(abandon_valid_q && (walk_rob_band <= abandon_through_q));
+  // Claims in turn
+  // The walker claims bands in order and buffers are freed in band order, so
+  // the next buffer in turn is the one freed longest ago. A frame starts again
+  // at buffer 0.
+  assign claim_accept = walk_rob_band_start
+      && !(abandon_valid_q && (walk_rob_band <= abandon_through_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_ptr_q <= '0;
+    end else if (seq_rob_frame_start) begin
+      claim_ptr_q <= '0;
+    end else if (claim_accept) begin
+      claim_ptr_q <= (claim_ptr_q == LAST_BUF) ? '0 : claim_ptr_q + 1'b1;
+    end
+  end
+
+  for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_complete
+    assign buf_complete[index] = filter_rob_write_valid && write_owned && write_target[index]
+        && write_head.last_of_band;
+    assign buf_claim[index] = claim_accept && (claim_ptr_q == BUF_IDX_W'(index));
   end
 
   // ===========================================================================
@@ -192,6 +219,7 @@ module bat_rob
   logic              enabled;
   logic              pending_valid_q;
   logic [LINE_W-1:0] pending_line_q;
+  logic              pending_epoch_q;
   logic              pending_take;
   logic              line_busy;
   logic              line_start;
@@ -215,36 +243,47 @@ module bat_rob
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_line_q <= '0;
+      pending_line_q  <= '0;
+      pending_epoch_q <= 1'b0;
     end else if (line_accept) begin
-      pending_line_q <= seq_rob_line;
+      pending_line_q  <= seq_rob_line;
+      pending_epoch_q <= epoch_q;
     end
   end
 
   // ===========================================================================
   // Line decision
   // ===========================================================================
-  logic              gen_active_q;
-  logic              gen_black_q;
-  logic              gen_buf_q;
-  logic [LINE_W-1:0] gen_line_q;
-  logic              gen_done;
-  logic              gen_issue;
+  logic                    gen_active_q;
+  logic                    gen_black_q;
+  logic [BAND_BUFFERS-1:0] gen_buf_q;
+  logic [      LINE_W-1:0] gen_line_q;
+  logic                    gen_done;
+  logic                    gen_issue;
 
-  logic [BAND_W-1:0] start_band;
-  logic              start_buf;
-  logic              start_complete;
-  logic              start_underflow;
-  logic              start_abandon;
-  logic              start_last_line;
-  logic              abandoned_band;
+  logic [      BAND_W-1:0] start_band;
+  logic [BAND_BUFFERS-1:0] start_match;
+  logic [BAND_BUFFERS-1:0] start_buf;
+  logic                    start_complete;
+  logic                    start_underflow;
+  logic                    start_abandon;
+  logic                    start_last_line;
+  logic                    abandoned_band;
 
   assign pending_take = pending_valid_q && !gen_active_q;
   assign start_band = pending_line_q[BAND_W+1:2];
-  assign start_buf = start_band[0];
   assign start_last_line = (pending_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
-  assign start_complete = eye_buf.valid && (buf_state_q[start_buf] == BUF_COMPLETE)
-      && (buf_band_q[start_buf] == start_band);
+
+  // Buffer of the line's band
+  // The frame epoch is compared as well, so that a buffer left complete by a
+  // dropped last line start is never sent as the same band of the next frame.
+  for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_start_match
+    assign start_match[index] = (buf_state_q[index] == BUF_COMPLETE)
+        && (buf_band_q[index] == start_band) && (buf_epoch_q[index] == pending_epoch_q);
+  end
+
+  assign start_buf = start_match & ~(start_match - BAND_BUFFERS'(1));
+  assign start_complete = eye_buf.valid && (start_match != '0);
   assign start_underflow = eye_buf.valid && !start_complete;
   assign abandoned_band = abandon_valid_q && (start_band <= abandon_through_q);
   assign start_abandon = pending_take && start_underflow && start_last_line && !abandoned_band;
@@ -297,7 +336,7 @@ module bat_rob
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_black_q     <= 1'b1;
-      gen_buf_q       <= 1'b0;
+      gen_buf_q       <= '0;
       gen_line_q      <= '0;
       gen_last_beat_q <= '0;
     end else if (pending_take) begin
@@ -331,18 +370,36 @@ module bat_rob
   // abandonment frees the buffers one cycle after the walker sees the abandon
   // pulse, and a claim of an abandoned band is ignored, so the walker cannot
   // claim band b+1 again in the cycle the buffers come free.
+  //
+  // An abandonment frees every buffer except one that band b+2 holds, which
+  // keeps its rendering. Besides bands b and b+1 that frees a buffer whose
+  // last line start was dropped, which would otherwise block the claims. A
+  // frame start frees such a buffer as well, and keeps only the buffer of a
+  // line start still waiting.
   logic line_done_free;
 
   assign line_done_free = gen_done && !gen_black_q && (gen_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
 
-  for (genvar index = 0; index < BUFFERS; index++) begin : g_buf
+  for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_buf
     logic reading;
+    logic keep;
+    logic pending_band;
     logic release_req;
 
-    assign reading = gen_active_q && !gen_black_q && (gen_buf_q == 1'(index)) && !gen_done;
-    assign release_req = rob_walk_abandon || seq_rob_early_vsync;
+    // Only a third buffer lets band b+2 hold one at an abandonment
+    if (BAND_BUFFERS > 2) begin : g_keep
+      assign keep = (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
+    end else begin : g_no_keep
+      assign keep = 1'b0;
+    end
+
+    assign reading = gen_active_q && !gen_black_q && gen_buf_q[index] && !gen_done;
+    assign pending_band = pending_valid_q && (buf_band_q[index] == start_band);
+    assign release_req = seq_rob_early_vsync
+        || (seq_rob_frame_start && (buf_state_q[index] != BUF_FREE) && !pending_band)
+        || (rob_walk_abandon && (buf_state_q[index] != BUF_FREE) && !keep);
     assign buf_free_now[index] = (release_req && !reading)
-        || (gen_done && (gen_buf_q == 1'(index))
+        || (gen_done && gen_buf_q[index]
             && (buf_free_deferred_q[index] || (line_done_free
                 && buf_band_q[index] == gen_line_q[BAND_W+1:2])));
 
@@ -370,14 +427,17 @@ module bat_rob
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        buf_band_q[index] <= '0;
+        buf_band_q[index]  <= '0;
+        buf_epoch_q[index] <= 1'b0;
       end else if (buf_claim[index]) begin
-        buf_band_q[index] <= walk_rob_band;
+        buf_band_q[index]  <= walk_rob_band;
+        buf_epoch_q[index] <= epoch_q;
       end
     end
 
-    assign rob_walk_buf_free[index] = (buf_state_q[index] == BUF_FREE);
   end
+
+  assign rob_walk_buf_free = (buf_state_q[claim_ptr_q] == BUF_FREE);
 
   // ===========================================================================
   // Band store
@@ -386,16 +446,16 @@ module bat_rob
   // claimed buffer and the formatter reads only a complete one, so they never
   // meet on one buffer. Should a claim of a busy buffer make them meet, the
   // read keeps the port and the write is dropped.
-  logic [BUFFERS-1:0][WORD_W-1:0] buf_rd_data;
-  logic                           read_buf_q;
-  logic [ WORD_W-1:0]             ram_rd_data;
+  logic [BAND_BUFFERS-1:0][WORD_W-1:0] buf_rd_data;
+  logic [BAND_BUFFERS-1:0] read_buf_q;
+  logic [WORD_W-1:0] ram_rd_data;
 
-  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_buffer
+  for (genvar buffer = 0; buffer < BAND_BUFFERS; buffer++) begin : g_buffer
     logic buffer_read;
     logic buffer_write;
 
-    assign buffer_read  = gen_read && (gen_buf_q == 1'(buffer));
-    assign buffer_write = ram_wr_en && (write_buf == 1'(buffer));
+    assign buffer_read  = gen_read && gen_buf_q[buffer];
+    assign buffer_write = ram_wr_en && write_target[buffer];
 
     // One RAM per pixel column, so a single-pixel write needs no write mask
     for (genvar column = 0; column < WORD_PIX; column++) begin : g_column
@@ -424,7 +484,12 @@ module bat_rob
     end
   end
 
-  assign ram_rd_data = buf_rd_data[read_buf_q];
+  always_comb begin
+    ram_rd_data = '0;
+    for (int buffer = 0; buffer < BAND_BUFFERS; buffer++) begin
+      ram_rd_data = ram_rd_data | (buf_rd_data[buffer] & {WORD_W{read_buf_q[buffer]}});
+    end
+  end
 
   // ===========================================================================
   // Stage 1: beat assembly

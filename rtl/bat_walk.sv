@@ -29,7 +29,7 @@ module bat_walk
     // Reorder buffer
     output logic              walk_rob_band_start,
     output logic [BAND_W-1:0] walk_rob_band,
-    input  logic [       1:0] rob_walk_buf_free,
+    input  logic              rob_walk_buf_free,
     input  logic              rob_walk_abandon,
     input  logic [BAND_W-1:0] rob_walk_abandon_band,
 
@@ -312,7 +312,7 @@ module bat_walk
   logic rows_ready;
 
   assign rows_ready = ROW_CNT_W'(mesh_walk_ready_rows) >= row_top_q + ROW_CNT_W'(2);
-  assign claim = (state_q == WALK_WAIT) && !stop_request && rob_walk_buf_free[front_band_q[0]]
+  assign claim = (state_q == WALK_WAIT) && !stop_request && rob_walk_buf_free
               && (|hbuf_match) && rows_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -668,7 +668,7 @@ module bat_walk
 
   assign work_waiting = (bands_open_q != '0)
                      || (band_active && (state_q != WALK_RUN)
-                         && rob_walk_buf_free[front_band_q[0]]);
+                         && rob_walk_buf_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

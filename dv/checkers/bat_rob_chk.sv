@@ -7,7 +7,8 @@ module bat_rob_chk
 #(
     parameter  int PIX_PER_CLK = 2,
     parameter  int MAX_WIDTH   = 2880,
-    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK),
+    localparam int BUFFERS     = band_buffers(PIX_PER_CLK)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,8 +20,10 @@ module bat_rob_chk
 
     input logic              walk_rob_band_start,
     input logic [BAND_W-1:0] walk_rob_band,
-    input logic [       1:0] rob_walk_buf_free,
+    input logic              rob_walk_buf_free,
     input logic              rob_walk_abandon,
+    input logic [BAND_W-1:0] rob_walk_abandon_band,
+    input logic              seq_rob_early_vsync,
     input logic              rob_regs_band_abandoned,
 
     input logic [PIXEL_W*PIX_PER_CLK-1:0] vid_tdata,
@@ -30,22 +33,28 @@ module bat_rob_chk
     input logic                           vid_tlast,
 
     // Internal state
-    input logic                        out_push_ready,
-    input logic                        s1_valid_q,
-    input logic                        gen_active_q,
-    input logic                        gen_black_q,
-    input logic                        gen_buf_q,
-    input logic [            1:0][1:0] buf_state_q,
-    input logic [            1:0]      buf_free_deferred_q,
-    input logic                        gen_read,
-    input logic                        ram_wr_en,
-    input logic                        write_buf,
-    input logic [     XPOS_W-1:0]      write_word,
-    input logic [PIX_PER_CLK-1:0]      ram_wr_mask,
-    input logic [            1:0]      buf_claim,
-    input logic [            1:0]      buf_complete
+    input logic                               out_push_ready,
+    input logic                               s1_valid_q,
+    input logic                               gen_active_q,
+    input logic                               gen_black_q,
+    input logic [    BUFFERS-1:0]             gen_buf_q,
+    input logic [     LINE_W-1:0]             gen_line_q,
+    input logic [    BUFFERS-1:0][       1:0] buf_state_q,
+    input logic [    BUFFERS-1:0][BAND_W-1:0] buf_band_q,
+    input logic [    BUFFERS-1:0]             buf_epoch_q,
+    input logic [    BUFFERS-1:0]             buf_free_deferred_q,
+    input logic                               gen_read,
+    input logic                               write_owned,
+    input logic                               ram_wr_en,
+    input logic [    BUFFERS-1:0]             write_target,
+    input logic [     XPOS_W-1:0]             write_word,
+    input logic [PIX_PER_CLK-1:0]             ram_wr_mask,
+    input logic [    BUFFERS-1:0]             buf_claim,
+    input logic [    BUFFERS-1:0]             buf_complete
 );
 
+  localparam logic [1:0] BUF_FREE = 2'd0;
+  localparam logic [1:0] BUF_CLAIMED = 2'd1;
   localparam logic [1:0] BUF_COMPLETE = 2'd2;
 
   // ===========================================================================
@@ -83,6 +92,12 @@ module bat_rob_chk
   // ===========================================================================
   // Filter write groups
   // ===========================================================================
+  // A walker stop sends an empty group only for a band that no longer owns a
+  // buffer, so an owned empty group would complete a band not fully written
+  a_no_owned_empty_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_rob_write_valid && filter_rob_write[0].empty |-> !write_owned);
+
   a_empty_has_no_pixel :
   assert property (@(posedge clk) disable iff (!rst_n)
     filter_rob_write_valid && filter_rob_write[0].empty |-> filter_rob_write[0].pix_valid == '0);
@@ -135,17 +150,68 @@ module bat_rob_chk
   // Band ownership
   // ===========================================================================
   a_claim_free_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_rob_band_start |-> rob_walk_buf_free[walk_rob_band[0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
-  a_read_complete_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    gen_active_q && !gen_black_q |-> buf_state_q[gen_buf_q] == BUF_COMPLETE);
+  a_claim_one_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(buf_claim));
 
-  for (genvar index = 0; index < 2; index++) begin : g_deferred
+  a_write_one_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_target));
+
+  a_read_one_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_active_q && !gen_black_q |-> $onehot(
+      gen_buf_q
+  ));
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_owner
+    logic [BAND_W-1:0] write_band;
+
+    assign write_band = filter_rob_write[0].band;
+
+    a_claim_takes_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      buf_claim[index] |-> buf_state_q[index] == BUF_FREE);
+
+    // A write lands only in the buffer its own band has claimed
+    a_write_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ram_wr_en && write_target[index]
+      |-> buf_state_q[index] == BUF_CLAIMED && buf_band_q[index] == write_band);
+
+    // The generator reads only the complete buffer of its line's band
+    a_read_complete_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gen_active_q && !gen_black_q && gen_buf_q[index]
+      |-> buf_state_q[index] == BUF_COMPLETE && buf_band_q[index] == gen_line_q[BAND_W+1:2]);
+
     a_deferred_while_reading :
     assert property (@(posedge clk) disable iff (!rst_n)
-      buf_free_deferred_q[index] |-> gen_active_q && !gen_black_q && gen_buf_q == 1'(index));
+      buf_free_deferred_q[index] |-> gen_active_q && !gen_black_q && gen_buf_q[index]);
+
+    // Abandonment of b and b+1 frees their buffers and keeps that of b+2
+    a_abandon_frees :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rob_walk_abandon && buf_state_q[index] != BUF_FREE
+        && (buf_band_q[index] == rob_walk_abandon_band
+            || buf_band_q[index] == rob_walk_abandon_band + BAND_W'(1))
+      |=> buf_state_q[index] == BUF_FREE || buf_free_deferred_q[index]);
+
+    if (BUFFERS > 2) begin : g_keep
+      a_abandon_keeps_third :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rob_walk_abandon && !seq_rob_early_vsync && buf_state_q[index] != BUF_FREE
+          && buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2)
+        |=> buf_state_q[index] != BUF_FREE);
+    end
+
+    // No two buffers hold one band of a frame
+    for (genvar other = index + 1; other < BUFFERS; other++) begin : g_pair
+      a_band_single_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        buf_state_q[index] != BUF_FREE && buf_state_q[other] != BUF_FREE
+          && buf_epoch_q[index] == buf_epoch_q[other]
+        |-> buf_band_q[index] != buf_band_q[other]);
+    end
   end
 
   // ===========================================================================
@@ -154,7 +220,7 @@ module bat_rob_chk
   // A filter write and a formatter read never use one buffer in a cycle
   a_band_store_no_meet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gen_read && ram_wr_en |-> write_buf != gen_buf_q);
+    gen_read && ram_wr_en |-> (write_target & gen_buf_q) == '0);
 
   // Cycles with a write and a read on the two buffers, counted for the test
   longint unsigned overlap_count = 0;
@@ -180,11 +246,12 @@ module bat_rob_chk
   // Every pixel of a band is written exactly once between the claim of its
   // buffer and its completion. Tracking starts with the first claim after
   // reset.
-  logic [1:0] tracked_q;
-  bit         written    [2][BAND_LINES][MAX_WIDTH];
-  int         write_line;
-  int         pixel_x;
-  int         missing;
+  logic [BUFFERS-1:0] tracked_q;
+  bit                 written    [BUFFERS][BAND_LINES][MAX_WIDTH];
+  int                 write_buf;
+  int                 write_line;
+  int                 pixel_x;
+  int                 missing;
 
   assign write_line = int'(filter_rob_write[0].line);
 
@@ -192,7 +259,7 @@ module bat_rob_chk
     if (!rst_n) begin
       tracked_q <= '0;
     end else begin
-      for (int index = 0; index < 2; index++) begin
+      for (int index = 0; index < BUFFERS; index++) begin
         if (buf_claim[index]) begin
           tracked_q[index] <= 1'b1;
           for (int line = 0; line < BAND_LINES; line++) begin
@@ -200,6 +267,13 @@ module bat_rob_chk
               written[index][line][x] = 1'b0;
             end
           end
+        end
+      end
+
+      write_buf = 0;
+      for (int index = 0; index < BUFFERS; index++) begin
+        if (write_target[index]) begin
+          write_buf = index;
         end
       end
 
@@ -221,7 +295,7 @@ module bat_rob_chk
         end
       end
 
-      for (int index = 0; index < 2; index++) begin
+      for (int index = 0; index < BUFFERS; index++) begin
         if (buf_complete[index] && tracked_q[index]) begin
           missing = 0;
           for (int line = 0; line < BAND_LINES; line++) begin
@@ -263,6 +337,8 @@ bind bat_rob bat_rob_chk #(
     .walk_rob_band          (walk_rob_band),
     .rob_walk_buf_free      (rob_walk_buf_free),
     .rob_walk_abandon       (rob_walk_abandon),
+    .rob_walk_abandon_band  (rob_walk_abandon_band),
+    .seq_rob_early_vsync    (seq_rob_early_vsync),
     .rob_regs_band_abandoned(rob_regs_band_abandoned),
     .vid_tdata              (vid_tdata),
     .vid_tvalid             (vid_tvalid),
@@ -274,11 +350,15 @@ bind bat_rob bat_rob_chk #(
     .gen_active_q           (gen_active_q),
     .gen_black_q            (gen_black_q),
     .gen_buf_q              (gen_buf_q),
+    .gen_line_q             (gen_line_q),
     .buf_state_q            (buf_state_q),
+    .buf_band_q             (buf_band_q),
+    .buf_epoch_q            (buf_epoch_q),
     .buf_free_deferred_q    (buf_free_deferred_q),
     .gen_read               (gen_read),
+    .write_owned            (write_owned),
     .ram_wr_en              (ram_wr_en),
-    .write_buf              (write_buf),
+    .write_target           (write_target),
     .write_word             (write_word),
     .ram_wr_mask            (ram_wr_mask),
     .buf_claim              (buf_claim),

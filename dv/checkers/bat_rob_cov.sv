@@ -6,18 +6,25 @@ module bat_rob_cov
   import bat_pkg::*;
 #(
     parameter  int PIX_PER_CLK = 2,
-    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK),
+    localparam int BUFFERS     = band_buffers(PIX_PER_CLK)
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            ram_wr_en,
-    input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
-    input bat_frame_cfg_t                  frame_cfg,
-    input logic                            seq_rob_early_vsync,
-    input logic                            pending_valid_q,
-    input logic                            gen_active_q,
-    input logic                            gen_black_q,
-    input logic           [    LINE_W-1:0] gen_line_q
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        ram_wr_en,
+    input bat_rob_write_t [PAIR_LANES-1:0]             filter_rob_write,
+    input bat_frame_cfg_t                              frame_cfg,
+    input logic                                        seq_rob_early_vsync,
+    input logic                                        pending_valid_q,
+    input logic                                        gen_active_q,
+    input logic                                        gen_black_q,
+    input logic           [    LINE_W-1:0]             gen_line_q,
+    input logic                                        claim_accept,
+    input logic           [    BAND_W-1:0]             walk_rob_band,
+    input logic                                        rob_walk_abandon,
+    input logic           [    BAND_W-1:0]             rob_walk_abandon_band,
+    input logic           [   BUFFERS-1:0][       1:0] buf_state_q,
+    input logic           [   BUFFERS-1:0][BAND_W-1:0] buf_band_q
 );
 
   localparam logic [1:0] LAST_LINE = 2'(BAND_LINES - 1);
@@ -35,6 +42,30 @@ module bat_rob_cov
 
   c_early_vsync_line_pending :
   cover property (@(posedge clk) disable iff (!rst_n) seq_rob_early_vsync && pending_valid_q);
+
+  // ===========================================================================
+  // Third band buffer
+  // ===========================================================================
+  if (BUFFERS > 2) begin : g_third
+    localparam logic [1:0] BUF_FREE = 2'd0;
+    localparam logic [1:0] BUF_CLAIMED = 2'd1;
+
+    logic [BUFFERS-1:0] two_back_claimed;
+    logic [BUFFERS-1:0] third_held;
+
+    for (genvar index = 0; index < BUFFERS; index++) begin : g_buffer
+      assign two_back_claimed[index] = (buf_state_q[index] == BUF_CLAIMED)
+          && (buf_band_q[index] == walk_rob_band - BAND_W'(2));
+      assign third_held[index] = (buf_state_q[index] != BUF_FREE)
+          && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
+    end
+
+    c_claim_two_ahead :
+    cover property (@(posedge clk) disable iff (!rst_n) claim_accept && (two_back_claimed != '0));
+
+    c_abandon_third_held :
+    cover property (@(posedge clk) disable iff (!rst_n) rob_walk_abandon && (third_held != '0));
+  end
 
   // ===========================================================================
   // Written groups

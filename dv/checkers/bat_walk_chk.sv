@@ -25,7 +25,7 @@ module bat_walk_chk
     input bat_pair_t       [PAIR_LANES-1:0] walk_tag_pair,
     input logic                             walk_rob_band_start,
     input logic            [    BAND_W-1:0] walk_rob_band,
-    input logic            [           1:0] rob_walk_buf_free,
+    input logic                             rob_walk_buf_free,
     input bat_hbuf_t       [           1:0] homography_walk_hbuf,
     input logic            [   SLICE_W-1:0] walk_homography_slice,
     input logic                             walk_homography_slice_valid,
@@ -100,8 +100,7 @@ module bat_walk_chk
   // Band claim
   // ===========================================================================
   a_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walk_rob_band_start |-> rob_walk_buf_free[walk_rob_band[0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
   a_claim_slice :
   assert property (@(posedge clk) disable iff (!rst_n)

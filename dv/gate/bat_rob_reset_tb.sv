@@ -16,7 +16,7 @@ module bat_rob_reset_tb;
   bat_frame_cfg_t                           frame_cfg = '0;
   bat_eye_buf_t                             eye_buf = '0;
   bat_rob_write_t                           filter_rob_write = '0;
-  logic           [                    1:0] rob_walk_buf_free;
+  logic                                     rob_walk_buf_free;
   logic                                     rob_walk_abandon;
   logic           [             BAND_W-1:0] rob_walk_abandon_band;
   logic           [PIXEL_W*PIX_PER_CLK-1:0] vid_tdata;
@@ -29,7 +29,7 @@ module bat_rob_reset_tb;
   logic                                     rob_regs_underflow_line;
   logic                                     rob_regs_band_abandoned;
   logic                                     rob_regs_line_sent;
-  logic           [                   10:0] flags;
+  logic           [                    9:0] flags;
   int                                       errors = 0;
 
   always #1.111 clk = ~clk;
@@ -85,7 +85,7 @@ module bat_rob_reset_tb;
       if ($isunknown(flags)) begin
         errors++;
         $display(
-            "FAIL %0t: unknown flag bits %b of {buf_free[1:0] abandon tvalid tuser tlast first_beat timing_error underflow_line band_abandoned line_sent}",
+            "FAIL %0t: unknown flag bits %b of {buf_free abandon tvalid tuser tlast first_beat timing_error underflow_line band_abandoned line_sent}",
             $time, flags);
       end
     end

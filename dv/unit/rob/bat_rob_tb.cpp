@@ -31,6 +31,7 @@ constexpr int kPixelW = 30;
 constexpr int kWriteW = 89;  // one bat_rob_write_t
 constexpr int kWriteWords = (kLanes * kWriteW + 31) / 32;
 constexpr int kBandLines = 4;
+constexpr uint32_t kBuffers = kPix > 2 ? 3 : 2;  // band buffers
 constexpr uint64_t kNever = ~uint64_t(0);
 
 BatLayout write_layout() {
@@ -110,6 +111,8 @@ struct FrameSetup {
   bool buffer;
   int early_after;            // active lines before an early vsync, or -1
   bool burst;                 // three line starts in a row on one line
+  int hold_band;              // band whose last write waits past its last line, or -1
+  bool drop_last;             // the dropped start of a burst is a last line never sent
 };
 
 struct LaneWrite {
@@ -158,6 +161,7 @@ class RobTest {
 
   int run(int frames);
   void args(int argc, char** argv) { context_->commandArgs(argc, argv); }
+  bool drop_last_ = false;  // bursts leave a band's last line unsent
 
  private:
   static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
@@ -281,7 +285,8 @@ class RobTest {
     if (!render_enabled_) return;
 
     if (!render_active_ && band_start_allowed && render_band_ < bands_ &&
-        ((top_->rob_walk_buf_free >> (render_band_ & 1)) & 1) && rand(100) < 50) {
+        top_->rob_walk_buf_free && rand(100) < 50) {
+      claim_check(render_band_);
       render_current_ = render_band_;
       ++render_band_;
       render_active_ = true;
@@ -326,7 +331,14 @@ class RobTest {
         }
       }
       if (!delay_.empty()) write.due = std::max(write.due, delay_.back().due);
-      delay_.push_back(write);
+      if (write.last_of_band && int(write.band) == setup_.hold_band) {
+        // Held until the band's last line has started
+        late_ = write;
+        late_.due = kNever;
+        late_valid_ = true;
+      } else {
+        delay_.push_back(write);
+      }
       if (render_queue_.empty()) render_active_ = false;
     }
   }
@@ -339,10 +351,36 @@ class RobTest {
         complete_at_[key(write.frame, write.band)] = cycle_;
       }
       delay_.pop_front();
+    } else if (late_valid_ && late_.due <= cycle_) {
+      drive_write(&late_);
+      complete_at_[key(late_.frame, late_.band)] = cycle_;
+      late_valid_ = false;
     } else {
       drive_write(nullptr);
     }
   }
+
+  // ===========================================================================
+  // Band buffer model
+  // ===========================================================================
+  // A band holds a buffer from its claim to its last line start or its
+  // abandonment. The release at the line start comes before the design's
+  // release at the line's last beat, so the model never holds more bands
+  // than the design.
+  void claim_check(uint32_t band) {
+    char text[160];
+    if (held_.size() >= kBuffers) {
+      std::snprintf(text, sizeof(text), "band %u claimed while %zu bands hold buffers", band,
+                    held_.size());
+      fail(text);
+    }
+    if (band >= 2 && held_.count(band - 2) && !complete_at_.count(key(render_frame_, band - 2))) {
+      ++deep_claims_;
+    }
+    held_.insert(band);
+  }
+
+  void release_band(uint32_t band) { held_.erase(band); }
 
   // ===========================================================================
   // Stream sink and scoreboard
@@ -401,6 +439,14 @@ class RobTest {
   std::deque<Write> delay_;
   std::map<uint32_t, uint64_t> complete_at_;
   std::map<uint32_t, uint64_t> claimed_;
+  std::set<uint32_t> held_;  // bands of the frame holding a buffer
+  std::set<uint64_t> kept_;  // bands that kept their buffer through an abandonment
+  Write late_{};
+  bool late_valid_ = false;
+  uint64_t deep_claims_ = 0;
+  uint64_t dropped_last_ = 0;
+  uint64_t kept_abandons_ = 0;
+  uint64_t kept_data_lines_ = 0;
 
   // Lines
   std::deque<LineRecord> lines_;  // accepted, not finished
@@ -445,6 +491,12 @@ void RobTest::sink_sample() {
     abandoned_.insert(key(frame_, top_->rob_walk_abandon_band + 1));
     if (render_enabled_ && render_frame_ == frame_) {
       uint32_t band = top_->rob_walk_abandon_band;
+      release_band(band);
+      release_band(band + 1);
+      if (held_.count(band + 2)) {
+        ++kept_abandons_;
+        kept_.insert(key(frame_, band + 2));
+      }
       if (render_active_ && render_current_ <= band + 1) render_stop();
       if (render_band_ <= band + 2) render_band_ = band + 2;
     }
@@ -510,6 +562,7 @@ void RobTest::check_line(const LineRecord& record, bool black, uint64_t first_be
     return;
   }
   ++data_lines_;
+  if (kept_.count(key(record.frame, band))) ++kept_data_lines_;
   if (abandoned) {
     std::snprintf(text, sizeof(text), "line %u of abandoned band %u sent with data", record.line, band);
     fail(text);
@@ -562,6 +615,8 @@ void RobTest::do_reset() {
   beat_pixels_.clear();
   beats_in_line_ = 0;
   delay_.clear();
+  held_.clear();
+  late_valid_ = false;
   render_active_ = false;
   render_enabled_ = false;
   render_queue_.clear();
@@ -627,6 +682,8 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
   early_pending_ = false;
   if (render_active_ || !delay_.empty()) render_stop();
   claimed_.clear();
+  held_.clear();
+  late_valid_ = false;
   cfg_pending_ = true;
   render_enabled_ = false;
   epoch_ = !epoch_;
@@ -660,6 +717,10 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     }
     top_->seq_rob_line_start = 1;
     top_->seq_rob_line = line;
+    if (line % kBandLines == kBandLines - 1) release_band(line / kBandLines);
+    if (late_valid_ && int(line) == setup.hold_band * kBandLines + kBandLines - 1) {
+      late_.due = cycle_ + 20;
+    }
     cycle();
 
     // Three starts in a row: the third finds the pending slot full
@@ -669,11 +730,18 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
       cycle();
       top_->seq_rob_line_start = 1;
       top_->seq_rob_line = line + 2;
+      if ((line + 2) % kBandLines == kBandLines - 1) release_band((line + 2) / kBandLines);
       cycle();
       lines_.push_back({line + 1, frame_, cycle_ - 2, setup.buffer, width_});
       expect_timing_errors_ += 2;
       ++dropped_lines_;
       ++line;
+      if (setup.drop_last) {
+        // The dropped line is band 0's last and gets no second start, so its
+        // buffer is never freed by a sent line
+        ++line;
+        ++dropped_last_;
+      }
     }
 
     // Line period, shortened now and then so the next start lands in a line
@@ -732,6 +800,8 @@ int RobTest::run(int frames) {
     setup.buffer = true;
     setup.early_after = -1;
     setup.burst = false;
+    setup.hold_band = -1;
+    setup.drop_last = false;
 
     // Directed frames first, then random mixes
     switch (frame) {
@@ -746,6 +816,15 @@ int RobTest::run(int frames) {
       case 8: setup.burst = true; break;
       case 9: setup.early_after = 1; break;
       case 10: setup.early_after = int(setup.height / 2); setup.ready_pct = 10; break;  // line stalled
+      case 11:
+      case 12:
+        // With three buffers band b+2 holds one when b and b+1 are abandoned
+        if (kBuffers > 2) {
+          setup.height = 24;
+          setup.hold_band = int(frame - 10);
+          break;
+        }
+        [[fallthrough]];
       default:
         setup.ready_pct = 50 + rand(51);
         setup.render_pct = chance(70) ? 100 : 10 + rand(60);
@@ -758,6 +837,10 @@ int RobTest::run(int frames) {
         break;
     }
     bool reset_inside = frame >= 10 && chance(8);
+    if (drop_last_ && setup.burst) {
+      setup.drop_last = true;
+      if (chance(50)) setup.height = 8;
+    }
     run_frame(setup, reset_inside);
     if (errors_ > 10) break;
   }
@@ -767,8 +850,22 @@ int RobTest::run(int frames) {
               (unsigned long long)lines_checked_, (unsigned long long)data_lines_,
               (unsigned long long)black_lines_, (unsigned long long)dropped_lines_,
               (unsigned long long)abandons_, (unsigned long long)resets_, (unsigned long long)cycle_);
+  std::printf("rob: %u band buffers, %llu claims with band b-2 incomplete, %llu abandonments with "
+              "band b+2 holding a buffer, %llu data lines of such kept bands\n",
+              kBuffers, (unsigned long long)deep_claims_, (unsigned long long)kept_abandons_,
+              (unsigned long long)kept_data_lines_);
   if (data_lines_ == 0 || black_lines_ == 0 || abandons_ == 0 || dropped_lines_ == 0) {
     fail("a line kind or event was never exercised");
+  }
+  if (kBuffers > 2 && (deep_claims_ == 0 || kept_abandons_ == 0 || kept_data_lines_ == 0)) {
+    fail("no claim two bands ahead or no abandonment with band b+2 holding a buffer");
+  }
+  if (drop_last_) {
+    std::printf("rob: %llu last lines of a band left unsent\n", (unsigned long long)dropped_last_);
+    if (dropped_last_ == 0) fail("no last line left unsent");
+  }
+  if (kBuffers == 2 && (deep_claims_ != 0 || kept_abandons_ != 0)) {
+    fail("band b+2 held a buffer with two buffers");
   }
 
   // The checker's end-of-run counts, a missed required case is an error
@@ -790,6 +887,8 @@ int main(int argc, char** argv) {
 
   auto test = std::make_unique<RobTest>(seed);
   test->args(argc, argv);
+  arg = Verilated::commandArgsPlusMatch("drop_last");
+  test->drop_last_ = arg && *arg;
   int result = test->run(frames);
   std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
   return result;

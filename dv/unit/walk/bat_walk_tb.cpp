@@ -42,6 +42,7 @@ std::mt19937_64 rng;
 
 // Pixels per clock of the build, read from the harness top after reset
 int pix_per_clk = 2;
+int band_buffers = 2;  // three at four pixels per clock
 int pair_lanes() { return pix_per_clk > 2 ? 2 : 1; }
 int groups_per_block() { return kPixelsPerBlock / pix_per_clk; }
 
@@ -422,11 +423,11 @@ struct Bench {
   uint64_t frame_start_due = 0;
   bool early_vsync_due = false;
 
-  // Reorder buffer model
-  std::array<bool, 2> buf_free{{true, true}};
-  std::array<int, 2> buf_band{{-1, -1}};
-  std::array<uint64_t, 2> free_due{{0, 0}};
-  std::array<bool, 2> free_pending{{false, false}};
+  // Reorder buffer model, a claim takes any free buffer
+  std::array<bool, 3> buf_free{{true, true, true}};
+  std::array<int, 3> buf_band{{-1, -1, -1}};
+  std::array<uint64_t, 3> free_due{{0, 0, 0}};
+  std::array<bool, 3> free_pending{{false, false, false}};
   std::deque<Claim> claimed;
   int epoch = 0;
   int open_epoch = 0;
@@ -434,6 +435,7 @@ struct Bench {
   int bands_finished = 0;
   bool abandon_due = false;
   int abandon_band = 0;
+  int abandon_limit = -1;  // bands up to this one were abandoned in the frame
 
   // Homography model
   std::array<bool, 2> hbuf_valid{{false, false}};
@@ -477,11 +479,23 @@ struct Bench {
   uint64_t display_delay = 0;
   double slice_rate = 1.0;
 
+  void free_all() {
+    buf_free = {true, true, true};
+    buf_band = {-1, -1, -1};
+    free_pending = {false, false, false};
+  }
+
+  bool any_free() const {
+    for (int index = 0; index < band_buffers; ++index) {
+      if (buf_free[size_t(index)]) return true;
+    }
+    return false;
+  }
+
   void clear_models() {
     idle_check.clear();
-    buf_free = {true, true};
-    buf_band = {-1, -1};
-    free_pending = {false, false};
+    free_all();
+    abandon_limit = -1;
     claimed.clear();
     expect_claim = -1;
     hbuf_valid = {false, false};
@@ -529,10 +543,9 @@ struct Bench {
     if (early) ++stats.vsyncs;
 
     // Stop of the old frame: buffers, homography and claims start afresh
-    buf_free = {true, true};
-    buf_band = {-1, -1};
-    free_pending = {false, false};
+    free_all();
     ++epoch;
+    abandon_limit = -1;
     expect_claim = 0;
     hbuf_clear_due = true;
     bands_finished = 0;
@@ -570,7 +583,7 @@ struct Bench {
     }
 
     // Reorder buffer frees
-    for (int index = 0; index < 2; ++index) {
+    for (size_t index = 0; index < size_t(band_buffers); ++index) {
       if (free_pending[index] && cycle >= free_due[index]) {
         free_pending[index] = false;
         buf_free[index] = true;
@@ -579,8 +592,10 @@ struct Bench {
     }
 
     // Abandon of the oldest open band
-    if (options.mode == Mode::kAbandon && frame != nullptr && band_open && open_epoch == epoch &&
-        pair_index > 5 && chance(0.002)) {
+    bool abandon_now = options.mode == Mode::kAbandon && frame != nullptr && band_open &&
+                       open_epoch == epoch && pair_index > 5 && chance(0.002) &&
+                       pair_band > abandon_limit;
+    if (abandon_now) {
       int band = pair_band;
       top->rob_abandon = 1;
       top->rob_abandon_band = uint32_t(band);
@@ -588,10 +603,9 @@ struct Bench {
       if (std::getenv("WALK_TRACE")) {
         std::printf("%llu abandon %d open %d\n", (unsigned long long)cycle, band, int(band_open));
       }
-      buf_free = {true, true};
-      buf_band = {-1, -1};
-      free_pending = {false, false};
+      free_all();
       ++epoch;
+      abandon_limit = band + 1;
       expect_claim = band + 2;
       bands_finished = std::max(bands_finished, band + 2);
       stop_seen = true;
@@ -609,7 +623,7 @@ struct Bench {
       start_frame(true);
     }
 
-    top->rob_buf_free = (buf_free[0] ? 1 : 0) | (buf_free[1] ? 2 : 0);
+    top->rob_buf_free = any_free() ? 1 : 0;
 
     // Homography publication
     if (frame != nullptr && next_slice < frame->slices() && chance(slice_rate)) {
@@ -712,10 +726,15 @@ struct Bench {
     if (expect_claim >= 0 && band != expect_claim) {
       fail("claimed band " + std::to_string(band) + ", expected " + std::to_string(expect_claim));
     }
-    if (!buf_free[size_t(band % 2)]) fail("claim of a busy buffer, band " + std::to_string(band));
     if (band >= frame->bands()) fail("claim past the last band");
-    buf_free[size_t(band % 2)] = false;
-    buf_band[size_t(band % 2)] = band;
+    size_t buffer = 0;
+    while (buffer < size_t(band_buffers) && !buf_free[buffer]) ++buffer;
+    if (buffer == size_t(band_buffers)) {
+      fail("claim with every buffer busy, band " + std::to_string(band));
+    } else {
+      buf_free[buffer] = false;
+      buf_band[buffer] = band;
+    }
     claimed.push_back({band, frame, epoch});
     if (restart_pending) {
       restart_pending = false;
@@ -1015,11 +1034,12 @@ struct Bench {
       }
       if (!claimed.empty() && claimed.front().band == band) claimed.pop_front();
       last_band_end = cycle;
-      size_t buffer = size_t(band % 2);
-      if (open_epoch == epoch && buf_band[buffer] == band) {
-        free_pending[buffer] = true;
-        free_due[buffer] = cycle + display_delay;
-        bands_finished = std::max(bands_finished, band + 1);
+      for (size_t buffer = 0; buffer < size_t(band_buffers); ++buffer) {
+        if (open_epoch == epoch && buf_band[buffer] == band && !free_pending[buffer]) {
+          free_pending[buffer] = true;
+          free_due[buffer] = cycle + display_delay;
+          bands_finished = std::max(bands_finished, band + 1);
+        }
       }
     }
   }
@@ -1118,6 +1138,7 @@ int main(int argc, char** argv) {
   top->eval();
   reset(bench, 4);
   pix_per_clk = int(top->pix_per_clk);
+  band_buffers = pix_per_clk > 2 ? 3 : 2;
   if (pix_per_clk != 1 && pix_per_clk != 2 && pix_per_clk != 4) {
     std::printf("FAIL harness built with %d pixels per clock\n", pix_per_clk);
     return 1;

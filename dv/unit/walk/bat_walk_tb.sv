@@ -37,7 +37,7 @@ module bat_walk_tb
     // Reorder buffer
     output logic              rob_band_start,
     output logic [BAND_W-1:0] rob_band,
-    input  logic [       1:0] rob_buf_free,
+    input  logic              rob_buf_free,
     input  logic              rob_abandon,
     input  logic [BAND_W-1:0] rob_abandon_band,
 
