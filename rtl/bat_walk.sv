@@ -76,6 +76,7 @@ module bat_walk
   localparam int SLICE_LINE_W = 8;
   localparam int ROW_CNT_W = MESH_ROW_W + 1;
   localparam int BANDS_OPEN_W = 3;
+  localparam int BAND_BUFFERS = band_buffers(PIX_PER_CLK);
   localparam logic [XPOS_W-1:0] WIDTH_LIMIT = XPOS_W'(MAX_WIDTH);
   localparam logic [LINE_W-1:0] HEIGHT_LIMIT = LINE_W'(MAX_HEIGHT);
 
@@ -114,11 +115,28 @@ module bat_walk
   // off the path from the abandon input to the claim and mesh read outputs.
   logic                  front_band_low;
   logic [BAND_CNT_W-1:0] front_band_back;
+  logic                  front_band_behind;
 
-  assign front_band_low = (front_band_q < BAND_CNT_W'(2));
+  assign front_band_low  = (front_band_q < BAND_CNT_W'(2));
   assign front_band_back = front_band_q - BAND_CNT_W'(2);
+
+  // With a third buffer band b + 2 may already be claimed and running, and
+  // it then carries on while the groups of b + 1 still queued are dropped
+  // by the reorder buffer.
+  if (BAND_BUFFERS > 2) begin : g_keep_third
+    logic front_band_claimed;
+
+    assign front_band_claimed = (state_q == WALK_RUN) && !front_band_low
+        && (front_band_back == BAND_CNT_W'(rob_walk_abandon_band));
+    assign front_band_behind = (front_band_low
+        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band))) && !front_band_claimed;
+  end else begin : g_two_buffers
+    assign front_band_behind = front_band_low
+        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band));
+  end
+
   assign abandon_hit = rob_walk_abandon && (band_active || (state_q == WALK_DONE))
-                    && (front_band_low || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band)));
+                    && front_band_behind;
 
   assign stop_request = seq_walk_frame_start || seq_walk_early_vsync || abandon_hit;
 

@@ -26,6 +26,8 @@ module bat_walk_chk
     input logic                             walk_rob_band_start,
     input logic            [    BAND_W-1:0] walk_rob_band,
     input logic                             rob_walk_buf_free,
+    input logic                             rob_walk_abandon,
+    input logic            [    BAND_W-1:0] rob_walk_abandon_band,
     input bat_hbuf_t       [           1:0] homography_walk_hbuf,
     input logic            [   SLICE_W-1:0] walk_homography_slice,
     input logic                             walk_homography_slice_valid,
@@ -41,7 +43,10 @@ module bat_walk_chk
     input logic                  column_push,
     input logic                  column_fifo_ready,
     input logic                  tag_fifo_push,
-    input logic                  tag_fifo_ready
+    input logic                  tag_fifo_ready,
+    input logic                  abandon_hit,
+    input logic                  running,
+    input logic [    BAND_W+1:0] front_band_q
 );
 
   // ===========================================================================
@@ -101,6 +106,21 @@ module bat_walk_chk
   // ===========================================================================
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
+
+  // With three buffers a claimed band b+2 keeps running through the
+  // abandonment of b and b+1
+  if (band_buffers(PIX_PER_CLK) > 2) begin : g_third
+    logic third_running;
+
+    assign third_running = rob_walk_abandon && running
+        && (front_band_q == (BAND_W + 2)'(rob_walk_abandon_band) + (BAND_W + 2)'(2));
+
+    a_abandon_third_runs :
+    assert property (@(posedge clk) disable iff (!rst_n) third_running |-> !abandon_hit);
+
+    c_abandon_third_running :
+    cover property (@(posedge clk) disable iff (!rst_n) third_running);
+  end
 
   a_claim_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -237,6 +257,11 @@ bind bat_walk bat_walk_chk #(
     .column_push                 (column_push),
     .column_fifo_ready           (column_fifo_ready),
     .tag_fifo_push               (item_issue && column_begin),
+    .rob_walk_abandon            (rob_walk_abandon),
+    .rob_walk_abandon_band       (rob_walk_abandon_band),
+    .abandon_hit                 (abandon_hit),
+    .running                     (state_q == WALK_RUN),
+    .front_band_q                (front_band_q),
     .tag_fifo_ready              (tag_fifo_ready)
 );
 

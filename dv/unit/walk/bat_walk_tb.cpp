@@ -404,6 +404,7 @@ struct Stats {
   uint64_t mesh_beats = 0;
   uint64_t mesh_errors = 0;
   uint64_t abandons = 0;
+  uint64_t kept_abandons = 0;  // band b+2 claimed at the abandonment
   uint64_t vsyncs = 0;
   uint64_t resets = 0;
   uint64_t idle_pulses = 0;
@@ -591,11 +592,33 @@ struct Bench {
       }
     }
 
-    // Abandon of the oldest open band
+    // Abandon of the oldest open band. With three buffers a band b+2 that is
+    // already claimed keeps its buffer and the walker carries on, so such
+    // moments are picked more often.
+    bool third_claimed = band_buffers > 2 && band_open && expect_claim == pair_band + 3;
     bool abandon_now = options.mode == Mode::kAbandon && frame != nullptr && band_open &&
-                       open_epoch == epoch && pair_index > 5 && chance(0.002) &&
-                       pair_band > abandon_limit;
-    if (abandon_now) {
+                       open_epoch == epoch && pair_index > 5 &&
+                       chance(third_claimed ? 0.01 : 0.002) && pair_band > abandon_limit;
+    if (abandon_now && third_claimed) {
+      int band = pair_band;
+      top->rob_abandon = 1;
+      top->rob_abandon_band = uint32_t(band);
+      ++stats.abandons;
+      ++stats.kept_abandons;
+      abandon_limit = band + 1;
+      if (std::getenv("WALK_TRACE")) {
+        std::printf("%llu abandon %d, band %d keeps running\n", (unsigned long long)cycle, band,
+                    band + 2);
+      }
+      for (size_t index = 0; index < size_t(band_buffers); ++index) {
+        if (buf_band[index] == band || buf_band[index] == band + 1) {
+          buf_free[index] = true;
+          buf_band[index] = -1;
+          free_pending[index] = false;
+        }
+      }
+      bands_finished = std::max(bands_finished, band + 2);
+    } else if (abandon_now) {
       int band = pair_band;
       top->rob_abandon = 1;
       top->rob_abandon_band = uint32_t(band);
@@ -1220,6 +1243,11 @@ int main(int argc, char** argv) {
     fail("gap between bands with free buffers");
   }
   if (options.mode == Mode::kAbandon && stats.abandons == 0) fail("no abandon issued");
+  if (options.mode == Mode::kAbandon && band_buffers > 2) {
+    std::printf("walk: %llu abandons with band b+2 claimed and running on\n",
+                (unsigned long long)stats.kept_abandons);
+    if (stats.kept_abandons == 0) fail("no abandon with band b+2 claimed");
+  }
   if (options.mode == Mode::kVsync && stats.vsyncs == 0) fail("no early vsync issued");
   if (options.error_rate > 0 && stats.mesh_errors == 0) fail("no mesh error beat returned");
   if (errors == 0) {
