@@ -150,8 +150,8 @@ table below lists the interfaces.
      - Push
    * - rob
      - walk
-     - band buffer free flags, abandon with band number
-     - Levels and pulse
+     - band buffer free flag, abandon with band number
+     - Level and pulse
    * - walk
      - rob
      - band start with band number
@@ -170,10 +170,11 @@ enable, the eye's mesh and a buffer are all in effect, and otherwise stays idle
 until the next frame start. The mesh streamer of the eye is started and
 stopped by the walker, so a vsync also halts the old frame's row fetch at once.
 
-For band b the walker waits until buffer b mod 2 is free, the homography of the
-band's slice is valid in one of the two buffers, and mesh rows 4b >> k and the
-row below it have arrived, where the cell size is 2^k. It then claims the
-buffer with a band start pulse in the same cycle. The slice in use that is
+For band b the walker waits until the reorder buffer reports a free band
+buffer, the homography of the band's slice is valid in one of the two
+homography buffers, and mesh rows 4b >> k and the row below it have arrived,
+where the cell size is 2^k. It then claims the buffer with a band start pulse
+in the same cycle. The slice in use that is
 reported to the homography unit changes only when every corner request of the
 previous slice has returned, and a vsync clears it at once.
 
@@ -230,6 +231,13 @@ sent. After the
 abandonment of band b the walker restarts at band b + 2, and after a vsync it
 starts the new frame at band 0. Requests already queued for the vertex
 transform still go out, and their results are dropped.
+
+With three band buffers the walker may already have claimed band b + 2 when
+bands b and b + 1 are abandoned. It then neither stops nor restarts. The
+groups of b and b + 1 still in the walker go out as usual and are dropped by
+the reorder buffer by their band number, and band b + 2 keeps its buffer. The
+walker tells the cases apart by its state. It has claimed band b + 2 exactly
+when it is running the band it stands at and that band is b + 2.
 
 A WALK_IDLE event is counted in every cycle in which the walker has a claimed
 band not yet fully sent, or waits for a band whose buffer is free, and offers
@@ -332,7 +340,9 @@ hit and victim decision, the same path that already gated the lookup issue.
 5. Reorder Buffer
 =================
 
-The band store holds two bands of four lines by MAX_WIDTH pixels. A word
+The band store holds two bands of four lines by MAX_WIDTH pixels, and three
+with PIX_PER_CLK 4, where a band's four lines take nearly all of the four line
+periods of the band before it. A word
 holds one beat of PIX_PER_CLK pixels. Each band buffer has its own one-port
 RAMs, one per pixel position of a word, so that no write needs a write mask.
 Writes carry their band number and frame epoch and are dropped unless that
@@ -341,6 +351,21 @@ therefore cannot land in the band that reuses its buffer, and a write of a
 frame cut short by an early vsync cannot land in the new frame's band of the
 same number. The abandoned band's queued requests still pass the tag unit
 and filter and return their references, but their writes are dropped.
+
+Each buffer keeps a state (free, claimed or complete) and the band that owns
+it. Claims take the buffers in turn, starting from buffer 0 at each frame
+start, and the free flag to the walker is that of the buffer next in turn.
+Bands are claimed and freed in order, so that buffer is the one freed longest
+ago. A write goes to the claimed buffer whose band matches its own, found by
+comparing every entry, and the formatter finds the complete buffer of its
+line's band the same way.
+
+An abandonment of bands b and b + 1 frees every buffer except one held by band
+b + 2, which keeps its rendering. Besides the buffers of the two abandoned
+bands this frees a buffer whose band never had its last line sent because
+that line start was dropped (Belfort-ATW Interface Specification, section
+8.6). Such a buffer would otherwise block the claims until the end of the
+frame.
 
 The filter writes one group per clock, a ``bat_rob_write_t`` per pair lane
 (section 9), and every pixel of a group lands in one word. The table below
@@ -629,7 +654,7 @@ own sections.
      - Two banks of 512 x 453
      - 8 x fakeram7_256x256
    * - Band store, per eye
-     - 2 x 4 x 2,880 pixels of 30 bits
+     - 2 x 4 x 2,880 pixels of 30 bits, 3 buffers with PIX_PER_CLK 4
      - One 5,760 x 30 RAM per buffer and pixel position
      - 12 x fakeram7_2048x39
    * - Mesh vertex ring, per eye
