@@ -175,6 +175,21 @@ void AxiMem::sample(const AxiPins& pins) {
       burst.ready_cycle = std::max(burst.ready_cycle, stall_to_);
     }
     uint64_t end = burst.addr + uint64_t(beats) * BEAT_BYTES;
+    for (const auto& hold : holds_) {
+      if (cycle_ < hold.until && burst.addr < hold.base + hold.size && hold.base < end) {
+        burst.ready_cycle = std::max(burst.ready_cycle, hold.until);
+        burst.held = true;
+      }
+    }
+    if (burst.held) ++held_bursts_;
+
+    // A later burst of the same ID waits behind a held one, as AXI ordering requires
+    for (const auto& earlier : by_id_[pins.arid]) {
+      if (earlier.held && earlier.ready_cycle > burst.ready_cycle) {
+        ++bursts_behind_hold_;
+        break;
+      }
+    }
     for (auto& range : errors_) {
       if (range.remaining == 0) continue;
       if (burst.addr < range.base + range.size && range.base < end) {

@@ -54,6 +54,12 @@ struct AxiMemConfig {
   uint32_t arstall_percent = 0; // chance of ARREADY low
 };
 
+struct AxiHoldRange {
+  uint64_t base;
+  uint64_t size;
+  uint64_t until;    // bursts touching the range return no earlier than this cycle
+};
+
 struct AxiErrorRange {
   uint64_t base;
   uint64_t size;
@@ -87,6 +93,11 @@ class AxiMem {
     stall_to_ = to;
   }
 
+  // Bursts that touch the range and are accepted before its end cycle wait for it
+  void add_hold(const AxiHoldRange& range) { holds_.push_back(range); }
+  uint64_t held_bursts() const { return held_bursts_; }
+  uint64_t bursts_behind_hold() const { return bursts_behind_hold_; }
+
   // Error injection
   void add_error(const AxiErrorRange& range) { errors_.push_back(range); }
   void clear_errors() { errors_.clear(); }
@@ -119,6 +130,7 @@ class AxiMem {
     uint32_t beats;
     uint32_t next_beat = 0;
     uint64_t ready_cycle;
+    bool held = false;
     uint32_t error_resp = 0;
     int error_beat = -1;
   };
@@ -130,6 +142,9 @@ class AxiMem {
   std::mt19937_64 rng_;
   std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;
   std::vector<AxiErrorRange> errors_;
+  std::vector<AxiHoldRange> holds_;
+  uint64_t held_bursts_ = 0;
+  uint64_t bursts_behind_hold_ = 0;
   std::map<uint32_t, std::deque<Burst>> by_id_;
   uint64_t order_ = 0;
   uint64_t stall_from_ = 0;

@@ -8,7 +8,10 @@
 #include <cstdlib>
 #include <cstring>
 #include <initializer_list>
+#include <iterator>
+#include <set>
 #include <string>
+#include <vector>
 
 #include "bat_bench.h"
 #include "bat_geom_ref.h"
@@ -1222,6 +1225,342 @@ void test_fill_error_16f(Bench& bench, Scenario sc) {
   expect_irq(bench, BAT_IRQ_FILL_ERROR, "FILL_ERROR");
 }
 
+// ===========================================================================
+// Band abandonment on one eye
+// ===========================================================================
+// Tiles read per band by the footprint rule of section 9.11, worked out from
+// the model's sample positions
+std::vector<std::set<uint64_t>> band_tiles(const FrameConfig& config, const EyeResult& result,
+                                           int eye) {
+  const EyeBuffer& buffer = config.buffer;
+  std::vector<std::set<uint64_t>> tiles((result.height + 3) / 4);
+  for (uint32_t y = 0; y < result.height; ++y) {
+    for (uint32_t x = 0; x < result.width; ++x) {
+      for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
+        const ChannelSample& sample =
+            result.samples[(size_t(y) * result.width + x) * NUM_CHANNELS + channel];
+        if (!sample.valid) continue;
+        int64_t x0 = int64_t(std::floor(sample.u / 256.0));
+        int64_t y0 = int64_t(std::floor(sample.v / 256.0));
+        uint32_t fx = uint32_t(sample.u) & 255;
+        uint32_t fy = uint32_t(sample.v) & 255;
+        for (uint32_t dy = 0; dy < 2; ++dy) {
+          for (uint32_t dx = 0; dx < 2; ++dx) {
+            uint32_t weight = (dx ? fx : 256 - fx) * (dy ? fy : 256 - fy);
+            int64_t tx = x0 + dx, ty = y0 + dy;
+            if (weight == 0 || tx < 0 || ty < 0 || tx >= int64_t(buffer.width) ||
+                ty >= int64_t(buffer.height)) {
+              continue;
+            }
+            tiles[y / 4].insert(FrameModel::tile_address(buffer, eye, uint32_t(tx), uint32_t(ty)));
+          }
+        }
+      }
+    }
+  }
+  return tiles;
+}
+
+// Every tile that band b of eye 0 is the first to read is held in memory until
+// 40 cycles after the pulse of the band's last line, so band b is incomplete
+// when that line starts. Bands b and b+1 are then abandoned, and every other
+// band of both eyes gets its data at the usual latency.
+void test_abandon(Bench& bench, Scenario sc, uint32_t band) {
+  const PanelTiming& timing = sc.timing;
+  const int eye_held = 0;
+  const uint32_t bands = timing.active_height / 4;
+  if (band < 1 || band + 2 >= bands) bench.fail("band must lie between 1 and " +
+                                                std::to_string(bands - 3));
+  sc.memory.reorder = true;
+  sc.frames = 2;
+  start(bench, sc);
+  uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+
+  // Tiles first read by the band, with the model's tile set as a cross-check
+  const FrameConfig config = bench.frame_config(0);
+  FrameResult model = bench.model_frame(0);
+  std::vector<std::set<uint64_t>> tiles[NUM_EYES];
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    tiles[eye] = band_tiles(config, model.eye[eye], eye);
+    std::set<uint64_t> all;
+    for (const auto& set : tiles[eye]) all.insert(set.begin(), set.end());
+    bench.check(all == model.eye[eye].tiles,
+                "eye " + std::to_string(eye) + ": the footprint rule and the model read " +
+                    std::to_string(all.size()) + " and " +
+                    std::to_string(model.eye[eye].tiles.size()) + " tiles");
+  }
+  std::set<uint64_t> earlier;
+  for (uint32_t b = 0; b < band; ++b) {
+    earlier.insert(tiles[eye_held][b].begin(), tiles[eye_held][b].end());
+  }
+  std::vector<uint64_t> first_read;
+  for (uint64_t tile : tiles[eye_held][band]) {
+    if (earlier.count(tile) == 0) first_read.push_back(tile);
+  }
+  if (first_read.empty()) bench.fail("band " + std::to_string(band) + " reads no new tile");
+
+  // Pulses at the port, counted from the first vsync
+  auto pulse = [&](uint32_t active_line) {
+    return bench.first_vsync_cycle() +
+           uint64_t(timing.first_active_line + active_line) * timing.line_cycles;
+  };
+  const uint32_t first_line = 4 * band;
+  const uint32_t last_line = first_line + 3;
+  const uint64_t release = pulse(last_line) + 40;
+  for (uint64_t tile : first_read) {
+    bench.mem().add_hold(AxiHoldRange{tile, model.eye[eye_held].tile_bytes, release});
+  }
+  std::printf("abandon: %zu tiles first read by band %u of eye %d held until cycle %llu, "
+              "%llu cycles after the pulse of line %u\n",
+              first_read.size(), band, eye_held, (unsigned long long)release,
+              (unsigned long long)(release - pulse(last_line)), last_line);
+
+  // Status and counters at four points around the band
+  const uint32_t quiet_bits = BAT_IRQ_ALL & ~BAT_IRQ_FRAME_START & ~BAT_IRQ_SUB_RETIRE;
+  struct Probe {
+    uint64_t cycle;
+    uint32_t underflows;
+    uint32_t abandoned;
+    uint32_t status;
+    bool irq;
+    const char* name;
+  };
+  const Probe probes[] = {
+      {pulse(first_line) - 50, 0, 0, 0, false, "before the band's first line"},
+      {pulse(first_line) + 200, 1, 0, BAT_IRQ_UNDERFLOW0, true, "in the band's first line"},
+      {pulse(last_line) - 50, 3, 0, BAT_IRQ_UNDERFLOW0, true, "before the band's last line"},
+      {pulse(last_line) + 200, 4, 2, BAT_IRQ_UNDERFLOW0 | BAT_IRQ_BAND_ABANDON, true,
+       "in the band's last line"},
+  };
+  uint64_t frame_bytes[NUM_EYES] = {};
+  bool bytes_read = false;
+  size_t next_probe = 0;
+  bool stopped = false;
+  while (bench.display().frames(0).size() < sc.frames ||
+         bench.display().frames(1).size() < sc.frames) {
+    bench.service_poses();
+    if (next_probe < std::size(probes) && bench.cycle() >= probes[next_probe].cycle) {
+      const Probe& probe = probes[next_probe++];
+      std::string where = std::string(" ") + probe.name;
+      bool irq = bench.irq();
+      uint32_t status = bench.read_reg(BAT_IRQ_STATUS_OFFSET) & quiet_bits;
+      expect_reg(bench, BAT_EYE_CNT_REG(eye_held, BAT_EYE_UNDERFLOW_LINES_OFFSET),
+                 probe.underflows, "eye 0 UNDERFLOW_LINES" + where);
+      expect_reg(bench, BAT_EYE_CNT_REG(eye_held, BAT_EYE_ABANDONED_BANDS_OFFSET),
+                 probe.abandoned, "eye 0 ABANDONED_BANDS" + where);
+      expect_reg(bench, BAT_EYE_CNT_REG(1, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0,
+                 "eye 1 UNDERFLOW_LINES" + where);
+      bench.check(status == probe.status, "IRQ_STATUS" + where + " is " + std::to_string(status) +
+                                              ", expected " + std::to_string(probe.status));
+      bench.check(irq == probe.irq, "irq" + where + " is " + std::to_string(irq));
+    }
+    if (!bytes_read && bench.display().vsync_count() == 2 &&
+        bench.cycle() >= bench.first_vsync_cycle() + bench.frame_cycles() + 100) {
+      bytes_read = true;
+      for (int eye = 0; eye < NUM_EYES; ++eye) {
+        uint64_t low = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_FRAME_BYTES_LO_OFFSET));
+        uint64_t high = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_FRAME_BYTES_HI_OFFSET));
+        frame_bytes[eye] = high << 32 | low;
+      }
+    }
+    if (!stopped && bench.display().vsync_count() >= sc.frames) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  while (bench.display().vsync_count() < sc.frames + 1) bench.step();
+  bench.steps(64);
+  bench.check(next_probe == std::size(probes), "not every probe was taken");
+  bench.check(bytes_read, "FRAME_BYTES of frame 0 was not read");
+  std::printf("abandon: %llu bursts held, %llu bursts of other data waited behind one\n",
+              (unsigned long long)bench.mem().held_bursts(),
+              (unsigned long long)bench.mem().bursts_behind_hold());
+  bench.check(bench.mem().held_bursts() > 0, "no burst was held");
+
+  // Frame 0: lines of bands b and b+1 black on eye 0, every other line exact
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const Frame& seen = bench.display().frames(eye).at(0);
+    const EyeResult& want = model.eye[eye];
+    uint32_t black = 0, wrong = 0, model_dark = 0;
+    for (uint32_t y = 0; y < want.height; ++y) {
+      bool expect_black = eye == eye_held && y >= first_line && y < first_line + 8;
+      bool ok = true, dark = true;
+      for (uint32_t x = 0; x < want.width; ++x) {
+        ok = ok && seen.at(x, y) == (expect_black ? 0u : want.at(x, y));
+        dark = dark && want.at(x, y) == 0;
+      }
+      if (expect_black) {
+        black += ok;
+        model_dark += dark;
+      }
+      if (!ok) {
+        ++wrong;
+        if (wrong <= 8) {
+          std::printf("abandon: eye %d line %u is not %s\n", eye, y,
+                      expect_black ? "black" : "exact");
+        }
+      }
+    }
+    std::printf("abandon eye %d frame 0: %u lines black as expected, %u lines wrong\n", eye, black,
+                wrong);
+    bench.check(wrong == 0, "eye " + std::to_string(eye) + ": " + std::to_string(wrong) +
+                                " lines of frame 0 differ from the expected outcome");
+    bench.check(model_dark == 0, "the model gives a black line in bands " +
+                                     std::to_string(band) + " and " + std::to_string(band + 1));
+  }
+  bench.compare_frames(1, 1, false);
+  bench.check_protocol();
+
+  // FRAME_BYTES of frame 0 counts at least the tiles of the bands that were sent
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::set<uint64_t> sent;
+    for (uint32_t b = 0; b < tiles[eye].size(); ++b) {
+      if (eye == eye_held && (b == band || b == band + 1)) continue;
+      sent.insert(tiles[eye][b].begin(), tiles[eye][b].end());
+    }
+    uint64_t tile_bytes = model.eye[eye].tile_bytes;
+    uint64_t floor_bytes = sent.size() * tile_bytes;
+    uint64_t unique = model.eye[eye].tiles.size() * tile_bytes;
+    std::printf("abandon eye %d: FRAME_BYTES %llu, tiles of the sent bands %llu bytes, all "
+                "tiles %llu bytes\n",
+                eye, (unsigned long long)frame_bytes[eye], (unsigned long long)floor_bytes,
+                (unsigned long long)unique);
+    bench.check(frame_bytes[eye] >= floor_bytes && frame_bytes[eye] * 4 <= unique * 5,
+                "eye " + std::to_string(eye) + " FRAME_BYTES outside its bounds");
+  }
+
+  // Counters and interrupts
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    uint64_t stalls = 0;
+    for (uint32_t frame = 0; frame < sc.frames; ++frame) {
+      stalls += bench.model_frame(frame).eye[eye].step_stalls;
+    }
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET),
+               eye == eye_held ? 8 : 0, prefix + "UNDERFLOW_LINES");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET),
+               eye == eye_held ? 2 : 0, prefix + "ABANDONED_BANDS");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+               sc.frames * timing.active_height, prefix + "LINES_SENT");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_FILL_ERRORS_OFFSET), 0, prefix + "FILL_ERRORS");
+    uint32_t step_stalls = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_STEP_STALLS_OFFSET));
+    std::printf("%sSTEP_STALLS %u, model %llu over every band\n", prefix.c_str(), step_stalls,
+                (unsigned long long)stalls);
+  }
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect_reg(bench, BAT_FRAME_RESTARTS_OFFSET, 0, "FRAME_RESTARTS");
+  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
+  uint32_t status = bench.read_reg(BAT_IRQ_STATUS_OFFSET) & quiet_bits;
+  bench.check(status == (BAT_IRQ_UNDERFLOW0 | BAT_IRQ_BAND_ABANDON),
+              "IRQ_STATUS at the end is " + std::to_string(status) +
+                  ", expected UNDERFLOW0 and BAND_ABANDON only");
+  expect_irq(bench, BAT_IRQ_UNDERFLOW0 | BAT_IRQ_BAND_ABANDON, "UNDERFLOW0 and BAND_ABANDON");
+}
+
+// ===========================================================================
+// Early vsync with a line start pending
+// ===========================================================================
+// tready is held low from cycle 10 of active line 29 of frame 1, so the pulse
+// of line 30 pends behind it, and the vsync is forced 390 cycles after that
+// pulse. The old frame then ends with line 29, and the pending start sends
+// nothing. A period of 390 cycles keeps every latch of the restarted frame
+// after its scheduled pose, so no latch is stale.
+void test_early_vsync_pending(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.pose_mode = PoseMode::RENDER;
+  sc.frames = 2;
+  start(bench, sc);
+  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  const uint32_t held_line = 29;
+  const uint32_t line_beats = timing.active_width / BAT_PIX_PER_CLK;
+  const uint64_t vsync1 = bench.first_vsync_cycle() + bench.frame_cycles();
+  const uint64_t held_pulse =
+      vsync1 + uint64_t(timing.first_active_line + held_line) * timing.line_cycles;
+  const uint64_t cut = held_pulse + timing.line_cycles + 390;
+  auto run_to = [&](uint64_t cycle) {
+    while (bench.cycle() < cycle) {
+      bench.service_poses();
+      bench.step();
+    }
+  };
+  auto in_line = [&](int eye) { return bench.display().beats(eye) % line_beats != 0; };
+
+  // Stop the pull in the middle of line 29 of frame 1
+  run_to(held_pulse + 10);
+  PanelTiming held = timing;
+  held.rate_num = 0;
+  held.stall_percent = 0;
+  bench.display().configure(held);
+  run_to(held_pulse + timing.line_cycles + 20);
+  bench.check(in_line(0) && in_line(1), "line 29 was not being sent at the pulse of line 30");
+  FrameConfig first_config = bench.frame_config(0);
+
+  // Early vsync with the start of line 30 pending, then the pull resumes
+  run_to(cut);
+  bench.check(bench.display().vsync_count() == 2 && in_line(0) && in_line(1),
+              "line 29 of frame 1 was not being sent at the early vsync");
+  std::printf("early vsync at cycle %llu, %llu cycles after the pulse of line 30, beats %llu and "
+              "%llu of line 29 taken\n",
+              (unsigned long long)bench.cycle(),
+              (unsigned long long)(bench.cycle() - held_pulse - timing.line_cycles),
+              (unsigned long long)(bench.display().beats(0) % line_beats),
+              (unsigned long long)(bench.display().beats(1) % line_beats));
+  bench.display().expect_restart();
+  bench.display().force_vsync();
+  bench.step();
+  uint64_t restart = bench.cycle() - 1;
+  bench.schedule_poses(2, restart);
+  run_to(restart + 20);
+  bench.display().configure(timing);
+
+  // Two whole frames after the restart
+  bool stopped = false;
+  while (bench.display().frames(0).size() < 3 || bench.display().frames(1).size() < 3) {
+    bench.service_poses();
+    if (!stopped && bench.display().vsync_count() >= 4) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  while (bench.display().vsync_count() < 5) bench.step();
+  bench.steps(64);
+  bench.set_frame_poses(
+      {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
+  bench.compare_frames(0, 3, false);
+  bench.check_protocol();
+
+  // Latches of frame 1 that fell before the cut, by the rule of section 8.3
+  uint32_t cut_latches = 0;
+  for (uint32_t slice = 0; slice < slices; ++slice) {
+    int64_t lead = slice == 0 ? sc.latch_lead0 : sc.latch_lead;
+    int64_t offset =
+        int64_t(timing.first_active_line + slice * sc.slice_lines) * timing.line_cycles - lead;
+    if (vsync1 + uint64_t(std::max<int64_t>(9, offset)) < cut) ++cut_latches;
+  }
+
+  // One error for the start during line 29, one for the vsync
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 2, "TIMING_ERRORS");
+  expect_reg(bench, BAT_FRAME_RESTARTS_OFFSET, 1, "FRAME_RESTARTS");
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, 3 * slices + cut_latches, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0,
+               prefix + "UNDERFLOW_LINES");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0,
+               prefix + "ABANDONED_BANDS");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+               3 * timing.active_height + held_line + 1, prefix + "LINES_SENT");
+  }
+  expect_irq(bench, BAT_IRQ_TIMING_ERROR, "TIMING_ERROR");
+}
+
 }  // namespace
 
 // ===========================================================================
@@ -1234,6 +1573,7 @@ int main(int argc, char** argv) {
   uint32_t cell = 64;
   int push_offset = 0;
   double roll = 0.0;
+  uint32_t band = 5;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
@@ -1241,6 +1581,7 @@ int main(int argc, char** argv) {
     if (std::strncmp(argv[i], "+cell=", 6) == 0) cell = uint32_t(std::atoi(argv[i] + 6));
     if (std::strncmp(argv[i], "+push_offset=", 13) == 0) push_offset = std::atoi(argv[i] + 13);
     if (std::strncmp(argv[i], "+roll=", 6) == 0) roll = std::atof(argv[i] + 6);
+    if (std::strncmp(argv[i], "+band=", 6) == 0) band = uint32_t(std::atoi(argv[i] + 6));
   }
 
   Bench bench(test, seed, argc, argv);
@@ -1290,6 +1631,10 @@ int main(int argc, char** argv) {
     test_late_vsync(bench, sc);
   } else if (test == "fill_error_16f") {
     test_fill_error_16f(bench, sc);
+  } else if (test == "abandon") {
+    test_abandon(bench, sc, band);
+  } else if (test == "early_vsync_pending") {
+    test_early_vsync_pending(bench, sc);
   } else {
     bench.fail("unknown test " + test);
   }
