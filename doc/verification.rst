@@ -155,6 +155,34 @@ unless stated.
      - Each line of frame 0 exact or black, black lines seen on both eyes and
        equal to UNDERFLOW_LINES, none in the last 8 lines, ABANDONED_BANDS
        even, UNDERFLOW0 and UNDERFLOW1 set, frame 1 bit-exact
+   * - top_abandon
+     - 27
+     - As top_first_proof over 2 frames, with reordering across IDs. Every
+       tile that band 5 of eye 0 is the first band to read is held in memory
+       until 40 cycles after the pulse of line 23, the band's last line. The
+       tiles come from the footprint rule of the Interface Specification
+       (section 9.11) applied to the model's sample positions, and their
+       union over the bands must equal the model's tile set
+     - Lines 20 to 27 of frame 0 black on eye 0, every other line of both
+       eyes and frames bit-exact. UNDERFLOW_LINES 8 and ABANDONED_BANDS 2 on
+       eye 0 and none on eye 1. Read 50 cycles before the pulses of lines 20
+       and 23 and 200 cycles after them, UNDERFLOW_LINES is 0, 1, 3 and 4,
+       ABANDONED_BANDS 0, 0, 0 and 2, UNDERFLOW0 is set from line 20 and
+       BAND_ABANDON from line 23, ``irq`` follows, and UNDERFLOW1 stays clear.
+       FRAME_BYTES of frame 0 at least the tiles of the bands sent and at
+       most 1.25 times all tiles, no other error counted, W1C of both bits
+   * - top_early_vsync_pending
+     - 28
+     - As top_first_proof with one pose. Both streams stop taking beats at
+       cycle 10 of active line 29 of frame 1, so the pulse of line 30 finds
+       the line still being sent and pends. The vsync is forced 390 cycles
+       after that pulse, and the streams resume 20 cycles later
+     - Frame 0 and the two frames after the restart bit-exact. The old frame
+       ends with line 29, because section 8.7 finishes only the line being
+       sent, so LINES_SENT is 222 per eye. TIMING_ERRORS 2 (the start during
+       line 29, and the vsync), FRAME_RESTARTS 1, LATCHES 29 with the 5 of
+       frame 1 that fell before the vsync, STALE_LATCHES 0, no underflow,
+       TIMING_ERROR set
    * - top_format_srgb, top_format_10a2, top_format_16f
      - 6, 7, 8
      - As top_first_proof in RGBA8 sRGB, RGB10A2 and RGBA16F
@@ -234,6 +262,25 @@ listed below.
      - The resets are taken with both streams between a quarter and three
        quarters of their 128 or 32 beats. STEP_STALLS as for the mem_random
        runs
+   * - top_p4_abandon, top_p4_abandon_b10
+     - 27, 29
+     - The stimulus and checks of top_abandon, at band 5 and at band 10. With
+       PIX_PER_CLK 4 an eye has three band buffers. At band 5 the slice of
+       band 7 latches at display line 34 and the last line of band 4 (display
+       line 35) frees the buffer that band 7 may take, four line periods
+       before the last line of band 5 starts. At band 10 the slice of band 12
+       latches one line period before that point. The specification allows
+       band b+2 to keep its buffer or to restart, so both are accepted, and
+       its lines must be exact either way, because a restart still leaves it
+       five line periods
+   * - top_p4_early_vsync_pending
+     - 28
+     - As top_early_vsync_pending, with 32 beats a line
+   * - top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
+     - 13, 16
+     - The early vsync in the blanking of frame 1 of the runs of the same
+       name on the build ``top``, with the fills of bands 0 and 1 in flight.
+       No check depends on PIX_PER_CLK
 
 3. Counters
 ===========
@@ -359,6 +406,12 @@ shared, loaded machine. The rows of the runs of section 2.1 were measured by
    * - top_format_srgb, top_format_10a2, top_format_16f
      - pass
      - 325 s, 288 s, 322 s
+   * - top_abandon
+     - pass (37 tiles of band 5 held, lines 20 to 27 black on eye 0)
+     - 47 s
+   * - top_early_vsync_pending
+     - pass
+     - 68 s
    * - top_model_check
      - pass
      - 0.3 s
@@ -379,6 +432,10 @@ shared, loaded machine. The rows of the runs of section 2.1 were measured by
        split pair (for example 1,664 and 4,096 in top_p4_step_split where
        the rule gives 1,216 and 2,048)
      - not recorded
+   * - top_p4_abandon, top_p4_abandon_b10, top_p4_early_vsync_pending,
+       top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
+     - pass
+     - 48 s, 79 s, 79 s, 93 s, 104 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
@@ -471,3 +528,7 @@ and runs, and fails on a point that was never hit unless
        or 15 to 30
    * - ``bat_vxform_chk.c_take_hbuf_invalid``
      - A corner request is taken while its homography buffer is invalid
+
+The run ``top_early_vsync_pending`` hits ``c_early_vsync_line_pending`` once
+on each eye (``make test TESTS=top_early_vsync_pending``, data file read
+alone).
