@@ -431,5 +431,5 @@ and the microarchitecture before its RTL was written.
        cannot feed the default display.
      - minor
      - Interface section 8.8 gives the display rate for each PIX_PER_CLK.
-     - perf_p4_throughput (fails, README known issues), top_p1 runs at
+     - perf_p4_throughput (passes with three band buffers), top_p1 runs at
        their own display timing

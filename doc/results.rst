@@ -225,10 +225,10 @@ at scale 1.0 and 4,916 texels square at scale 1.2. The requirement is zero
 underflow lines on both eyes at scale 1.0. The run at scale 1.2 is reported
 as measured and is not held to a target.
 
-Each run renders one frame from a cleared cache. Its 64 bands hold two that
-are rendered before the first line and 62 that are rendered while lines are
+Each run renders one frame from a cleared cache. Its 64 bands hold three that
+are claimed before the first line and 61 that are rendered while lines are
 sent, so one frame measures the steady rate, and a second frame would only
-add a warm cache. A run simulates 317,050 cycles, which took 611 and 648
+add a warm cache. A run simulates 317,082 cycles, which took 296 and 294
 seconds on the loaded machine. The results per eye are listed below.
 
 .. list-table::
@@ -240,15 +240,15 @@ seconds on the loaded machine. The results per eye are listed below.
      - Scale 1.2, eye 0
      - Scale 1.2, eye 1
    * - UNDERFLOW_LINES
-     - 62
-     - 62
-     - 62
-     - 62
+     - 0
+     - 0
+     - 0
+     - 0
    * - Black lines seen by the display
-     - 62
-     - 62
-     - 62
-     - 62
+     - 0
+     - 0
+     - 0
+     - 0
    * - ABANDONED_BANDS
      - 0
      - 0
@@ -260,30 +260,30 @@ seconds on the loaded machine. The results per eye are listed below.
      - 1,638
      - 1,638
    * - WALK_IDLE
-     - 5,366
-     - 5,635
-     - 5,441
-     - 5,604
+     - 7,748
+     - 8,016
+     - 7,673
+     - 7,833
    * - Overfetch of the cold frame
      - 1.002
      - 1.002
      - 1.005
      - 1.005
    * - Result
-     - missed
-     - missed
+     - met
+     - met
      - reported
      - reported
 
 The scale 1.0 columns were measured by ``make test TESTS=perf_p4_throughput``
 and the scale 1.2 columns by ``make test TESTS=perf_p4_throughput_s12``. The
-target is missed. At both scales the black lines are lines 8, 12 and so on
-to 252, the first line of every band from band 2 on, and every other line is
-exact. A band's buffer is freed when the last line of the band two before it
-has been sent (Interface Specification, section 8.5). Here that leaves about
-4,790 cycles until the band's first line, for four lines that take 4,096
-clocks at four pixels per clock before the memory latency of 300 to 600
-cycles. Both runs stay in the test list as known issues.
+target is met, and every line of both eyes is exact at both scales. With
+three band buffers a band's buffer is freed when the last line of the band
+three before it has been sent (Interface Specification, section 8.5), which
+leaves about 9,450 cycles until the band's first line for four lines of
+4,096 clocks and the memory latency of 300 to 600 cycles. With two buffers
+the same runs sent the first line of every band from band 2 on black, 62
+lines per eye, because only about 4,790 cycles were left.
 
 3. Late Latch
 =============
