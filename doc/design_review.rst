@@ -30,6 +30,9 @@ Rows F1 to F7 come from a review of the pixel-rate change (two pair lanes
 with four pixels per clock, one pixel with one), made from the specification
 and the microarchitecture before its RTL was written.
 
+Rows B1 and B2 come from a review of the third band buffer at four pixels per
+clock, made from the specification before its RTL was written.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20
@@ -433,3 +436,19 @@ and the microarchitecture before its RTL was written.
      - Interface section 8.8 gives the display rate for each PIX_PER_CLK.
      - perf_p4_throughput (passes with three band buffers), top_p1 runs at
        their own display timing
+   * - B1
+     - A band's last line start that is ignored during a busy line leaves its
+       buffer held for the rest of the frame, and in the next frame the same
+       band number is sent from that buffer.
+     - major
+     - An abandonment frees every buffer except one held by band b+2, a frame
+       start frees every buffer that no waiting line start needs, and a line
+       finds its band's buffer only within its own frame epoch.
+     - rob_drop_last_s7, rob_p1_drop_last_s8, rob_p4_drop_last_s9
+   * - B2
+     - A walker that restarts at band b+2 while b+2 already owns a buffer
+       sends an empty group that completes b+2 with pixels unwritten.
+     - major
+     - The walker runs on when it already runs b+2, and ``bat_rob_chk``
+       asserts that no owned empty group arrives.
+     - walk_p4_abandon, rob_p4_s4, top_p4_abandon
