@@ -434,7 +434,6 @@ module bat_rob
         buf_epoch_q[index] <= epoch_q;
       end
     end
-
   end
 
   assign rob_walk_buf_free = (buf_state_q[claim_ptr_q] == BUF_FREE);
