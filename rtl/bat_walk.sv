@@ -29,7 +29,7 @@ module bat_walk
     // Reorder buffer
     output logic              walk_rob_band_start,
     output logic [BAND_W-1:0] walk_rob_band,
-    input  logic [       1:0] rob_walk_buf_free,
+    input  logic              rob_walk_buf_free,
     input  logic              rob_walk_abandon,
     input  logic [BAND_W-1:0] rob_walk_abandon_band,
 
@@ -76,6 +76,7 @@ module bat_walk
   localparam int SLICE_LINE_W = 8;
   localparam int ROW_CNT_W = MESH_ROW_W + 1;
   localparam int BANDS_OPEN_W = 3;
+  localparam int BAND_BUFFERS = band_buffers(PIX_PER_CLK);
   localparam logic [XPOS_W-1:0] WIDTH_LIMIT = XPOS_W'(MAX_WIDTH);
   localparam logic [LINE_W-1:0] HEIGHT_LIMIT = LINE_W'(MAX_HEIGHT);
 
@@ -114,11 +115,28 @@ module bat_walk
   // off the path from the abandon input to the claim and mesh read outputs.
   logic                  front_band_low;
   logic [BAND_CNT_W-1:0] front_band_back;
+  logic                  front_band_behind;
 
-  assign front_band_low = (front_band_q < BAND_CNT_W'(2));
+  assign front_band_low  = (front_band_q < BAND_CNT_W'(2));
   assign front_band_back = front_band_q - BAND_CNT_W'(2);
+
+  // With a third buffer band b + 2 may already be claimed and running, and
+  // it then carries on while the groups of b + 1 still queued are dropped
+  // by the reorder buffer.
+  if (BAND_BUFFERS > 2) begin : g_keep_third
+    logic front_band_claimed;
+
+    assign front_band_claimed = (state_q == WALK_RUN) && !front_band_low
+        && (front_band_back == BAND_CNT_W'(rob_walk_abandon_band));
+    assign front_band_behind = (front_band_low
+        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band))) && !front_band_claimed;
+  end else begin : g_two_buffers
+    assign front_band_behind = front_band_low
+        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band));
+  end
+
   assign abandon_hit = rob_walk_abandon && (band_active || (state_q == WALK_DONE))
-                    && (front_band_low || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band)));
+                    && front_band_behind;
 
   assign stop_request = seq_walk_frame_start || seq_walk_early_vsync || abandon_hit;
 
@@ -312,7 +330,7 @@ module bat_walk
   logic rows_ready;
 
   assign rows_ready = ROW_CNT_W'(mesh_walk_ready_rows) >= row_top_q + ROW_CNT_W'(2);
-  assign claim = (state_q == WALK_WAIT) && !stop_request && rob_walk_buf_free[front_band_q[0]]
+  assign claim = (state_q == WALK_WAIT) && !stop_request && rob_walk_buf_free
               && (|hbuf_match) && rows_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -668,7 +686,7 @@ module bat_walk
 
   assign work_waiting = (bands_open_q != '0)
                      || (band_active && (state_q != WALK_RUN)
-                         && rob_walk_buf_free[front_band_q[0]]);
+                         && rob_walk_buf_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
