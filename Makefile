@@ -18,10 +18,12 @@ WAIVERS := rtl/bat_lint_waivers.vlt
 # =============================================================================
 # Code run once at start-up is compiled without optimisation, because GCC at
 # -O2 took over half an hour on the coverage set-up function of one build.
-VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert \
-                   --x-assign unique --x-initial unique \
-                   -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
-                   --prefix Vtb -o Vtb $(WAIVERS)
+# Under make -j the C++ compile takes its jobs from make's job server, else
+# it runs VERILATOR_JOBS at a time.
+VERILATOR_FLAGS = --cc --exe --build $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS)) \
+                  --assert --x-assign unique --x-initial unique \
+                  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
+                  --prefix Vtb -o Vtb $(WAIVERS)
 
 .PHONY: all lint test coverage elab model mutants synth synth-unit pnr pnr-check gate-sim \
         gate-reset clean FORCE
@@ -57,7 +59,7 @@ COVERAGE_LEFT_OUT := perf perf4096 perf_w4096 perf_p4 top_c256 top_c1024 top_os6
                      top_p1 top_p4 top_w1280 top_w4096
 
 build/%/Vtb: FORCE
-	@testf=""; \
+	+@testf=""; \
 	for candidate in dv/unit/$*/test.f dv/top/$*/test.f; do \
 	  if [ -f "$$candidate" ]; then testf=$$candidate; break; fi; \
 	done; \
@@ -74,17 +76,23 @@ build/%/Vtb: FORCE
 # Mutants are judged by pass or fail only, so their builds leave coverage out
 mutants: export COVERAGE = 0
 
-# make test writes build/cov/data/<run>.dat for every run when COVERAGE=1
-test:
-	COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
-	  $(if $(TESTS),--runs "$(TESTS)")
+# make test writes build/cov/data/<run>.dat for every run when COVERAGE=1.
+# Its exit status goes to build/test.status, so that make coverage in the
+# same call waits for the runs whether or not they passed.
+test: build/test.status
+	@exit "$$(cat $<)"
+
+build/test.status: FORCE
+	@mkdir -p build
+	+COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
+	  $(if $(TESTS),--runs "$(TESTS)"); echo $$? > $@
 
 # =============================================================================
 # Code coverage
 # =============================================================================
 # make coverage merges and reports the data of the last make test, it does
 # not run the tests itself
-coverage:
+coverage: $(if $(filter test,$(MAKECMDGOALS)),build/test.status)
 	python3 scripts/coverage.py --left-out "$(COVERAGE_LEFT_OUT)" $(if $(TESTS),--runs "$(TESTS)")
 
 # =============================================================================
@@ -107,7 +115,7 @@ model:
 MUTANT_TABLE ?= doc/mutants.rst
 
 mutants:
-	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
+	+python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
 	  --jobs $(TEST_JOBS)
 
 # make equiv: only the miter proofs of the rows listed as equivalent

@@ -15,6 +15,8 @@ import subprocess
 import sys
 import time
 
+import jobserver
+
 TABLE_HEADER = """\
 .. csv-table:: One-line RTL faults
    :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
@@ -315,11 +317,11 @@ def apply_row(root, row):
     return None
 
 
-def build_environment(root):
+def build_environment(root, slots):
     # Every copy shares one compiler cache, so a mutant build recompiles only
     # the files that its fault changes. A CCACHE_DIR already set is kept, so
     # that CI can carry the cache from one run to the next.
-    environment = dict(os.environ)
+    environment = slots.environment()
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
         environment.setdefault("CCACHE_DIR", os.path.abspath(os.path.join("build", "ccache")))
@@ -328,12 +330,12 @@ def build_environment(root):
     return environment
 
 
-def run_test(root, row, runs):
+def run_test(root, row, runs, slots):
     test, plusargs = runs[row["run"]]
     try:
         built = subprocess.run(["make", "--no-print-directory", f"build/{test}/Vtb"], cwd=root,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               timeout=BUILD_TIMEOUT, env=build_environment(root))
+                               timeout=BUILD_TIMEOUT, env=build_environment(root, slots))
     except subprocess.TimeoutExpired:
         return "no-build (time-out)", ""
     if built.returncode != 0:
@@ -407,7 +409,7 @@ def read_known(path):
     return known
 
 
-def run_row(row, runs, known):
+def run_row(row, runs, known, slots):
     root = os.path.join("build", "mutants", row["id"])
     copy_tree(root)
     problem = apply_row(root, row)
@@ -418,7 +420,7 @@ def run_row(row, runs, known):
     elif row["run"] not in runs:
         status, output = "unknown run", ""
     else:
-        status, output = run_test(root, row, runs)
+        status, output = run_test(root, row, runs, slots)
         # A survivor listed as waived is reported and does not fail
         if status == "survived" and known.get(row["id"]) == "waived":
             status = "waived survivor"
@@ -454,9 +456,19 @@ def run(args):
         if len(fields) >= 2:
             runs[fields[0]] = (fields[1], fields[2:])
 
+    # Each row holds one job slot, from make's job server under make -j
+    slots = jobserver.Slots(args.jobs)
+
+    def run_in_slot(row):
+        token = slots.take()
+        try:
+            return run_row(row, runs, known, slots)
+        finally:
+            slots.give(token)
+
     counts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, output in pool.map(lambda row: run_row(row, runs, known), eligible):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(len(eligible), 1)) as pool:
+        for row, status, output in pool.map(run_in_slot, eligible):
             counts[status] = counts.get(status, 0) + 1
             print(f"{row['id']} {row['location']} {row['run']}: {status}", flush=True)
             if status not in ("killed", "equivalent") and output:

@@ -5,11 +5,15 @@
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
+
+import jobserver
 
 TESTS_LIST = os.environ.get("BAT_TESTS_LIST", "dv/tests.list")
 KNOWN_LIST = os.environ.get("BAT_KNOWN_LIST", "dv/known_issues.list")
@@ -32,10 +36,11 @@ def read_list(path, required):
     return rows
 
 
-def build(test):
+def build(test, environment):
     started = time.time()
     result = subprocess.run(["make", "--no-print-directory", f"build/{test}/Vtb"],
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            env=environment)
     return test, result.returncode == 0, result.stdout, time.time() - started
 
 
@@ -106,30 +111,69 @@ def main():
         if os.path.exists(f"{COVERAGE_DATA}/{name}.dat"):
             os.remove(f"{COVERAGE_DATA}/{name}.dat")
 
-    # Builds
-    tests = sorted({test for _, test, _ in runs})
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, ok, output, seconds in pool.map(build, tests):
-            built[test] = ok
-            print(f"build {test}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s)", flush=True)
-            if not ok:
-                print(output.rstrip())
-
-    # Runs
-    passed = failed = known_failed = 0
+    # Builds and runs share one pool of job slots, taken from make's job
+    # server under make -j. A run starts as soon as its own build is done,
+    # and every job starts in the order of its first line in the list, so
+    # the list puts the longest builds and runs first.
+    order = {}
+    for index, (name, test, _) in enumerate(runs):
+        order.setdefault(test, index)
+        order[name] = index
+    waiting = {}
+    for name, test, plusargs in runs:
+        waiting.setdefault(test, []).append((name, test, plusargs))
+    ready = [(order[test], "build", test) for test in waiting]
+    heapq.heapify(ready)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs * 2) as pool:
-        futures = {}
-        for name, test, plusargs in runs:
-            if built[test]:
-                futures[name] = pool.submit(run, name, test, plusargs)
-            else:
-                results[name] = (f"build of {test} failed", None, "", 0.0)
-        for name, future in futures.items():
-            _, reason, log_path, output, seconds = future.result()
-            results[name] = (reason, log_path, output, seconds)
+    slots = jobserver.Slots(args.jobs)
+    condition = threading.Condition()
+    active = 0
 
+    def finished(kind, item, token, future):
+        nonlocal active
+        try:
+            outcome = future.result()
+        except Exception as error:
+            outcome = ((item, False, f"{error!r}", 0.0) if kind == "build" else
+                       (item[0], f"runner error {error!r}", None, "", 0.0))
+        with condition:
+            if kind == "build":
+                test, ok, output, seconds = outcome
+                print(f"build {test}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s)", flush=True)
+                if not ok:
+                    print(output.rstrip(), flush=True)
+                for name, _, plusargs in waiting.pop(test):
+                    if ok:
+                        heapq.heappush(ready, (order[name], "run", (name, test, plusargs)))
+                    else:
+                        results[name] = (f"build of {test} failed", None, "", 0.0)
+            else:
+                name, reason, log_path, output, seconds = outcome
+                results[name] = (reason, log_path, output, seconds)
+            active -= 1
+            slots.give(token)
+            condition.notify_all()
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(runs) + len(waiting)) as pool:
+        while True:
+            with condition:
+                while not ready and active:
+                    condition.wait()
+                if not ready:
+                    break
+            token = slots.take()
+            with condition:
+                if not ready:
+                    slots.give(token)
+                    continue
+                _, kind, item = heapq.heappop(ready)
+                active += 1
+            future = pool.submit(build, item, slots.environment()) if kind == "build" else pool.submit(
+                run, *item)
+            future.add_done_callback(
+                lambda done, kind=kind, item=item, token=token: finished(kind, item, token, done))
+
+    passed = failed = known_failed = 0
     for name, _, _ in runs:
         reason, log_path, output, seconds = results[name]
         if reason is None:
