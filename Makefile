@@ -22,7 +22,8 @@ WAIVERS := rtl/bat_lint_waivers.vlt
 # it runs VERILATOR_JOBS at a time. Every generated file is compiled on its
 # own (no output groups), which spreads a build over more jobs and took 10%
 # less CPU time on test top than two groups.
-VERILATOR_FLAGS = --cc --exe --build $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS)) \
+BUILD_JOBS      = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS))
+VERILATOR_FLAGS = --cc --exe --build $(BUILD_JOBS) \
                   --output-groups 0 --assert --x-assign unique --x-initial unique \
                   -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
                   --prefix Vtb -o Vtb $(WAIVERS)

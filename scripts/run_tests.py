@@ -168,8 +168,10 @@ def main():
                     continue
                 _, kind, item = heapq.heappop(ready)
                 active += 1
-            future = pool.submit(build, item, slots.environment()) if kind == "build" else pool.submit(
-                run, *item)
+            if kind == "build":
+                future = pool.submit(build, item, slots.environment())
+            else:
+                future = pool.submit(run, *item)
             future.add_done_callback(
                 lambda done, kind=kind, item=item, token=token: finished(kind, item, token, done))
 
