@@ -81,13 +81,15 @@ mutants: export COVERAGE = 0
 
 # make test writes build/cov/data/<run>.dat for every run when COVERAGE=1.
 # Its exit status goes to build/test.status, so that make coverage in the
-# same call waits for the runs whether or not they passed.
+# same call waits for the runs whether or not they passed. The runners find
+# make's job server in MAKEFLAGS, and their recipes are not marked with +,
+# so that make -n does not start them and --output-sync holds their output.
 test: build/test.status
 	@exit "$$(cat $<)"
 
 build/test.status: FORCE
 	@mkdir -p build
-	+COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
+	COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
 	  $(if $(TESTS),--runs "$(TESTS)"); echo $$? > $@
 
 # =============================================================================
@@ -118,7 +120,7 @@ model:
 MUTANT_TABLE ?= doc/mutants.rst
 
 mutants:
-	+python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
+	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
 	  --jobs $(TEST_JOBS)
 
 # make equiv: only the miter proofs of the rows listed as equivalent
