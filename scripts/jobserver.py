@@ -38,9 +38,9 @@ class Slots:
     def shared(self):
         return self.read_fd is not None
 
-    def environment(self, base=None):
+    def environment(self):
         # A make started without the server must not start a server of its own
-        environment = dict(os.environ if base is None else base)
+        environment = dict(os.environ)
         if not self.shared:
             environment["MAKEFLAGS"] = re.sub(r"(^|\s)(-j\d*|--jobserver-\S+)", "",
                                               environment.get("MAKEFLAGS", ""))
