@@ -45,13 +45,18 @@ BAT_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 
 export ADDITIONAL_LEFS  = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(macro).lib)
 
-export MACRO_PLACE_HALO = 2 2
+# The RAM macros have their pins on one side and block M1 to M4 over their
+# whole area. A 6 um halo leaves rows between neighbours, so cells that global
+# placement leaves on a macro can be legalized beside it.
+export MACRO_PLACE_HALO = 6 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
 export CORE_UTILIZATION  = 40
-export CORE_ASPECT_RATIO = 1
+# A core twice as wide as it is tall keeps a row of tall macros, such as the
+# twelve 166.6 um band-store macros of bat_rob, along one edge.
+export CORE_ASPECT_RATIO = 0.5
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
