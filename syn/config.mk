@@ -60,3 +60,11 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 0.5
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# =============================================================================
+# Timing repair
+# =============================================================================
+# Hold is last repaired with global-route parasitics. The 20 ps margin covers
+# the change to the routed parasitics, which took bat_seq from 0.4 ps of hold
+# slack at BC after global routing to -7.6 ps after detailed routing.
+export HOLD_SLACK_MARGIN = 20
