@@ -453,91 +453,218 @@ DRC report and the flow's metrics. It fails on a missing report, a line it
 cannot parse, an unrouted net, a router DRC violation, negative setup or hold
 slack at either corner, or a port delay that differs from the SDC.
 
+The floorplan and repair settings of ``syn/config.mk`` that matter for the
+layout are listed in the table below. The halo, the aspect ratio and the hold
+margin were changed after the first runs of section 6.2, for the reasons
+given in section 6.4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - First runs
+   * - ``CORE_UTILIZATION``
+     - 40 percent
+     - 40 percent
+   * - ``CORE_ASPECT_RATIO``
+     - 0.5 (height over width)
+     - 1
+   * - ``MACRO_PLACE_HALO``
+     - 6 um by 2 um
+     - 2 um by 2 um
+   * - ``PLACE_DENSITY``
+     - 0.55
+     - 0.55
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - 0 ps
+
 The layout is done unit by unit, because the whole design is far larger than
 what routes in this machine's memory. ``bat_rob`` (the smallest unit with RAM
 macros) and ``bat_seq`` (a small unit of logic only) were chosen.
 
-6.2 Results
+6.2 Runs
+--------
+
+Each run was made on a clone of the repository at the commit given below,
+outside the work tree, in a shell limited to 12 GB of virtual memory. The
+machine was shared with other jobs and ran at a load average of 20 to 35 on
+its 8 cores, so the run times are long. The RTL of ``bat_rob`` and ``bat_seq``
+is the same at every commit in the table, and their synthesized netlists are
+the same in both runs of a unit. The second ``bat_rob`` run took its
+synthesis and floorplan up to tap-cell insertion from a run of the flow to
+that step with the same settings given on the command line, and ``make pnr``
+continued from there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - Command
+   * - ``bat_seq`` 1
+     - 8245c32, first settings
+     - ``make pnr UNIT=bat_seq PNR_WORK=/tmp/pnr_s17 NUM_CORES=2``
+   * - ``bat_rob`` 1
+     - 8245c32, first settings
+     - ``make pnr UNIT=bat_rob PNR_WORK=/tmp/pnr_s17 NUM_CORES=3``
+   * - ``bat_rob`` 2
+     - a8c3b11, halo and aspect ratio changed, no hold margin
+     - ``make pnr UNIT=bat_rob PNR_WORK=/tmp/pnr_s17b NUM_CORES=3``
+   * - ``bat_seq`` 2
+     - 43d6a05, the settings of section 6.1
+     - ``make pnr UNIT=bat_seq PNR_WORK=/tmp/pnr_s17b NUM_CORES=3``
+
+6.3 Results
 -----------
 
-``bat_rob`` was started with ``make pnr UNIT=bat_rob PNR_WORK=/tmp/pnr_synth
-NUM_CORES=3``. Synthesis, floorplan, macro placement, placement, clock tree
-synthesis and global routing finished in about 24 minutes. Detailed routing
-was stopped after 16 minutes, at 20 percent of its first pass with 127
-violations open and 6.6 GB in use, to give the machine to the eye synthesis of
-section 5. The layout therefore has no routed figure and has not passed. The
-flow keeps the global-route database, so ``make pnr`` resumes at detailed
-routing.
-
-``bat_seq`` was started the same way later, with ``make pnr UNIT=bat_seq
-PNR_WORK=/tmp/pnr_synth NUM_CORES=3`` on the netlist of section 7, and had
-finished the first detailed-routing pass with 1,626 violations. It was
-stopped in the repair passes that follow, after 6 minutes of detailed
-routing, so it has no routed figure either.
-
-The table below gives the figures of the global-route databases. Area,
-utilisation and counts come from the flow's global-route metrics, and the
-slack from ``make pnr-check UNIT=<unit> PNR_WORK=/tmp/pnr_synth
-PNR_STAGE=5_1_grt``, which times the database with parasitics estimated from
-the global routes and then fails, because the design is not routed.
+The table below gives the figures of each run. Run time and peak memory come
+from the flow's stage logs, the counts, area and utilisation from its
+metrics, the router DRC count from its detailed-route metrics, and the slack
+and unrouted nets from ``make pnr-check``, all written by the ``make pnr``
+command of the run. The slack of the second ``bat_rob`` run was read from
+its global-route database by ``make pnr-check UNIT=bat_rob
+PNR_WORK=/tmp/pnr_s17b PNR_STAGE=5_1_grt``, with parasitics estimated from
+the global routes, because that run was stopped in detailed routing.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``bat_rob``
-     - ``bat_seq``
+     - ``bat_seq`` 1
+     - ``bat_rob`` 1
+     - ``bat_rob`` 2
+     - ``bat_seq`` 2
    * - Stage reached
-     - Global routing
-     - Global routing
+     - Finished
+     - Detailed placement, failed
+     - Detailed routing, stopped in the first pass
+     - Detailed routing, still running
+   * - Run time
+     - 41 min
+     - 9 min
+     - 74 min, 44 of them in detailed routing
+     - Not finished
+   * - Peak memory
+     - 3.4 GB (detailed routing)
+     - 0.9 GB (global placement)
+     - 9.7 GB (detailed routing)
+     - 0.6 GB up to global routing
    * - Cells from synthesis
-     - 3,452
      - 8,906
-   * - Instances after clock tree and repair
-     - 14,889 (12 macros, 14,877 standard and tap cells)
+     - 3,253
+     - 3,253
+     - 8,906
+   * - Instances
      - 10,455
+     - 11,207 after global placement
+     - 27,664 after global routing
+     - 11,728 after global routing
    * - Hold buffers inserted at clock tree synthesis
-     - 971
      - 405
+     - Not reached
+     - 4,446
+     - 1,783
    * - Instance area (um\ :sup:`2`)
-     - 41,674 (40,644 in macros)
-     - 1,308
+     - 1,307.6
+     - 41,334 (40,644 in macros)
+     - 42,044 (40,644 in macros)
+     - 1,401.7 after global routing
    * - Utilisation
-     - 40.6 percent
      - 43.7 percent
+     - 40.3 percent
+     - 41.0 percent
+     - 46.8 percent
    * - Macros
+     - None
+     - 12 fakeram7_2048x39
      - 12 fakeram7_2048x39
      - None
    * - WC setup slack (ps)
-     - 3.7
-     - 157.6
+     - 199.6
+     - Not reached
+     - 0.1 (global routes)
+     - Not finished
    * - WC hold slack (ps)
-     - 55.5
-     - 12.5
+     - 24.6
+     - Not reached
+     - 55.9 (global routes)
+     - Not finished
    * - BC setup slack (ps)
-     - 845.6
-     - 874.8
+     - 914.6
+     - Not reached
+     - 846.2 (global routes)
+     - Not finished
    * - BC hold slack (ps)
-     - 1.3
-     - 0.4
+     - -7.6
+     - Not reached
+     - 0.5 (global routes)
+     - Not finished
+   * - Router DRC violations
+     - 0 (1,626, 107, 32 and 0 after the four passes)
+     - Not reached
+     - Not finished
+     - Not finished
+   * - Unrouted nets
+     - 0 of 10,060
+     - Not reached
+     - Not routed
+     - Not finished
+   * - ``make pnr``
+     - Fail, BC hold
+     - Fail, flow error
+     - Fail, stopped
+     - Not finished
 
-The WC setup margin is thin because of hold repair. The clock reaches the
-macros about 430 ps after the clock port at WC, and the minimum input delay is
-only 111 ps, so the repair places long chains of hold buffers on the paths
-from the ``filter_rob_write`` inputs to the macros. The worst WC setup path,
-from ``filter_rob_write[71]`` to the write enable of a band-store macro,
-passes 47 hold buffers, 24 of them before its first logic gate. The port delays do not account for the clock
-tree latency, which a unit inside ``bat_eye`` would share with its neighbours.
+An earlier layout of both units, on the ``bat_rob`` RTL from before the flag
+fix of section 7, reached global routing with 3.7 ps of WC setup slack in
+``bat_rob`` and 157.6 ps in ``bat_seq`` and was stopped in detailed routing.
 
+6.4 Findings
+------------
+
+The first ``bat_rob`` run stopped in detailed placement (DPL-0036), with 116
+cells that could not be legalized. The macro placer put the twelve
+band-store macros (20.3 um by 166.6 um) in one row along the bottom edge
+with 4 um between neighbours, and rows start 2 um from a macro, so there
+were no rows between them. Global placement and the buffering that follows
+it left 311 cells on top of the macros, and the legalizer searches only 500
+sites and 100 rows (27 um) around a cell. The wider core and the 6 um halo
+give gaps of at least 12 um, with 8 um of rows in each, and the second run
+legalized every cell.
+
+The first ``bat_seq`` run routed with no DRC violation and no unrouted net,
+and met setup at both corners, but had -7.6 ps of hold slack at BC on 61
+endpoints (-72.1 ps in total). The worst path runs from
+``u_first_mul.pp_low_low_s1[0]`` through one hold buffer to
+``u_first_mul.pair_low_s2[0]``, and the 50 ps clock uncertainty of the SDC
+applies to hold. Hold is last repaired with global-route parasitics, where
+the worst BC hold slack was 0.4 ps, and the routed parasitics moved it below
+zero. The 20 ps hold margin of section 6.1 was added for this.
+
+The second ``bat_rob`` run had 0.1 ps of WC setup slack after global
+routing. The clock reaches the macros up to 456 ps after the clock port at
+WC, while the minimum input delay is 111 ps, so hold repair at clock tree
+synthesis inserted 4,446 buffers (971 in the earlier layout). The worst WC
+setup path, from ``filter_rob_write[74]`` to the write enable of a
+band-store macro, passes 39 of them. The port delays do not account for the
+clock tree latency, which a unit inside ``bat_eye`` would share with its
+neighbours. The 20 ps hold margin was set after this run had started, and
+it would lengthen the same chains. The detailed routing of this run grew to 9.7 GB
+within its first pass and was stopped after 44 minutes, when the machine had
+no free memory left.
 
 7. Netlist Checks
 =================
 
 Both checks take the synthesized netlist (``1_2_yosys.v``) of a unit's ``make
-pnr`` or ``make synth-unit`` build. The figures below used the ``bat_rob``
-netlist of the layout build in section 6 and the ``bat_seq`` netlist of
-``make synth-unit UNIT=bat_seq PNR_WORK=/tmp/pnr_synth`` on the current RTL,
-which gave the same 8,906 cells and 254.4 ps of slack as section 3.
+pnr`` or ``make synth-unit`` build. Most figures below used the ``bat_rob``
+netlist of the earlier layout build named in section 6.3 and the ``bat_seq``
+netlist of ``make synth-unit UNIT=bat_seq PNR_WORK=/tmp/pnr_synth`` on the
+current RTL, which gave the same 8,906 cells and 254.4 ps of slack as section
+3. The last two rows used the ``bat_seq`` netlist of the layout runs of
+section 6.2.
 
 ``make gate-sim UNIT=<unit>`` rebuilds the netlist's cells from their Liberty
 functions and flattens them into the unit with yosys, because Verilator cannot
@@ -586,14 +713,21 @@ The table below gives the results.
    * - ``bat_seq`` netlist from X through reset
      - Pass, every flag known on all 32 cycles
      - ``make gate-reset UNIT=bat_seq PNR_WORK=/tmp/pnr_synth``
+   * - ``bat_seq`` netlist of the layout runs from X through reset
+     - Pass, every flag known on all 32 cycles
+     - ``make gate-reset UNIT=bat_seq PNR_WORK=/tmp/pnr_s17``
+   * - ``top_first_proof`` with the ``bat_seq`` netlist of the layout runs
+     - Not finished
+     - ``make gate-sim UNIT=bat_seq PNR_WORK=/tmp/pnr_s17b``
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
 is written, while ``vid_tvalid`` is low. The RTL simulations start every flop
 at a random value and cannot show this. Both flags are now held low while
 ``vid_tvalid`` is low. The ``bat_rob`` rows of section 3 come from the same
-synthesis run as the passing check. The layout of section 6 and the netlist
-simulation above used the netlist from before the fix.
+synthesis run as the passing check. The earlier layout named in section 6.3
+and the first netlist simulation above used the netlist from before the fix,
+and the layout runs of section 6.2 used the netlist after it.
 
 8. Misses and Runs Not Made
 ===========================
@@ -625,7 +759,7 @@ what was not measured.
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
    * - ``bat_rob`` and ``bat_seq``
-     - Laid out up to global routing only (section 6)
+     - Neither has passed ``make pnr`` (section 6)
    * - Every other unit
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing
