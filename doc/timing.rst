@@ -540,17 +540,17 @@ the global routes, because that run was stopped in detailed routing.
      - Finished
      - Detailed placement, failed
      - Detailed routing, stopped in the first pass
-     - Detailed routing, still running
+     - Finished
    * - Run time
      - 41 min
      - 9 min
      - 74 min, 44 of them in detailed routing
-     - Not finished
+     - 92 min, 43 of them in detailed routing
    * - Peak memory
      - 3.4 GB (detailed routing)
      - 0.9 GB (global placement)
      - 9.7 GB (detailed routing)
-     - 0.6 GB up to global routing
+     - 3.9 GB (detailed routing)
    * - Cells from synthesis
      - 8,906
      - 3,253
@@ -560,7 +560,7 @@ the global routes, because that run was stopped in detailed routing.
      - 10,455
      - 11,207 after global placement
      - 27,664 after global routing
-     - 11,728 after global routing
+     - 11,728
    * - Hold buffers inserted at clock tree synthesis
      - 405
      - Not reached
@@ -570,7 +570,7 @@ the global routes, because that run was stopped in detailed routing.
      - 1,307.6
      - 41,334 (40,644 in macros)
      - 42,044 (40,644 in macros)
-     - 1,401.7 after global routing
+     - 1,401.7
    * - Utilisation
      - 43.7 percent
      - 40.3 percent
@@ -585,37 +585,37 @@ the global routes, because that run was stopped in detailed routing.
      - 199.6
      - Not reached
      - 0.1 (global routes)
-     - Not finished
+     - 178.0
    * - WC hold slack (ps)
      - 24.6
      - Not reached
      - 55.9 (global routes)
-     - Not finished
+     - 49.8
    * - BC setup slack (ps)
      - 914.6
      - Not reached
      - 846.2 (global routes)
-     - Not finished
+     - 904.1
    * - BC hold slack (ps)
      - -7.6
      - Not reached
      - 0.5 (global routes)
-     - Not finished
+     - 12.2
    * - Router DRC violations
      - 0 (1,626, 107, 32 and 0 after the four passes)
      - Not reached
      - Not finished
-     - Not finished
+     - 0 (1,599, 99, 44, 1, 1 and 0 after the six passes)
    * - Unrouted nets
      - 0 of 10,060
      - Not reached
      - Not routed
-     - Not finished
+     - 0 of 11,446
    * - ``make pnr``
      - Fail, BC hold
      - Fail, flow error
      - Fail, stopped
-     - Not finished
+     - Pass
 
 An earlier layout of both units, on the ``bat_rob`` RTL from before the flag
 fix of section 7, reached global routing with 3.7 ps of WC setup slack in
@@ -636,12 +636,18 @@ legalized every cell.
 
 The first ``bat_seq`` run routed with no DRC violation and no unrouted net,
 and met setup at both corners, but had -7.6 ps of hold slack at BC on 61
-endpoints (-72.1 ps in total). The worst path runs from
+endpoints (-72.1 ps in total, from OpenSTA on the routed database). The
+worst path runs from
 ``u_first_mul.pp_low_low_s1[0]`` through one hold buffer to
 ``u_first_mul.pair_low_s2[0]``, and the 50 ps clock uncertainty of the SDC
 applies to hold. Hold is last repaired with global-route parasitics, where
-the worst BC hold slack was 0.4 ps, and the routed parasitics moved it below
-zero. The 20 ps hold margin of section 6.1 was added for this.
+the flow's metrics give 0.4 ps of hold slack, and the routed parasitics moved
+it below zero. The 20 ps hold margin of section 6.1 was added for this. In the
+second run the hold slack was 20.1 ps after global routing and 12.2 ps at BC
+after detailed routing, and ``bat_seq`` passed ``make pnr``. That run
+also had the new floorplan settings. Its hold buffers inserted at clock tree
+synthesis rose from 405 to 1,783, and its WC setup slack fell from 199.6 ps
+to 178.0 ps.
 
 The second ``bat_rob`` run had 0.1 ps of WC setup slack after global
 routing. The clock reaches the macros up to 456 ps after the clock port at
@@ -651,9 +657,9 @@ setup path, from ``filter_rob_write[74]`` to the write enable of a
 band-store macro, passes 39 of them. The port delays do not account for the
 clock tree latency, which a unit inside ``bat_eye`` would share with its
 neighbours. The 20 ps hold margin was set after this run had started, and
-it would lengthen the same chains. The detailed routing of this run grew to 9.7 GB
-within its first pass and was stopped after 44 minutes, when the machine had
-no free memory left.
+it would lengthen the same chains. The detailed routing of this run grew to
+9.7 GB within its first pass and was stopped after 44 minutes, when the
+machine had no free memory left.
 
 7. Netlist Checks
 =================
@@ -717,7 +723,8 @@ The table below gives the results.
      - Pass, every flag known on all 32 cycles
      - ``make gate-reset UNIT=bat_seq PNR_WORK=/tmp/pnr_s17``
    * - ``top_first_proof`` with the ``bat_seq`` netlist of the layout runs
-     - Not finished
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
      - ``make gate-sim UNIT=bat_seq PNR_WORK=/tmp/pnr_s17b``
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
@@ -758,8 +765,10 @@ what was not measured.
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
-   * - ``bat_rob`` and ``bat_seq``
-     - Neither has passed ``make pnr`` (section 6)
-   * - Every other unit
+   * - ``bat_rob``
+     - Has not passed ``make pnr``. The best run reached global routing with
+       0.1 ps of WC setup slack and was stopped in detailed routing (section
+       6)
+   * - Every unit other than ``bat_seq`` and ``bat_rob``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing
