@@ -80,7 +80,7 @@ void Display::drive(bool& vsync, bool& line_start, VideoPins (&video)[EYES]) {
     }
     bool stalled = stall_left_[eye] != 0;
     if (stalled) --stall_left_[eye];
-    video[eye].tready = tokens_[eye] != 0 && !stalled;
+    video[eye].tready = tokens_[eye] != 0 && !stalled && !hold_;
   }
 }
 

@@ -72,6 +72,8 @@ class Display {
     for (bool& flag : restart_allowed_) flag = true;
   }
   void set_running(bool running) { running_ = running; }
+  // Hold tready low on both streams, keeping the frame in progress
+  void set_hold(bool hold) { hold_ = hold; }
   void reset_stream_state();
   void clear_history();
 
@@ -81,6 +83,7 @@ class Display {
   uint32_t line_cycle() const { return line_cycle_; }
   uint64_t frames_done(int eye) const { return frames_done_[eye]; }
   const Frame& last_frame(int eye) const { return last_frame_[eye]; }
+  const Frame& frame_in_progress(int eye) const { return current_[eye]; }
   const std::vector<Frame>& frames(int eye) const { return frames_[eye]; }
   void set_keep_frames(bool keep) { keep_frames_ = keep; }
   void set_start_line(uint32_t line) { line_ = line; }
@@ -96,6 +99,7 @@ class Display {
   PanelTiming timing_;
   std::mt19937_64 rng_;
   bool running_ = false;
+  bool hold_ = false;
   bool force_vsync_ = false;
   uint64_t cycle_ = 0;
   uint32_t line_ = 0;         // display line within the frame

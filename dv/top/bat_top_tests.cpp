@@ -1561,6 +1561,141 @@ void test_early_vsync_pending(Bench& bench, Scenario sc) {
   expect_irq(bench, BAT_IRQ_TIMING_ERROR, "TIMING_ERROR");
 }
 
+// ===========================================================================
+// Last line of a band ignored
+// ===========================================================================
+// Both streams stop taking beats from cycle 10 of active line 21 of frame 0
+// until 100 cycles after the pulse of line 23. Line 22 pends behind line 21,
+// and the start of line 23, the last line of band 5, is ignored for sending
+// (section 8.6), so frame 0 carries 63 lines and band 5's buffer is freed
+// only at the next frame start.
+void test_ignored_last_line(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.frames = 2;
+  start(bench, sc);
+  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  const uint32_t held_line = 21;
+  const uint32_t ignored_line = held_line + 2;
+  const uint32_t line_beats = timing.active_width / BAT_PIX_PER_CLK;
+  auto pulse = [&](uint32_t active_line) {
+    return bench.first_vsync_cycle() +
+           uint64_t(timing.first_active_line + active_line) * timing.line_cycles;
+  };
+  auto run_to = [&](uint64_t cycle) {
+    while (bench.cycle() < cycle) {
+      bench.service_poses();
+      bench.step();
+    }
+  };
+  auto in_line = [&](int eye) { return bench.display().beats(eye) % line_beats != 0; };
+
+  // Three pulses inside line 21
+  run_to(pulse(held_line) + 10);
+  bench.display().set_hold(true);
+  run_to(pulse(ignored_line) + 100);
+  bench.check(in_line(0) && in_line(1), "line 21 was not being sent at the pulse of line 23");
+  std::printf("ignored last line: beats %llu and %llu of line 21 taken at the pulse of line 23\n",
+              (unsigned long long)(bench.display().beats(0) % line_beats),
+              (unsigned long long)(bench.display().beats(1) % line_beats));
+  bench.display().set_hold(false);
+  bench.display().expect_restart();
+
+  // Frame 0 as received, taken at the next vsync
+  run_to(bench.first_vsync_cycle() + bench.frame_cycles() + 1);
+  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
+                         bench.display().frame_in_progress(1)};
+  uint32_t cut_underflows[NUM_EYES], cut_abandoned[NUM_EYES];
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    cut_underflows[eye] =
+        bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET));
+    cut_abandoned[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET));
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), timing.active_height - 1,
+               "eye " + std::to_string(eye) + " LINES_SENT of frame 0");
+  }
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 2, "TIMING_ERRORS after frame 0");
+
+  // Frame 1 whole
+  bool stopped = false;
+  while (bench.display().frames(0).size() < 1 || bench.display().frames(1).size() < 1) {
+    bench.service_poses();
+    if (!stopped && bench.display().vsync_count() >= sc.frames) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  while (bench.display().vsync_count() < sc.frames + 1) bench.step();
+  bench.steps(64);
+
+  // Frame 0: line 23 missing, every line exact or black and counted
+  FrameResult model = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const EyeResult& want = model.eye[eye];
+    bench.check(cut[eye].lines_received == want.height - 1,
+                "eye " + std::to_string(eye) + " frame 0 carried " +
+                    std::to_string(cut[eye].lines_received) + " lines, expected " +
+                    std::to_string(want.height - 1));
+    uint32_t black = 0, wrong = 0;
+    std::string black_lines;
+    for (uint32_t y = 0; y + 1 < want.height; ++y) {
+      uint32_t line = y < ignored_line ? y : y + 1;
+      bool exact = true, dark = true, model_dark = true;
+      for (uint32_t x = 0; x < want.width; ++x) {
+        exact = exact && cut[eye].at(x, y) == want.at(x, line);
+        dark = dark && cut[eye].at(x, y) == 0;
+        model_dark = model_dark && want.at(x, line) == 0;
+      }
+      if (dark && !model_dark) {
+        ++black;
+        black_lines += " " + std::to_string(line);
+      } else if (!exact) {
+        ++wrong;
+        if (wrong <= 8) std::printf("eye %d line %u of frame 0 is wrong\n", eye, line);
+      }
+    }
+    std::printf("ignored last line eye %d frame 0: %u black lines, %u wrong, UNDERFLOW_LINES %u, "
+                "ABANDONED_BANDS %u\n",
+                eye, black, wrong, cut_underflows[eye], cut_abandoned[eye]);
+    if (black != 0) std::printf("  black lines:%s\n", black_lines.c_str());
+    bench.check(wrong == 0, "eye " + std::to_string(eye) + ": " + std::to_string(wrong) +
+                                " lines of frame 0 neither exact nor black");
+    bench.check(cut_underflows[eye] == black,
+                "eye " + std::to_string(eye) + " UNDERFLOW_LINES of frame 0 is " +
+                    std::to_string(cut_underflows[eye]) + ", " + std::to_string(black) +
+                    " black lines seen");
+  }
+
+  // Frame 1 bit-exact with no further underflow
+  FrameResult next = bench.model_frame(1);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const Frame& seen = bench.display().frames(eye).at(0);
+    uint32_t mismatches = 0;
+    for (uint32_t y = 0; y < next.eye[eye].height; ++y) {
+      for (uint32_t x = 0; x < next.eye[eye].width; ++x) {
+        mismatches += seen.at(x, y) != next.eye[eye].at(x, y);
+      }
+    }
+    bench.check(mismatches == 0, std::to_string(mismatches) + " pixel mismatches in frame 1 eye " +
+                                     std::to_string(eye));
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), cut_underflows[eye],
+               prefix + "UNDERFLOW_LINES after frame 1");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), cut_abandoned[eye],
+               prefix + "ABANDONED_BANDS after frame 1");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+               2 * timing.active_height - 1, prefix + "LINES_SENT");
+  }
+  bench.check_protocol();
+
+  // Two errors, for the pending start and the ignored one
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 2, "TIMING_ERRORS");
+  expect_reg(bench, BAT_FRAME_RESTARTS_OFFSET, 0, "FRAME_RESTARTS");
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect_irq(bench, BAT_IRQ_TIMING_ERROR, "TIMING_ERROR");
+}
+
 }  // namespace
 
 // ===========================================================================
@@ -1635,6 +1770,8 @@ int main(int argc, char** argv) {
     test_abandon(bench, sc, band);
   } else if (test == "early_vsync_pending") {
     test_early_vsync_pending(bench, sc);
+  } else if (test == "ignored_last_line") {
+    test_ignored_last_line(bench, sc);
   } else {
     bench.fail("unknown test " + test);
   }
