@@ -183,6 +183,19 @@ unless stated.
        line 29, and the vsync), FRAME_RESTARTS 1, LATCHES 29 with the 5 of
        frame 1 that fell before the vsync, STALE_LATCHES 0, no underflow,
        TIMING_ERROR set
+   * - top_ignored_last_line
+     - 30
+     - As top_first_proof over 2 frames. Both streams stop taking beats from
+       cycle 10 of active line 21 of frame 0 until 100 cycles after the pulse
+       of line 23, so line 22 pends and the start of line 23, the last line
+       of band 5, is ignored (section 8.6). Band 5's buffer is then held
+       until the next frame start
+     - Frame 0 carries 63 lines and LINES_SENT is 63 per eye. Each received
+       line, counted past the missing line 23, is exact or black, and the
+       black lines equal UNDERFLOW_LINES. The specification does not fix
+       how many lines of frame 0 go black. Frame 1 is bit-exact, and
+       UNDERFLOW_LINES and ABANDONED_BANDS do not change over it.
+       TIMING_ERRORS 2, LATCHES 16, STALE_LATCHES 0, TIMING_ERROR set
    * - top_format_srgb, top_format_10a2, top_format_16f
      - 6, 7, 8
      - As top_first_proof in RGBA8 sRGB, RGB10A2 and RGBA16F
@@ -276,6 +289,12 @@ listed below.
    * - top_p4_early_vsync_pending
      - 28
      - As top_early_vsync_pending, with 32 beats a line
+   * - top_p4_ignored_last_line
+     - 30
+     - As top_ignored_last_line. With three buffers, two remain for the
+       bands after band 5, yet frame 0 may still send black lines, because
+       section 8.5 does not say whether a band may take a freed buffer out
+       of turn
    * - top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - 13, 16
      - The early vsync in the blanking of frame 1 of the runs of the same
@@ -361,7 +380,10 @@ buffer is 0.061, 0.053 and 0.063 texel.
 The table below gives the outcome of ``make test`` on the top-level runs,
 with every checker of ``dv/checkers/`` bound. Run times are wall-clock on a
 shared, loaded machine. The rows of the runs of section 2.1 were measured by
-``make test TESTS="<runs>"`` with the runs named in the row.
+``make test TESTS="<runs>"`` with the runs named in the row. The abandonment,
+pending line start and ignored last line runs, ``top_p4_first_proof``,
+``top_p4_reset`` and the early vsync runs of ``top_p4`` were measured on the
+design with three band buffers at PIX_PER_CLK 4.
 
 .. list-table::
    :header-rows: 1
@@ -408,10 +430,14 @@ shared, loaded machine. The rows of the runs of section 2.1 were measured by
      - 325 s, 288 s, 322 s
    * - top_abandon
      - pass (37 tiles of band 5 held, lines 20 to 27 black on eye 0)
-     - 47 s
+     - 37 s
    * - top_early_vsync_pending
      - pass
-     - 68 s
+     - 59 s
+   * - top_ignored_last_line
+     - pass (frame 0 sends lines 28 to 35 black on both eyes and abandons
+       bands 7 and 8, frame 1 exact)
+     - 36 s
    * - top_model_check
      - pass
      - 0.3 s
@@ -423,19 +449,29 @@ shared, loaded machine. The rows of the runs of section 2.1 were measured by
        top_p1_early_vsync, top_p1_reset
      - pass (STEP_STALLS 0 where the rule splits up to 4,096 pairs per eye)
      - 18 s, 51 s, 15 s, 36 s, 19 s, 19 s, 74 s, 66 s
-   * - top_p4_smoke, top_p4_edges, top_p4_early_vsync
+   * - top_p4_smoke, top_p4_edges
      - pass
-     - 24 s, 21 s, 108 s
-   * - top_p4_first_proof, top_p4_mem_random, top_p4_step_split,
-       top_p4_step_split_roll, top_p4_reset
-     - fail, known issue. Every pixel is exact, and STEP_STALLS counts every
-       split pair (for example 1,664 and 4,096 in top_p4_step_split where
-       the rule gives 1,216 and 2,048)
+     - 24 s, 21 s
+   * - top_p4_early_vsync
+     - pass
+     - 180 s
+   * - top_p4_first_proof, top_p4_reset
+     - pass
+     - 154 s, 159 s
+   * - top_p4_mem_random, top_p4_step_split, top_p4_step_split_roll
+     - not run again for this table. An earlier run failed with every pixel
+       exact, because STEP_STALLS counted every split pair (for example
+       1,664 and 4,096 in top_p4_step_split where the rule then gave 1,216
+       and 2,048)
      - not recorded
    * - top_p4_abandon, top_p4_abandon_b10, top_p4_early_vsync_pending,
        top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - pass
-     - 48 s, 79 s, 79 s, 93 s, 104 s
+     - 107 s, 120 s, 200 s, 180 s, 170 s
+   * - top_p4_ignored_last_line
+     - pass (frame 0 sends lines 32 to 39 black on both eyes and abandons
+       bands 8 and 9, frame 1 exact)
+     - 41 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
