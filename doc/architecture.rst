@@ -365,6 +365,10 @@ b + 2, which keeps its rendering. Besides the buffers of the two abandoned
 bands this frees a buffer whose band never had its last line sent because
 that line start was dropped (Belfort-ATW Interface Specification, section
 8.6). Such a buffer would otherwise block the claims until the end of the
+frame. A frame start frees every buffer except one that a waiting line start
+of the old frame still needs. Each buffer also records the frame epoch of its
+claim, and a line finds only a buffer of its own frame's epoch, so a band left
+complete by a dropped line start is never sent as the same band of the next
 frame.
 
 The filter writes one group per clock, a ``bat_rob_write_t`` per pair lane
