@@ -229,7 +229,8 @@ Each run renders one frame from a cleared cache. Its 64 bands hold three that
 are claimed before the first line and 61 that are rendered while lines are
 sent, so one frame measures the steady rate, and a second frame would only
 add a warm cache. A run simulates 317,082 cycles, which took 296 and 294
-seconds on the loaded machine. The results per eye are listed below.
+seconds on the loaded machine, and 532 and 171 seconds in a second
+measurement. The results per eye are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -277,6 +278,8 @@ seconds on the loaded machine. The results per eye are listed below.
 
 The scale 1.0 columns were measured by ``make test TESTS=perf_p4_throughput``
 and the scale 1.2 columns by ``make test TESTS=perf_p4_throughput_s12``. The
+second measurement ran on the RTL of commit 68cb224 and gave every figure of
+the table. The RTL after that commit differs only by a blank line. The
 target is met, and every line of both eyes is exact at both scales. With
 three band buffers a band's buffer is freed when the last line of the band
 three before it has been sent (Interface Specification, section 8.5), which
