@@ -514,7 +514,8 @@ and a three-frame run of 1,374,042 cycles about 430 seconds, against the
 900-second limit of a single run. The runs of sections 2.1 and 4.1 simulated
 1,427 to 6,637 cycles per second and took 114 to 617 seconds each, the
 two-frame ``perf_throughput_s8`` being the longest. The runs of section 2.2
-simulated 490 and 519 cycles per second. The same runs simulate
+simulated 490 and 519 cycles per second with two band buffers, and 613 and
+1,926 in the second measurement with three. The same runs simulate
 faster on an idle machine, but no rate on an idle machine was measured with
 every checker bound.
 
