@@ -914,7 +914,8 @@ ignored for sending.
 ---------------
 
 A vsync that arrives before the last active line of the current frame has
-started is an early vsync. The line being sent is finished, the rendering of
+started is an early vsync. The line being sent is finished, a pending line
+start (section 8.6) is dropped without sending, the rendering of
 the old frame stops and its queued work drains without output, every band
 buffer is freed, band numbering restarts at 0, FRAME_RESTARTS and a timing
 error are counted, and the new frame starts as in section 8.2. A vsync that
