@@ -112,6 +112,7 @@ module bat_eye
   logic rob_walk_buf_free;
   logic rob_walk_abandon;
   logic [BAND_W-1:0] rob_walk_abandon_band;
+  logic rob_walk_abandon_keep;
 
   logic walk_regs_idle;
   logic tag_regs_step_stall;
@@ -176,6 +177,7 @@ module bat_eye
       .rob_walk_buf_free           (rob_walk_buf_free),
       .rob_walk_abandon            (rob_walk_abandon),
       .rob_walk_abandon_band       (rob_walk_abandon_band),
+      .rob_walk_abandon_keep       (rob_walk_abandon_keep),
       .homography_walk_hbuf        (homography_walk_hbuf),
       .walk_homography_slice       (walk_homography_slice),
       .walk_homography_slice_valid (walk_homography_slice_valid),
@@ -292,6 +294,7 @@ module bat_eye
       .rob_walk_buf_free      (rob_walk_buf_free),
       .rob_walk_abandon       (rob_walk_abandon),
       .rob_walk_abandon_band  (rob_walk_abandon_band),
+      .rob_walk_abandon_keep  (rob_walk_abandon_keep),
       .vid_tdata              (vid_tdata),
       .vid_tvalid             (vid_tvalid),
       .vid_tready             (vid_tready),

@@ -35,6 +35,7 @@ module bat_rob
     output logic              rob_walk_buf_free,
     output logic              rob_walk_abandon,
     output logic [BAND_W-1:0] rob_walk_abandon_band,
+    output logic              rob_walk_abandon_keep,
 
     // Video stream
     output logic [PIXEL_W*PIX_PER_CLK-1:0] vid_tdata,
@@ -288,6 +289,26 @@ module bat_rob
   assign abandoned_band = abandon_valid_q && (start_band <= abandon_through_q);
   assign start_abandon = pending_take && start_underflow && start_last_line && !abandoned_band;
 
+  // Band b+2 keeps its buffer
+  // The walker runs on exactly when band b+2 holds a buffer or claims one in
+  // the decision cycle, so the flag goes with the abandon pulse and the
+  // walker needs no band compare of its own on that path.
+  logic start_keep;
+
+  if (BAND_BUFFERS > 2) begin : g_start_keep
+    logic [      BAND_W-1:0] keep_band;
+    logic [BAND_BUFFERS-1:0] keep_match;
+
+    assign keep_band = start_band + BAND_W'(2);
+    for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_keep_match
+      assign keep_match[index] = (buf_state_q[index] != BUF_FREE)
+          && (buf_band_q[index] == keep_band);
+    end
+    assign start_keep = (keep_match != '0) || (claim_accept && (walk_rob_band == keep_band));
+  end else begin : g_no_start_keep
+    assign start_keep = 1'b0;
+  end
+
   // Bands b and b+1 stay abandoned until the next frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,7 +409,8 @@ module bat_rob
 
     // Only a third buffer lets band b+2 hold one at an abandonment
     if (BAND_BUFFERS > 2) begin : g_keep
-      assign keep = (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
+      assign keep = rob_walk_abandon_keep
+          && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
     end else begin : g_no_keep
       assign keep = 1'b0;
     end
@@ -584,6 +606,7 @@ module bat_rob
       rob_regs_line_sent      <= 1'b0;
       rob_walk_abandon        <= 1'b0;
       rob_walk_abandon_band   <= '0;
+      rob_walk_abandon_keep   <= 1'b0;
       abandon_second_q        <= 1'b0;
     end else begin
       rob_seq_first_beat      <= out_take && out_beat.first;
@@ -593,6 +616,7 @@ module bat_rob
       rob_regs_band_abandoned <= start_abandon || abandon_second_q;
       rob_regs_line_sent      <= out_take && out_beat.tlast;
       rob_walk_abandon        <= start_abandon;
+      rob_walk_abandon_keep   <= start_abandon && start_keep;
       abandon_second_q        <= start_abandon;
       if (start_abandon) begin
         rob_walk_abandon_band <= start_band;

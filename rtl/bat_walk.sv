@@ -32,6 +32,9 @@ module bat_walk
     input  logic              rob_walk_buf_free,
     input  logic              rob_walk_abandon,
     input  logic [BAND_W-1:0] rob_walk_abandon_band,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              rob_walk_abandon_keep,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Homography buffers
     input  bat_hbuf_t [        1:0] homography_walk_hbuf,
@@ -120,16 +123,12 @@ module bat_walk
   assign front_band_low  = (front_band_q < BAND_CNT_W'(2));
   assign front_band_back = front_band_q - BAND_CNT_W'(2);
 
-  // With a third buffer band b + 2 may already be claimed and running, and
-  // it then carries on while the groups of b + 1 still queued are dropped
-  // by the reorder buffer.
+  // With a third buffer band b + 2 may already be claimed and running. The
+  // reorder buffer then flags the pulse, and the walker carries on while the
+  // groups of b + 1 still queued are dropped there by band number.
   if (BAND_BUFFERS > 2) begin : g_keep_third
-    logic front_band_claimed;
-
-    assign front_band_claimed = (state_q == WALK_RUN) && !front_band_low
-        && (front_band_back == BAND_CNT_W'(rob_walk_abandon_band));
     assign front_band_behind = (front_band_low
-        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band))) && !front_band_claimed;
+        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band))) && !rob_walk_abandon_keep;
   end else begin : g_two_buffers
     assign front_band_behind = front_band_low
         || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band));

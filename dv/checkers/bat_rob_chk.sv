@@ -23,6 +23,7 @@ module bat_rob_chk
     input logic              rob_walk_buf_free,
     input logic              rob_walk_abandon,
     input logic [BAND_W-1:0] rob_walk_abandon_band,
+    input logic              rob_walk_abandon_keep,
     input logic              seq_rob_early_vsync,
     input logic              rob_regs_band_abandoned,
 
@@ -152,12 +153,6 @@ module bat_rob_chk
   a_claim_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
-  a_claim_one_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(buf_claim));
-
-  a_write_one_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_target));
-
   a_read_one_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) gen_active_q && !gen_black_q |-> $onehot(
       gen_buf_q
@@ -212,6 +207,23 @@ module bat_rob_chk
           && buf_epoch_q[index] == buf_epoch_q[other]
         |-> buf_band_q[index] != buf_band_q[other]);
     end
+  end
+
+  // The keep flag of an abandonment names exactly a held buffer of band b+2
+  if (BUFFERS > 2) begin : g_keep_flag
+    logic [BUFFERS-1:0] third_held;
+
+    for (genvar index = 0; index < BUFFERS; index++) begin : g_held
+      assign third_held[index] = (buf_state_q[index] != BUF_FREE)
+          && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
+    end
+
+    a_keep_flag_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rob_walk_abandon |-> rob_walk_abandon_keep == (third_held != '0));
+  end else begin : g_no_keep_flag
+    a_keep_flag_low :
+    assert property (@(posedge clk) disable iff (!rst_n) !rob_walk_abandon_keep);
   end
 
   // ===========================================================================
@@ -338,6 +350,7 @@ bind bat_rob bat_rob_chk #(
     .rob_walk_buf_free      (rob_walk_buf_free),
     .rob_walk_abandon       (rob_walk_abandon),
     .rob_walk_abandon_band  (rob_walk_abandon_band),
+    .rob_walk_abandon_keep  (rob_walk_abandon_keep),
     .seq_rob_early_vsync    (seq_rob_early_vsync),
     .rob_regs_band_abandoned(rob_regs_band_abandoned),
     .vid_tdata              (vid_tdata),

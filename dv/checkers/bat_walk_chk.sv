@@ -28,6 +28,7 @@ module bat_walk_chk
     input logic                             rob_walk_buf_free,
     input logic                             rob_walk_abandon,
     input logic            [    BAND_W-1:0] rob_walk_abandon_band,
+    input logic                             rob_walk_abandon_keep,
     input bat_hbuf_t       [           1:0] homography_walk_hbuf,
     input logic            [   SLICE_W-1:0] walk_homography_slice,
     input logic                             walk_homography_slice_valid,
@@ -46,6 +47,7 @@ module bat_walk_chk
     input logic                  tag_fifo_ready,
     input logic                  abandon_hit,
     input logic                  running,
+    input logic                  walking,
     input logic [    BAND_W+1:0] front_band_q
 );
 
@@ -107,19 +109,26 @@ module bat_walk_chk
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
-  // With three buffers a claimed band b+2 keeps running through the
-  // abandonment of b and b+1
+  // The reorder buffer keeps band b+2 exactly when the walker has claimed it,
+  // running at b+2 or already past it
   if (band_buffers(PIX_PER_CLK) > 2) begin : g_third
-    logic third_running;
+    logic [BAND_W+1:0] third_band;
+    logic              third_claimed;
 
-    assign third_running = rob_walk_abandon && running
-        && (front_band_q == (BAND_W + 2)'(rob_walk_abandon_band) + (BAND_W + 2)'(2));
+    assign third_band = (BAND_W + 2)'(rob_walk_abandon_band) + (BAND_W + 2)'(2);
+    assign third_claimed = (running && (front_band_q == third_band)) || (front_band_q > third_band);
 
-    a_abandon_third_runs :
-    assert property (@(posedge clk) disable iff (!rst_n) third_running |-> !abandon_hit);
+    a_keep_matches_walker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rob_walk_abandon && walking |-> rob_walk_abandon_keep == third_claimed);
+
+    a_keep_runs_on :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rob_walk_abandon && rob_walk_abandon_keep |-> !abandon_hit);
 
     c_abandon_third_running :
-    cover property (@(posedge clk) disable iff (!rst_n) third_running);
+    cover property (@(posedge clk) disable iff (!rst_n)
+      rob_walk_abandon && rob_walk_abandon_keep && running);
   end
 
   a_claim_slice :
@@ -259,8 +268,10 @@ bind bat_walk bat_walk_chk #(
     .tag_fifo_push               (item_issue && column_begin),
     .rob_walk_abandon            (rob_walk_abandon),
     .rob_walk_abandon_band       (rob_walk_abandon_band),
+    .rob_walk_abandon_keep       (rob_walk_abandon_keep),
     .abandon_hit                 (abandon_hit),
     .running                     (state_q == WALK_RUN),
+    .walking                     (band_active || (state_q == WALK_DONE)),
     .front_band_q                (front_band_q),
     .tag_fifo_ready              (tag_fifo_ready)
 );

@@ -19,6 +19,7 @@ module bat_rob_reset_tb;
   logic                                     rob_walk_buf_free;
   logic                                     rob_walk_abandon;
   logic           [             BAND_W-1:0] rob_walk_abandon_band;
+  logic                                     rob_walk_abandon_keep;
   logic           [PIXEL_W*PIX_PER_CLK-1:0] vid_tdata;
   logic                                     vid_tvalid;
   logic                                     vid_tuser;
@@ -29,7 +30,7 @@ module bat_rob_reset_tb;
   logic                                     rob_regs_underflow_line;
   logic                                     rob_regs_band_abandoned;
   logic                                     rob_regs_line_sent;
-  logic           [                    9:0] flags;
+  logic           [                   10:0] flags;
   int                                       errors = 0;
 
   always #1.111 clk = ~clk;
@@ -50,6 +51,7 @@ module bat_rob_reset_tb;
       .rob_walk_buf_free      (rob_walk_buf_free),
       .rob_walk_abandon       (rob_walk_abandon),
       .rob_walk_abandon_band  (rob_walk_abandon_band),
+      .rob_walk_abandon_keep  (rob_walk_abandon_keep),
       .vid_tdata              (vid_tdata),
       .vid_tvalid             (vid_tvalid),
       .vid_tready             (1'b1),
@@ -67,6 +69,7 @@ module bat_rob_reset_tb;
   assign flags = {
     rob_walk_buf_free,
     rob_walk_abandon,
+    rob_walk_abandon_keep,
     vid_tvalid,
     vid_tuser,
     vid_tlast,
@@ -85,7 +88,7 @@ module bat_rob_reset_tb;
       if ($isunknown(flags)) begin
         errors++;
         $display(
-            "FAIL %0t: unknown flag bits %b of {buf_free abandon tvalid tuser tlast first_beat timing_error underflow_line band_abandoned line_sent}",
+            "FAIL %0t: unknown flag bits %b of {buf_free abandon keep tvalid tuser tlast first_beat timing_error underflow_line band_abandoned line_sent}",
             $time, flags);
       end
     end

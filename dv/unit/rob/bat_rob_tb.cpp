@@ -493,6 +493,13 @@ void RobTest::sink_sample() {
       uint32_t band = top_->rob_walk_abandon_band;
       release_band(band);
       release_band(band + 1);
+      // Band b+2 claimed before the pulse cycle keeps its buffer
+      auto third = claimed_.find(band + 2);
+      bool model_keep = held_.count(band + 2) && third != claimed_.end() && third->second < cycle_;
+      if (bool(top_->rob_walk_abandon_keep) != model_keep) {
+        fail(model_keep ? "abandonment without the keep flag while band b+2 holds a buffer"
+                        : "keep flag set while band b+2 holds no buffer");
+      }
       if (held_.count(band + 2)) {
         ++kept_abandons_;
         kept_.insert(key(frame_, band + 2));

@@ -568,6 +568,7 @@ struct Bench {
     top->seq_frame_start = 0;
     top->seq_early_vsync = 0;
     top->rob_abandon = 0;
+    top->rob_abandon_keep = 0;
 
     // The homography unit drops the old frame's matrices one cycle after the
     // frame start, as a registered unit does
@@ -603,6 +604,7 @@ struct Bench {
       int band = pair_band;
       top->rob_abandon = 1;
       top->rob_abandon_band = uint32_t(band);
+      top->rob_abandon_keep = 1;
       ++stats.abandons;
       ++stats.kept_abandons;
       abandon_limit = band + 1;

@@ -40,6 +40,7 @@ module bat_walk_tb
     input  logic              rob_buf_free,
     input  logic              rob_abandon,
     input  logic [BAND_W-1:0] rob_abandon_band,
+    input  logic              rob_abandon_keep,
 
     // Homography buffers, entry (row, column) at bits 32 (3 row + column)
     input  logic [        1:0]               hbuf_valid,
@@ -224,6 +225,7 @@ module bat_walk_tb
       .rob_walk_buf_free           (rob_buf_free),
       .rob_walk_abandon            (rob_abandon),
       .rob_walk_abandon_band       (rob_abandon_band),
+      .rob_walk_abandon_keep       (rob_abandon_keep),
       .homography_walk_hbuf        (hbuf),
       .walk_homography_slice       (slice_used),
       .walk_homography_slice_valid (slice_used_valid),
