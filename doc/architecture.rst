@@ -150,7 +150,7 @@ table below lists the interfaces.
      - Push
    * - rob
      - walk
-     - band buffer free flag, abandon with band number
+     - band buffer free flag, abandon with band number and keep flag
      - Level and pulse
    * - walk
      - rob
@@ -236,8 +236,12 @@ With three band buffers the walker may already have claimed band b + 2 when
 bands b and b + 1 are abandoned. It then neither stops nor restarts. The
 groups of b and b + 1 still in the walker go out as usual and are dropped by
 the reorder buffer by their band number, and band b + 2 keeps its buffer. The
-walker tells the cases apart by its state. It has claimed band b + 2 exactly
-when it is running the band it stands at and that band is b + 2.
+reorder buffer sets a keep flag with the abandon pulse when band b + 2 holds a
+buffer or claims one in the cycle of the decision, and the walker runs on when
+the flag is set. The walker therefore needs no band compare of its own on the
+path from the abandon input to its outputs. ``bat_walk_chk`` asserts that the
+flag is set exactly when the walker has claimed band b + 2, which is when it
+is running band b + 2 or stands past it.
 
 A WALK_IDLE event is counted in every cycle in which the walker has a claimed
 band not yet fully sent, or waits for a band whose buffer is free, and offers
