@@ -30,8 +30,9 @@ Rows F1 to F7 come from a review of the pixel-rate change (two pair lanes
 with four pixels per clock, one pixel with one), made from the specification
 and the microarchitecture before its RTL was written.
 
-Rows B1 and B2 come from a review of the third band buffer at four pixels per
-clock, made from the specification before its RTL was written.
+Rows B1 to B5 come from a review of the third band buffer at four pixels per
+clock, made from the specification before its RTL was written, and rows B6
+to B9 from the same reviewer's reading of that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -452,3 +453,58 @@ clock, made from the specification before its RTL was written.
      - The walker runs on when it already runs b+2, and ``bat_rob_chk``
        asserts that no owned empty group arrives.
      - walk_p4_abandon, rob_p4_s4, top_p4_abandon
+   * - B3
+     - The shortfall of two band buffers comes from the line's blanking, not
+       from the pixel rate. A 1,024-pixel line at 88% of the beats with
+       PIX_PER_CLK 1 leaves a band the same 4,790 cycles as the failing
+       four-pixel window.
+     - major
+     - Interface section 8.8 states the blanking that the throughput target
+       needs with two buffers, and gives three buffers at PIX_PER_CLK 4.
+     - perf_p4_throughput (the four-pixel window, three buffers). No run at
+       PIX_PER_CLK 1 with short blanking, which is outside the target
+   * - B4
+     - The abandonment rule fires again at the last line of the already
+       abandoned band b+1 and frees the buffer that band b+2 keeps.
+     - minor
+     - Interface section 8.5 abandons only a band not already abandoned, as
+       the reorder buffer does.
+     - rob_s1, rob_p4_s4 (the bench fails on a second abandonment of one
+       band), top_p4_abandon (ABANDONED_BANDS of two)
+   * - B5
+     - WALK_IDLE is defined differently in the register table and in the
+       walker description.
+     - minor
+     - The register table states the walker's rule.
+     - Every walk run (the bench counts idle cycles on its own)
+   * - B6
+     - A frame start keeps the buffer of a waiting line start even when that
+       line is not its band's last, and the buffer stays held into the next
+       frame.
+     - minor
+     - Not fixed. Listed in the README's known issues.
+     - None (worked with a scratch bench)
+   * - B7
+     - An ignored last line start leaves its band's buffer held until the
+       next abandonment or frame start, and claims in turn then cost two
+       bands.
+     - minor
+     - Not fixed. Listed in the README's known issues.
+     - top_ignored_last_line, top_p4_ignored_last_line (8 black lines per
+       eye, accepted as the specified outcome)
+   * - B8
+     - The keep test of band b+2 lengthened the walker's path from the
+       abandon input to its outputs to -102.3 ps at PIX_PER_CLK 4.
+     - major
+     - The reorder buffer sends a keep flag with the abandon pulse, and the
+       walker takes that flag instead of testing band b+2 itself.
+     - ``make synth-unit UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 4"`` (50.1 ps)
+   * - B9
+     - Nothing checked that the walker runs on exactly when the reorder
+       buffer keeps band b+2, and two of the new assertions could not fail.
+     - minor
+     - ``bat_walk_chk`` asserts that the keep flag matches the walker's band
+       and covers a kept band while the walker runs. The two one-hot
+       assertions on the reorder buffer's buffer selects stay as
+       structural checks.
+     - walk_p4_abandon, top_p4_abandon, top_p4_abandon_b10

@@ -883,11 +883,13 @@ Each eye renders its frame in bands of four active lines, numbered from 0 at
 the top. Band buffers per eye hold rendered bands: two with PIX_PER_CLK 1 or
 2, and three with PIX_PER_CLK 4, where a band's four lines take nearly all of
 the four line periods of the band before it. Bands are rendered in order,
-after their frame start, and band b is rendered only when a band buffer has
-been freed for it. A buffer is freed when the last line of its band has been
-sent or when its band is abandoned, and a buffer still held at a frame start
-(a band whose last line was ignored under section 8.6) is freed then. The
-bands of a slice are rendered only after that slice's latch.
+after their frame start, and take the buffers in turn, starting from the
+first buffer at each frame start. Band b is rendered only once its buffer in
+turn has been freed. A buffer is freed when the last line of its band has
+been sent or when its band is abandoned. A buffer still held at a frame
+start (a band whose last line was ignored under section 8.6) is freed then,
+unless a waiting line start still reads it. The bands of a slice are
+rendered only after that slice's latch.
 
 When active line a starts and band a >> 2 is complete, the line is sent from
 the band buffer. When the band is not complete, the line is sent black, is
@@ -895,11 +897,12 @@ counted in UNDERFLOW_LINES and sets UNDERFLOW0 or UNDERFLOW1. A band that
 completes later serves its remaining lines normally.
 
 When the last line of band b starts and band b is still incomplete and not
-already abandoned, bands b and b+1 are abandoned: the remaining lines of both are sent black and counted
-as underflows, the buffers of both are freed at once, and ABANDONED_BANDS
-counts two. Rendering goes on at band b+2: a band b+2 that has already taken
-a buffer (possible only with three buffers) keeps it and its rendering, and
-otherwise the rendering restarts at band b+2.
+already abandoned, bands b and b+1 are abandoned: the remaining lines of
+both are sent black and counted as underflows, every band buffer except one
+that band b+2 holds is freed at once, and ABANDONED_BANDS counts two.
+Rendering goes on at band b+2. A band b+2 that has already taken a buffer
+(possible only with three buffers) keeps it and its rendering, and otherwise
+the rendering restarts at band b+2.
 
 8.6 Line Start During a Line
 ----------------------------
