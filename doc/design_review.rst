@@ -504,7 +504,6 @@ to B9 from the same reviewer's reading of that RTL.
        buffer keeps band b+2, and two of the new assertions could not fail.
      - minor
      - ``bat_walk_chk`` asserts that the keep flag matches the walker's band
-       and covers a kept band while the walker runs. The two one-hot
-       assertions on the reorder buffer's buffer selects stay as
-       structural checks.
+       and covers a kept band while the walker runs. The two assertions
+       that could not fail were removed.
      - walk_p4_abandon, top_p4_abandon, top_p4_abandon_b10
