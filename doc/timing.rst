@@ -202,8 +202,8 @@ keep flag that the reorder buffer sends with an abandonment, ``make
 synth-unit UNIT=bat_walk`` gave 68.9 ps with ``BAT_PARAMS="PIX_PER_CLK
 1"``, 170.6 ps at 2 and 50.1 ps with ``BAT_PARAMS="PIX_PER_CLK 4"``, each on
 the abandon path. The earlier run at one pixel per clock gave -4.2 ps on
-the same logic, so about 70 ps of these figures is run-to-run variation of
-synthesis. ``bat_rob`` with ``BAT_PARAMS="PIX_PER_CLK 4"`` and three band
+a path of the same logic. The difference comes from the rest of the netlist
+and its mapping, which were not analysed. ``bat_rob`` with ``BAT_PARAMS="PIX_PER_CLK 4"`` and three band
 buffers gave -379.1 ps, from ``filter_rob_write`` to the address pins of the
 band-store macros (README known issues).
 
