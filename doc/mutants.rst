@@ -187,9 +187,9 @@ anchoring.
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
    "M015","bat_filter","rtl/bat_filter.sv:202","control","&& (bank_s0[lane][pix][chan][texel] == BANK_W'(bank))) begin","&& (bank_s0[lane][pix][chan][texel] != BANK_W'(bank))) begin","filter_s1",""
    "M017","bat_filter","rtl/bat_filter.sv:185","data","&& !samp.outside[texel];","&& samp.outside[texel];","filter_s1",""
-   "M018","bat_rob","rtl/bat_rob.sv:241","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
-   "M019","bat_rob","rtl/bat_rob.sv:237","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
-   "M020","bat_rob","rtl/bat_rob.sv:145","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
+   "M018","bat_rob","rtl/bat_rob.sv:255","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
+   "M019","bat_rob","rtl/bat_rob.sv:251","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
+   "M020","bat_rob","rtl/bat_rob.sv:146","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
    "M021","bat_regs","rtl/bat_regs.sv:485","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:83","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
    "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"

@@ -109,6 +109,7 @@ module bat_rob
   logic           [BAND_BUFFERS-1:0]             buf_free_now;
   logic           [BAND_BUFFERS-1:0]             buf_claim;
   logic           [BAND_BUFFERS-1:0]             buf_complete;
+  logic           [BAND_BUFFERS-1:0]             buf_complete_q;
   logic           [   BUF_IDX_W-1:0]             claim_ptr_q;
   logic                                          claim_accept;
   logic                                          abandon_valid_q;
@@ -150,7 +151,7 @@ module bat_rob
 
   // Owner of the write's band
   for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_write_match
-    assign write_match[index] = (buf_state_q[index] == BUF_CLAIMED)
+    assign write_match[index] = (buf_state_q[index] == BUF_CLAIMED) && !buf_complete_q[index]
         && (buf_band_q[index] == write_head.band) && (buf_epoch_q[index] == write_head.epoch);
   end
 
@@ -212,6 +213,19 @@ module bat_rob
     assign buf_complete[index] = filter_rob_write_valid && write_owned && write_target[index]
         && write_head.last_of_band;
     assign buf_claim[index] = claim_accept && (claim_ptr_q == BUF_IDX_W'(index));
+  end
+
+  // Completion one cycle late
+  // The last write of a band reaches its RAM one cycle after the filter
+  // sends it, so the buffer turns complete with that write and the generator
+  // cannot read a word still in the write register. A buffer freed or claimed
+  // again in the meantime is not completed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_complete_q <= '0;
+    end else begin
+      buf_complete_q <= buf_complete & ~buf_free_now & ~buf_claim;
+    end
   end
 
   // ===========================================================================
@@ -442,7 +456,7 @@ module bat_rob
         buf_state_q[index] <= BUF_FREE;
       end else if (buf_claim[index]) begin
         buf_state_q[index] <= BUF_CLAIMED;
-      end else if (buf_complete[index]) begin
+      end else if (buf_complete_q[index]) begin
         buf_state_q[index] <= BUF_COMPLETE;
       end
     end
@@ -467,9 +481,21 @@ module bat_rob
   // claimed buffer and the formatter reads only a complete one, so they never
   // meet on one buffer. Should a claim of a busy buffer make them meet, the
   // read keeps the port and the write is dropped.
-  logic [BAND_BUFFERS-1:0][WORD_W-1:0] buf_rd_data;
-  logic [BAND_BUFFERS-1:0] read_buf_q;
-  logic [WORD_W-1:0] ram_rd_data;
+  //
+  // Each buffer registers its own write in front of its RAMs. The band match
+  // and the address sum then end at a register instead of fanning out to the
+  // address pins of every column RAM of every buffer.
+  typedef struct packed {
+    logic [ADDR_W-1:0]   addr;
+    logic [WORD_PIX-1:0] mask;
+    logic [WORD_W-1:0]   data;
+  } store_write_t;
+
+  logic         [BAND_BUFFERS-1:0][WORD_W-1:0] buf_rd_data;
+  logic         [BAND_BUFFERS-1:0]             read_buf_q;
+  logic         [      WORD_W-1:0]             ram_rd_data;
+  logic         [BAND_BUFFERS-1:0]             store_wr_valid_q;
+  store_write_t [BAND_BUFFERS-1:0]             store_wr_q;
 
   for (genvar buffer = 0; buffer < BAND_BUFFERS; buffer++) begin : g_buffer
     logic buffer_read;
@@ -478,11 +504,31 @@ module bat_rob
     assign buffer_read  = gen_read && gen_buf_q[buffer];
     assign buffer_write = ram_wr_en && write_target[buffer];
 
+    // Write register
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        store_wr_valid_q[buffer] <= 1'b0;
+      end else begin
+        store_wr_valid_q[buffer] <= buffer_write;
+      end
+    end
+
+    // The payload loads with every filter write so its enable is free of
+    // the band match
+    always_ff @(posedge clk) begin
+      if (filter_rob_write_valid) begin
+        store_wr_q[buffer].addr <= ram_wr_addr;
+        store_wr_q[buffer].mask <= ram_wr_mask;
+        store_wr_q[buffer].data <= ram_wr_data;
+      end
+    end
+
     // One RAM per pixel column, so a single-pixel write needs no write mask
     for (genvar column = 0; column < WORD_PIX; column++) begin : g_column
       logic column_write;
 
-      assign column_write = buffer_write && ram_wr_mask[column] && !buffer_read;
+      assign column_write = store_wr_valid_q[buffer] && store_wr_q[buffer].mask[column]
+          && !buffer_read;
 
       bat_ram_1rw #(
           .DEPTH    (BUFFER_DEPTH),
@@ -492,8 +538,8 @@ module bat_rob
           .clk    (clk),
           .en     (buffer_read || column_write),
           .wr_en  (column_write),
-          .addr   (buffer_read ? gen_addr_q : ram_wr_addr),
-          .wr_data(ram_wr_data[column*PIXEL_W+:PIXEL_W]),
+          .addr   (buffer_read ? gen_addr_q : store_wr_q[buffer].addr),
+          .wr_data(store_wr_q[buffer].data[column*PIXEL_W+:PIXEL_W]),
           .rd_data(buf_rd_data[buffer][column*PIXEL_W+:PIXEL_W])
       );
     end

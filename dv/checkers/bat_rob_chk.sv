@@ -51,7 +51,9 @@ module bat_rob_chk
     input logic [     XPOS_W-1:0]             write_word,
     input logic [PIX_PER_CLK-1:0]             ram_wr_mask,
     input logic [    BUFFERS-1:0]             buf_claim,
-    input logic [    BUFFERS-1:0]             buf_complete
+    input logic [    BUFFERS-1:0]             buf_complete,
+    input logic [    BUFFERS-1:0]             buf_complete_q,
+    input logic [    BUFFERS-1:0]             store_wr_valid_q
 );
 
   localparam logic [1:0] BUF_FREE = 2'd0;
@@ -234,6 +236,23 @@ module bat_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     gen_read && ram_wr_en |-> (write_target & gen_buf_q) == '0);
 
+  // The registered write of a buffer never meets its read, and a complete
+  // buffer has no write left in its register
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_store_write
+    a_store_write_no_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_wr_valid_q[index] |-> !(gen_read && gen_buf_q[index]));
+
+    a_complete_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      buf_state_q[index] == BUF_COMPLETE |-> !store_wr_valid_q[index]);
+
+    a_complete_follows_last_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      buf_complete[index] && !buf_claim[index] |=> buf_complete_q[index]
+        || buf_state_q[index] == BUF_FREE);
+  end
+
   // Cycles with a write and a read on the two buffers, counted for the test
   longint unsigned overlap_count = 0;
 
@@ -375,5 +394,7 @@ bind bat_rob bat_rob_chk #(
     .write_word             (write_word),
     .ram_wr_mask            (ram_wr_mask),
     .buf_claim              (buf_claim),
-    .buf_complete           (buf_complete)
+    .buf_complete           (buf_complete),
+    .buf_complete_q         (buf_complete_q),
+    .store_wr_valid_q       (store_wr_valid_q)
 );
