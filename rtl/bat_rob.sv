@@ -513,10 +513,10 @@ module bat_rob
       end
     end
 
-    // The payload loads with every filter write so its enable is free of
-    // the band match
+    // Loaded only by this buffer's writes. A shared enable lets synthesis
+    // merge the copies into one register that drives every buffer.
     always_ff @(posedge clk) begin
-      if (filter_rob_write_valid) begin
+      if (buffer_write) begin
         store_wr_q[buffer].addr <= ram_wr_addr;
         store_wr_q[buffer].mask <= ram_wr_mask;
         store_wr_q[buffer].data <= ram_wr_data;
