@@ -364,6 +364,15 @@ ago. A write goes to the claimed buffer whose band matches its own, found by
 comparing every entry, and the formatter finds the complete buffer of its
 line's band the same way.
 
+Each buffer registers its own write (enable, address, pixel mask and data)
+in front of its RAMs, so the band match and the address sum end at a
+register instead of driving the address pins of every RAM of every buffer.
+A write reaches its RAM one clock after the filter sends it. The last write
+of a band therefore completes the buffer one clock later as well, on the
+edge that writes that word, so the formatter never reads a word still held
+in the register. A completion is dropped when the buffer is freed or claimed
+in that clock, and a buffer about to complete accepts no further write.
+
 An abandonment of bands b and b + 1 frees every buffer except one held by band
 b + 2, which keeps its rendering. Besides the buffers of the two abandoned
 bands this frees a buffer whose band never had its last line sent because

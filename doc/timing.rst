@@ -131,13 +131,21 @@ no other setting, unless noted below the table.
      - ``g_ring[1].u_bank_even.g_macros.g_row[0].g_column[0].u_tile.g_64x28.u_macro``
      - 5
    * - ``bat_rob``
-     - 3,253
-     - 40,672
+     - 3,830
+     - 40,771
      - 12 fakeram7_2048x39
-     - 976.1
-     - Input ``filter_rob_write[66]``
-     - ``g_buffer[1].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_2048x39.u_macro``
-     - 7
+     - 1,110.2
+     - Input ``filter_rob_write[77]``
+     - ``store_wr_q[100]``
+     - 8
+   * - ``bat_rob``, PIX_PER_CLK 4
+     - 15,353
+     - 51,203
+     - 144 fakeram7_256x32
+     - 113.2
+     - ``u_out_fifo.count[1]``
+     - ``g_buffer[1].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_256x32.u_macro``
+     - 10
    * - ``bat_filter``
      - 65,237
      - 7,732
@@ -203,9 +211,16 @@ synth-unit UNIT=bat_walk`` gave 68.9 ps with ``BAT_PARAMS="PIX_PER_CLK
 1"``, 170.6 ps at 2 and 50.1 ps with ``BAT_PARAMS="PIX_PER_CLK 4"``, each on
 the abandon path. The earlier run at one pixel per clock gave -4.2 ps on
 a path of the same logic. The difference comes from the rest of the netlist
-and its mapping, which were not analysed. ``bat_rob`` with ``BAT_PARAMS="PIX_PER_CLK 4"`` and three band
-buffers gave -379.1 ps, from ``filter_rob_write`` to the address pins of the
-band-store macros (README known issues).
+and its mapping, which were not analysed.
+
+The ``bat_rob`` row at four pixels per clock was run with
+``BAT_PARAMS="PIX_PER_CLK 4"`` on the unit with three band buffers and a
+write register in front of each buffer's RAMs. Before that register the run
+gave -379.1 ps, from the input ``filter_rob_write`` through the band match to
+the address pins of every band-store macro. Its worst path now starts at the
+output queue count and ends at the same pins through the read select of the
+address multiplexer, and 1,554.5 ps of it still sit in the last gate, which
+synthesis leaves unbuffered in front of the macro pins.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -263,9 +278,14 @@ budgets leave 839 ps for a path from an input to an output.
      - 1,023.6
      - No path
    * - ``bat_rob``
-     - 1,498.2
-     - 976.1
+     - 1,490.4
+     - 1,110.2
      - 1,125.5
+     - No path
+   * - ``bat_rob``, PIX_PER_CLK 4
+     - 113.2
+     - 941.8
+     - 1,097.7
      - No path
    * - ``bat_filter``
      - 659.9
