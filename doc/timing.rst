@@ -522,7 +522,9 @@ outside the work tree, in a shell limited to 12 GB of virtual memory. The
 machine was shared with other jobs and ran at a load average of 20 to 35 on
 its 8 cores, so the run times are long. The RTL of ``bat_rob`` and ``bat_seq``
 is the same at every commit in the table, and their synthesized netlists are
-the same in both runs of a unit. The second ``bat_rob`` run took its
+the same in both runs of a unit. The ``bat_rob`` runs predate the third band
+buffer and the registered band-store write of section 3, and the unit has
+not been laid out since. The second ``bat_rob`` run took its
 synthesis and floorplan up to tap-cell insertion from a run of the flow to
 that step with the same settings given on the command line, and ``make pnr``
 continued from there.
