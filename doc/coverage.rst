@@ -455,22 +455,25 @@ summed over instances and runs, are given below.
    * - ``bat_walk_cov.c_early_vsync_walking``
      - 494
 
-Two points are never hit. Both are listed in ``dv/coverage_known.list`` and
-in the known issues of the README.
+Two points were not hit in that run. The runs below hit them, and neither
+point is listed in ``dv/coverage_known.list``.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Reason
+     - Run that hits it
    * - ``bat_rob_cov.c_early_vsync_line_pending``
-     - It needs a line start queued behind a busy line in the cycle of an
-       early vsync. The reorder buffer bench drains its queued starts before
-       it sends an early vsync, and no top-level run places a late line
-       start there.
+     - ``top_early_vsync_pending`` (Belfort-ATW Top-Level Test Plan,
+       section 7)
    * - ``bat_vxform_chk.c_take_hbuf_invalid``
-     - The vector transform bench drives every homography buffer valid, and
-       no top-level run takes a corner request on an invalid buffer.
+     - ``vxform_s1``, ``vxform_s2`` and ``vxform_s3``, 41 hits each. The
+       vertex transform bench clears the valid flag of every homography
+       buffer while both eyes keep sending requests, as the walkers do with
+       their queued requests after a frame start, and checks every result
+       against the matrices held. The figure was read from the data files of
+       these three runs merged alone (``COVERAGE=1``), because ``lcov`` is
+       not installed on this machine and ``make coverage`` could not run.
 
 6. Cost
 =======
@@ -540,4 +543,7 @@ limits of the method. They are also in the known issues of the README.
 * Blocks that end in a ``return`` are never counted (section 3). The
   saturation blocks of ``bat_vxform.sv`` and ``bat_walk_interp.sv`` show as
   missed whether or not they ran.
-* The two cover points of section 5 are never hit.
+* The hit counts of section 5 come from a run in which two points were
+  missed. The runs that hit them are named there, and no full coverage run
+  has been made since the vertex transform bench gained its frame-start
+  step.

@@ -568,3 +568,12 @@ and runs, and fails on a point that was never hit unless
 The run ``top_early_vsync_pending`` hits ``c_early_vsync_line_pending`` once
 on each eye (``make test TESTS=top_early_vsync_pending``, data file read
 alone).
+
+The vertex transform runs ``vxform_s1`` to ``vxform_s3`` hit
+``c_take_hbuf_invalid`` 41 times each. Their bench clears the valid flag of
+every homography buffer, as a frame start does, while both eyes keep
+sending requests for 40 cycles, and checks that each of these requests
+returns at the fixed latency and in order with the corner of the matrix
+still held. The walkers do the same after a frame start, because their
+queued requests still go out and the results are dropped on return. The
+count was read from the coverage data of the three runs merged alone.

@@ -78,6 +78,7 @@ struct Stats {
   uint64_t saturated = 0;
   uint64_t contended = 0;
   uint64_t resets = 0;
+  uint64_t invalid_buffer_takes = 0;
 };
 
 // =============================================================================
@@ -86,6 +87,7 @@ struct Stats {
 struct Bench {
   stim::Random random;
   Matrix hmat[kNumEyes][2];
+  bool hbuf_valid[kNumEyes][2] = {{false, false}, {false, false}};
   uint64_t last_take[kNumEyes][2];
   bool offering[kNumEyes] = {false, false};
   Request offer[kNumEyes];
@@ -107,14 +109,20 @@ struct Bench {
 
   void drive_hbuf(int eye, int buffer, const Matrix& matrix) {
     hmat[eye][buffer] = matrix;
+    set_valid(eye, buffer, true);
     int base = (eye * 2 + buffer) * kHbufW;
-    stim::put_bits(top->homography_vxform_hbuf, base + kHbufValid, 1, 1);
     stim::put_bits(top->homography_vxform_hbuf, base + kHbufSlice, 10,
                    static_cast<uint64_t>(eye * 2 + buffer));
     for (int index = 0; index < 9; ++index) {
       stim::put_bits(top->homography_vxform_hbuf, base + index * 32, 32,
                      static_cast<uint32_t>(matrix.h[index]));
     }
+  }
+
+  void set_valid(int eye, int buffer, bool valid) {
+    hbuf_valid[eye][buffer] = valid;
+    int base = (eye * 2 + buffer) * kHbufW;
+    stim::put_bits(top->homography_vxform_hbuf, base + kHbufValid, 1, valid ? 1 : 0);
   }
 
   // A buffer is rewritten only when no request for it was taken in the last
@@ -219,6 +227,7 @@ struct Bench {
                              request.dir_valid ? 1 : 0, &entry.u, &entry.v);
       expected[eye].push_back(entry);
       last_take[eye][request.hsel] = cycle;
+      if (!hbuf_valid[eye][request.hsel]) ++stats.invalid_buffer_takes;
       offering[eye] = false;
       last_grant = eye;
       ++stats.requests;
@@ -456,6 +465,27 @@ int main(int argc, char** argv) {
     }
   }
 
+  // A frame start clears every buffer's valid flag and leaves its matrix,
+  // while the walkers still send the requests they have queued. Those
+  // results must keep their latency and order, or the walkers' credits
+  // would drift, so they are checked against the matrices held.
+  for (int eye = 0; eye < kNumEyes; ++eye) {
+    for (int buffer = 0; buffer < 2; ++buffer) {
+      bench.drive_hbuf(eye, buffer, sets[random.below(sets.size())].second);
+    }
+  }
+  bench.rate[0] = 1.0;
+  bench.rate[1] = 1.0;
+  for (int step = 0; step < 40; ++step) bench.step();
+  for (int eye = 0; eye < kNumEyes; ++eye) {
+    for (int buffer = 0; buffer < 2; ++buffer) bench.set_valid(eye, buffer, false);
+  }
+  for (int step = 0; step < 40; ++step) bench.step();
+  bench.drain();
+  for (int eye = 0; eye < kNumEyes; ++eye) {
+    for (int buffer = 0; buffer < 2; ++buffer) bench.set_valid(eye, buffer, true);
+  }
+
   // Reciprocal sweep: with H20 = 2^23 and H22 = base * 2^7, Wm = base + Dx
   // for s = 1, so eight bases cover every Wm from 2^23 to 2^24 - 1.
   bool sweep = context->commandArgsPlusMatch("sweep")[0] != '\0';
@@ -493,15 +523,17 @@ int main(int argc, char** argv) {
   // Coverage floors, so that a run that exercises nothing cannot pass
   const Stats& stats = bench.stats;
   std::printf("vxform: %llu requests, %llu valid, %llu invalid, %llu saturated, %llu contended, "
-              "%llu resets, %llu scenarios, %llu limit corners valid\n",
+              "%llu resets, %llu scenarios, %llu limit corners valid, "
+              "%llu taken on an invalid buffer\n",
               (unsigned long long)stats.requests, (unsigned long long)stats.valid_points,
               (unsigned long long)stats.invalid_points, (unsigned long long)stats.saturated,
               (unsigned long long)stats.contended, (unsigned long long)stats.resets,
-              (unsigned long long)scenario_count, (unsigned long long)limit_valid);
+              (unsigned long long)scenario_count, (unsigned long long)limit_valid,
+              (unsigned long long)stats.invalid_buffer_takes);
   if (limit_valid != 4) fail("directed w limit cases gave " + std::to_string(limit_valid) +
                              " valid corners, expected 4");
   if (stats.valid_points < 10000 || stats.invalid_points < 500 || stats.contended < 1000 ||
-      stats.saturated == 0 || stats.resets < 2) {
+      stats.saturated == 0 || stats.resets < 2 || stats.invalid_buffer_takes < 40) {
     fail("coverage floor not reached");
   }
 
