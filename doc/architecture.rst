@@ -83,7 +83,9 @@ table below lists the interfaces.
    * - homography
      - vxform, walk
      - two ``bat_hbuf_t`` per eye
-     - Levels; a buffer is rewritten only when no walker uses its slice
+     - Levels. Both eyes' buffers hold the new matrices 103 cycles after
+       the start pulse. A buffer whose slice the eye's walker still reports
+       in use holds its new matrix from the cycle after that report changes
    * - walk
      - homography
      - slice in use and its valid flag, per eye

@@ -847,13 +847,19 @@ At the first frame after reset LINE_PERIOD is still zero, so slice 0 latches
 at t_vsync + 9 and the later slices follow as soon as the homography is free.
 A latch fires at the earliest one cycle after the previous homography ends.
 The homography starts one cycle after the latch, so it reads the new pose and
-slice configuration. At most four latches wait for their first pixel at a
-time for the LATCH_LAST measurement, a further latch is not measured, and a
-latch that fires after its slice's first beat has been taken is not
-measured. A latch that falls
-due while the homography of the previous latch is still being computed fires
-when that computation ends. A latch that has not fired by the start of the
-slice's first line still fires, late, and is counted normally. A frame start
+slice configuration. It takes a fixed time: both eyes' matrices of the slice
+are ready for rendering in cycle t_L + 104, where t_L is the latch cycle, and
+the homography ends in that cycle, so the latches of one frame are at least
+105 cycles apart. The matrix of slice k replaces that of slice k - 2. An eye
+whose most recent band belongs to slice k - 2 at that time gets its matrix
+only once it has moved on to a band of a later slice, and the homography
+then ends when both eyes have their matrices. At most four latches wait for
+their first pixel at a time for the LATCH_LAST measurement, a further latch
+is not measured, and a latch that fires after its slice's first beat has
+been taken is not measured. A latch that falls due while the homography of
+the previous latch is still being computed fires in the cycle after that
+computation ends. A latch that has not fired by the start of the slice's
+first line still fires, late, and is counted normally. A frame start
 abandons a homography computation in progress.
 
 8.4 Pose Selection

@@ -80,10 +80,16 @@ rows killed, M022 and M026 equivalent and M001, M004 and M027 waived. It took
 4 minutes 1 second with the compiler cache of earlier runs. The first run
 started with an empty cache, which served about half of its C++ compiles,
 and took 23 minutes 27 seconds. It ran the test of M026 instead of its
-proof, which was not yet listed. The run fails, because three rows are
-waived where at most two are allowed.
+proof, which was not yet listed. That run failed, because three rows were
+waived where at most two are allowed. Since then M004 has left the table
+(section 4), M001 is killed by ``tag_small_chroma`` and M027 by
+``homography_s1``. Rows M001 and M027 and the two miter proofs were run
+alone after these changes, and the full table has not been run again.
 
 The rows that are not killed are listed below with the evidence for each.
+M022 and M026 are proved equivalent: the SymbiYosys miter of each row,
+started from reset, passed by k-induction, so no test can tell the mutant
+from the product. M032 is waived by reading alone.
 
 .. list-table::
    :header-rows: 1
@@ -91,29 +97,27 @@ The rows that are not killed are listed below with the evidence for each.
    * - Row
      - Outcome
      - Reason
-   * - M001
-     - Waived
-     - The next-band mark held at zero changes only the victim choice, and
-       ``perf_overfetch_s2`` stays within 1.25
-   * - M004
-     - Waived
-     - A forward valid flag set at reset affects only the first lookup after
-       reset, and only on a set match
    * - M022
-     - Equivalent, unbounded (k-induction of depth 2)
+     - Proved equivalent from reset (``formal/equiv/M022.sby``, k-induction
+       of depth 2)
      - The submission-queue head resets to 3 instead of 0. The ring then
        holds every entry three slots further round, which no port shows
    * - M026
-     - Equivalent, unbounded (k-induction of depth 2)
+     - Proved equivalent from reset (``formal/equiv/M026.sby``, k-induction
+       of depth 2)
      - The store-pending flags are set instead of cleared at a start. Only
        the store state reads them, and the last step of every computation
        sets them before that state is entered
-   * - M027
-     - Waived
-     - The step counter is loaded with all ones at a start instead of zero.
-       It wraps to zero one cycle later, so every homography takes one more
-       cycle and writes the same values. No duration of the homography is
-       specified, so no test can fail on it
+   * - M032
+     - Waived, not proved
+     - The default of the hit way is read only when a way hits, where the
+       loop overwrites it, so a miss never uses it
+
+Row M027 loads the homography's step counter with all ones at a start
+instead of zero. The counter wraps to zero one cycle later, so every
+homography writes the same values one cycle late. The Belfort-ATW Interface
+Specification, section 8.3, places the matrices 104 cycles after the latch,
+and ``homography_s1`` fails when a matrix appears in any other cycle.
 
 A miter holds the product and the mutated copy on the same inputs, with
 reset in its first step, and compares every output. Lemmas that relate the
@@ -122,9 +126,9 @@ checks provable by induction, and every lemma is proved with them. Registers
 without reset power up alike in both copies of the homography miter. The
 submission-queue miter lets them power up freely and compares the retire
 FIFO's head only while that FIFO holds an ID. ``make equiv`` runs only these
-proofs, which took 93 seconds. An output inverted in a further copy
-(the homography's busy flag, or the queue's drop flag on top of the M022
-fault) makes the miter fail, which shows that its assumptions leave the
+proofs, and its last run took 36 seconds. An output inverted in a further
+copy (the homography's busy flag, or the queue's drop flag on top of the
+M022 fault) makes the miter fail, which shows that its assumptions leave the
 checks live.
 
 The miters use SymbiYosys rather than eqy, because eqy cuts both designs at

@@ -36,7 +36,8 @@ constexpr int kGeomCy = 384;
 constexpr int kGeomOffset = 288;
 constexpr int kGeomKmesh = 0;
 constexpr int kSliceW = 10;
-constexpr uint64_t kComputeLimit = 200;  // cycles from start to store without a walker hold
+constexpr uint64_t kLatchToMatrix = 104;  // latch to both matrices, specification section 8.3
+constexpr uint64_t kHoldRelease = 200;    // start to a held walker's move, past the matrix cycle
 constexpr uint64_t kWatchdogCycles = 1000000;
 
 // =============================================================================
@@ -276,7 +277,10 @@ struct Bench {
   }
 
   // Runs one slice and checks its buffers; hold_eye keeps that eye's walker
-  // on the slice of the target buffer for hold cycles.
+  // on the slice of the target buffer for hold cycles. The latch is the
+  // cycle before the start, and each matrix must appear in exactly the
+  // cycle that the specification gives, or in the cycle after its walker
+  // moves on.
   void compute(const Inputs& inputs, uint32_t slice, int hold_eye = -1, int hold = 0) {
     Buffer result[kNumEyes];
     expect(inputs, slice, result);
@@ -287,10 +291,20 @@ struct Bench {
       walk_slice[hold_eye] = expected[hold_eye][target].slice;
     }
     uint64_t started = cycle;
+    uint64_t latch = started - 1;
+    uint64_t release = started + kHoldRelease + static_cast<uint64_t>(hold);
+    uint64_t due[kNumEyes];
+    uint64_t end = 0;
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      due[eye] = latch + kLatchToMatrix;
+      if (eye == hold_eye) due[eye] = release + 1;
+      if (due[eye] > end) end = due[eye];
+    }
+
     start(inputs, slice);
     bool stored[kNumEyes] = {false, false};
     while (top->homography_seq_busy) {
-      if (hold_eye >= 0 && cycle - started >= kComputeLimit + static_cast<uint64_t>(hold)) {
+      if (hold_eye >= 0 && cycle == release) {
         walk_slice[hold_eye] = (walk_slice[hold_eye] + 1) & 1023;
       }
       tick();
@@ -301,24 +315,30 @@ struct Bench {
         if (!stored[eye] && valid && got == slice &&
             !(expected[eye][target].valid && expected[eye][target].slice == slice)) {
           stored[eye] = true;
-          if (eye != hold_eye && cycle - started > kComputeLimit) {
-            fail("eye " + std::to_string(eye) + " store delayed by the other eye's walker");
-          }
-          if (eye == hold_eye && cycle - started < kComputeLimit + static_cast<uint64_t>(hold)) {
-            fail("buffer rewritten while its walker used it");
+          if (cycle != due[eye]) {
+            fail("eye " + std::to_string(eye) + " matrix in cycle " + std::to_string(cycle) +
+                 ", expected " + std::to_string(due[eye]) + " (latch " + std::to_string(latch) +
+                 (eye == hold_eye ? ", walker moved on " + std::to_string(release) : "") + ")");
           }
         }
+      }
+      if (top->homography_seq_busy && cycle >= end) {
+        fail("busy in cycle " + std::to_string(cycle) + ", expected low from " +
+             std::to_string(end));
       }
       if (cycle - started > 100000) {
         fail("busy never fell");
         break;
       }
     }
-    uint64_t took = cycle - started;
-    if (took > stats.longest && hold_eye < 0) stats.longest = took;
-    if (hold_eye < 0 && took > kComputeLimit) {
-      fail("computation took " + std::to_string(took) + " cycles");
+    if (cycle < end) {
+      fail("busy fell in cycle " + std::to_string(cycle) + ", expected " + std::to_string(end));
     }
+    for (int eye = 0; eye < kNumEyes; ++eye) {
+      if (!stored[eye]) fail("eye " + std::to_string(eye) + " matrix never stored");
+    }
+    uint64_t took = cycle - latch;
+    if (took > stats.longest && hold_eye < 0) stats.longest = took;
     if (hold_eye >= 0) {
       ++stats.held_by_walker;
       walk_valid[hold_eye] = false;
@@ -515,8 +535,8 @@ int main(int argc, char** argv) {
   bench.check_buffers("idle after frame start");
 
   const Stats& stats = bench.stats;
-  std::printf("homography: %llu computations, longest %llu cycles, %llu saturated values, "
-              "%llu walker holds, %llu aborts, %llu resets\n",
+  std::printf("homography: %llu computations, longest %llu cycles from the latch, "
+              "%llu saturated values, %llu walker holds, %llu aborts, %llu resets\n",
               (unsigned long long)stats.computations, (unsigned long long)stats.longest,
               (unsigned long long)stats.saturated_values, (unsigned long long)stats.held_by_walker,
               (unsigned long long)stats.aborted, (unsigned long long)stats.resets);
