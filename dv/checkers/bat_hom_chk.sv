@@ -21,8 +21,6 @@ module bat_hom_chk
     input logic      [NUM_EYES-1:0]              store_pending_q
 );
 
-  localparam int RUN_CYCLES = NUM_STEPS + STEP_LATENCY;
-
   // ===========================================================================
   // Sequencer handshake
   // ===========================================================================
@@ -74,7 +72,12 @@ module bat_hom_chk
   // ===========================================================================
   // Busy time
   // ===========================================================================
-  // Past the fixed run length, busy lasts only while a walker holds a store
+  // The matrices are due 104 cycles after the latch, which is the cycle
+  // before the start, so busy covers exactly the 102 cycles after the start
+  // unless a walker holds a store or a frame start ends the run.
+  localparam int LATCH_TO_MATRIX = 104;
+  localparam int BUSY_CYCLES = LATCH_TO_MATRIX - 2;
+
   logic [15:0] busy_cycles_q;
   logic [NUM_EYES-1:0] store_blocked;
 
@@ -103,12 +106,30 @@ module bat_hom_chk
                                     || (buffer_valid[1] && walk_homography_slice[eye] == buffer_slice[1]));
   end
 
-  a_busy_bounded :
+  // Previous-cycle values
+  logic busy_q;
+  logic frame_start_q;
+  logic store_blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q          <= 1'b0;
+      frame_start_q   <= 1'b0;
+      store_blocked_q <= 1'b0;
+    end else begin
+      busy_q          <= homography_seq_busy;
+      frame_start_q   <= seq_homography_frame_start;
+      store_blocked_q <= (store_blocked != '0);
+    end
+  end
+
+  a_busy_not_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-    homography_seq_busy && busy_cycles_q > 16'(RUN_CYCLES + 1) |-> store_blocked != '0
-    || $past(
-      store_blocked != '0
-  ));
+    homography_seq_busy && busy_cycles_q >= 16'(BUSY_CYCLES) |-> store_blocked_q);
+
+  a_busy_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy_q && !homography_seq_busy && !frame_start_q |-> busy_cycles_q >= 16'(BUSY_CYCLES));
 
   // ===========================================================================
   // Sequence hazards
