@@ -471,9 +471,9 @@ point is listed in ``dv/coverage_known.list``.
        vertex transform bench clears the valid flag of every homography
        buffer while both eyes keep sending requests, as the walkers do with
        their queued requests after a frame start, and checks every result
-       against the matrices held. The figure was read from the data files of
-       these three runs merged alone (``COVERAGE=1``), because ``lcov`` is
-       not installed on this machine and ``make coverage`` could not run.
+       against the matrices held. The figure was reported by
+       ``make coverage TESTS="vxform_s1 vxform_s2 vxform_s3"`` from the data
+       of these three runs alone.
 
 6. Cost
 =======

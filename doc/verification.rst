@@ -576,4 +576,4 @@ sending requests for 40 cycles, and checks that each of these requests
 returns at the fixed latency and in order with the corner of the matrix
 still held. The walkers do the same after a frame start, because their
 queued requests still go out and the results are dropped on return. The
-count was read from the coverage data of the three runs merged alone.
+count was reported by ``make coverage`` on the data of the three runs alone.
