@@ -401,8 +401,13 @@ to B9 from the same reviewer's reading of that RTL.
      - Not changed. Eight tag banks would change the slot map, the set index
        and the texel-store sub-banks. The limit is listed in the README's
        known issues.
-     - Not measured. perf_p4_throughput runs without spread, and no run at
-       four pixels per clock has a chromatic spread
+     - perf_p4_both_spread8 (8-texel spread at scale 1.0, 2 underflow lines
+       per eye, overfetch 1.115 and 1.116) and perf_p4_both_spread12_s12
+       (12-texel spread at scale 1.2, 208 and 209 underflow lines, 28 and 26
+       bands abandoned, overfetch 1.453 and 1.467, TAG_STALLS about 91,000
+       per eye), both known issues. At 12 texels the tag unit holds back a
+       group in about a third of the frame's rendering clocks, far more than
+       the lookup model's 3.9 pixels per clock implies
    * - F4
      - Counting a split group once gave half the STEP_STALLS of two pixels
        per clock for a frame whose pairs all split.

@@ -288,6 +288,76 @@ leaves about 9,450 cycles until the band's first line for four lines of
 the same runs sent the first line of every band from band 2 on black, 62
 lines per eye, because only about 4,790 cycles were left.
 
+2.3 Four Pixels per Clock with Chromatic Spread
+-----------------------------------------------
+
+The runs ``perf_p4_both_spread8`` and ``perf_p4_both_spread12_s12`` repeat
+the runs of section 2.2 on the same build, window and display timing, with a
+uniform vertical chromatic spread of 8 texels at scale 1.0 and of 12 texels
+at scale 1.2. Each renders one frame from a cleared cache and is held to
+both targets of Interface Specification section 8.8, no underflow line and
+an overfetch of at most 1.25. The results per eye are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Spread 8, scale 1.0, eye 0
+     - Spread 8, scale 1.0, eye 1
+     - Spread 12, scale 1.2, eye 0
+     - Spread 12, scale 1.2, eye 1
+   * - UNDERFLOW_LINES
+     - 2
+     - 2
+     - 208
+     - 209
+   * - Black lines seen by the display
+     - 2
+     - 2
+     - 208
+     - 209
+   * - ABANDONED_BANDS
+     - 0
+     - 0
+     - 28
+     - 26
+   * - TAG_STALLS
+     - 4,510
+     - 4,515
+     - 91,759
+     - 90,723
+   * - WALK_IDLE
+     - 7,050
+     - 7,101
+     - 1,777
+     - 1,812
+   * - Overfetch of the cold frame
+     - 1.115
+     - 1.116
+     - 1.453
+     - 1.467
+   * - Result
+     - missed
+     - missed
+     - missed
+     - missed
+
+The spread 8 columns were measured by ``make test
+TESTS=perf_p4_both_spread8`` and the spread 12 columns by ``make test
+TESTS=perf_p4_both_spread12_s12``. With the 8-texel spread at scale 1.0,
+active lines 0 and 4, the first lines of bands 0 and 1 of the cold frame,
+are sent black on both eyes, every other line is exact, and the overfetch
+target is met. With the 12-texel spread at scale 1.2 the tag unit holds back
+a ready pixel group in about 91,000 cycles per eye, about a third of the
+frame's 262,144 clocks of rendering, so most bands are late. 208 and 209
+lines per eye are sent black, 14 and 13 abandonments occur, and the
+overfetch of 1.453 and 1.467 misses its target. How the extra reads divide
+between abandoned bands and the cache was not analysed. Every line that is
+not black is exact. Both runs stay in the test list as known issues.
+Interface Specification section 8.8 states the four-pixel throughput target
+on this window at scale 1.0, so the underflow at scale 1.2 is reported
+against the general target of that section.
+
 3. Late Latch
 =============
 
@@ -515,7 +585,9 @@ and a three-frame run of 1,374,042 cycles about 430 seconds, against the
 1,427 to 6,637 cycles per second and took 114 to 617 seconds each, the
 two-frame ``perf_throughput_s8`` being the longest. The runs of section 2.2
 simulated 490 and 519 cycles per second with two band buffers, and 613 and
-1,926 in the second measurement with three. The same runs simulate
+1,926 in the second measurement with three. The runs of section 2.3
+simulated 317,050 cycles each, at 3,201 and 3,135 cycles per second (99 and
+101 seconds). The same runs simulate
 faster on an idle machine, but no rate on an idle machine was measured with
 every checker bound.
 
