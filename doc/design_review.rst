@@ -401,8 +401,8 @@ to B9 from the same reviewer's reading of that RTL.
      - Not changed. Eight tag banks would change the slot map, the set index
        and the texel-store sub-banks. The limit is listed in the README's
        known issues.
-     - perf_p4_both_spread8 (8-texel spread at scale 1.0, 2 underflow lines
-       per eye, overfetch 1.115 and 1.116) and perf_p4_both_spread12_s12
+     - perf_p4_both_spread8 (8-texel spread at scale 1.0, lines 0 and 4
+       black on both eyes, overfetch 1.115 and 1.116) and perf_p4_both_spread12_s12
        (12-texel spread at scale 1.2, 208 and 209 underflow lines, 28 and 26
        bands abandoned, overfetch 1.453 and 1.467, TAG_STALLS about 91,000
        per eye), both known issues. At 12 texels the tag unit holds back a

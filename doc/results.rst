@@ -345,9 +345,12 @@ an overfetch of at most 1.25. The results per eye are listed below.
 The spread 8 columns were measured by ``make test
 TESTS=perf_p4_both_spread8`` and the spread 12 columns by ``make test
 TESTS=perf_p4_both_spread12_s12``. With the 8-texel spread at scale 1.0,
-active lines 0 and 4, the first lines of bands 0 and 1 of the cold frame,
-are sent black on both eyes, every other line is exact, and the overfetch
-target is met. With the 12-texel spread at scale 1.2 the tag unit holds back
+active lines 0 and 4, the first lines of bands 0 and 1, are sent black on
+both eyes, every other line is exact, and the overfetch target is met. A
+two-frame run of the same case outside the test list (``build/perf_p4/Vtb``
+with the run's arguments and ``+frames=2``) sent lines 0 and 4 black again
+in its second frame, whose overfetch was 1.115 and 1.117, so the loss comes
+with every frame start and not only with a cleared cache. With the 12-texel spread at scale 1.2 the tag unit holds back
 a ready pixel group in about 91,000 cycles per eye, about a third of the
 frame's 262,144 clocks of rendering, so most bands are late. 208 and 209
 lines per eye are sent black, 14 and 13 abandonments occur, and the
