@@ -40,7 +40,10 @@ below, and all of them advance together on each clock.
        counter comparison with the reference model, cycle watchdog
    * - Reference model
      - ``dv/model/``
-     - Fixed-point functions, frame renderer, double-precision geometry
+     - Fixed-point functions, frame renderer, double-precision geometry,
+       and a band model that gives the lines sent black and the underflow,
+       abandonment and timing counters from the pulses and the last beats of
+       lines seen at the ports
 
 1.1 Checks Made on Every Run
 ----------------------------
@@ -52,7 +55,8 @@ and the run ends with a FAIL line and a non-zero exit code.
 * A line does not carry exactly ACTIVE_WIDTH / PIX_PER_CLK beats with
   ``tlast`` on the last beat, ``tuser`` is missing from the first beat of a
   frame or appears elsewhere, or a line starts less than three cycles after
-  its line-start pulse.
+  its line-start pulse. A line of a frame that a vsync has cut short may
+  start after that vsync.
 * A stream beat changes or disappears before it is taken.
 * A burst crosses 4 KB, is not INCR of 64-byte beats or is misaligned, the AR
   payload changes while it waits, or ARCACHE, ARPROT, ARLOCK or ARQOS differ
@@ -185,17 +189,31 @@ unless stated.
        TIMING_ERROR set
    * - top_ignored_last_line
      - 30
-     - As top_first_proof over 2 frames. Both streams stop taking beats from
-       cycle 10 of active line 21 of frame 0 until 100 cycles after the pulse
-       of line 23, so line 22 pends and the start of line 23, the last line
-       of band 5, is ignored (section 8.6). Band 5's buffer is then held
-       until the next frame start
-     - Frame 0 carries 63 lines and LINES_SENT is 63 per eye. Each received
-       line, counted past the missing line 23, is exact or black, and the
-       black lines equal UNDERFLOW_LINES. The specification does not fix
-       how many lines of frame 0 go black. Frame 1 is bit-exact, and
-       UNDERFLOW_LINES and ABANDONED_BANDS do not change over it.
-       TIMING_ERRORS 2, LATCHES 16, STALE_LATCHES 0, TIMING_ERROR set
+     - As top_first_proof over 2 frames, with the band model. Both streams
+       stop taking beats from cycle 30 of active line 21 of frame 0 until
+       100 cycles after the pulse of line 23, so line 22 waits and the start
+       of line 23, the last line of band 5, is ignored (section 8.6)
+     - The lines of both frames in the order the band model sends them,
+       black where it sends black and bit-exact elsewhere, so frame 0
+       carries 63 lines without line 23. The model agrees at its three
+       rendering times and gives no black line. UNDERFLOW_LINES,
+       ABANDONED_BANDS, LINES_SENT, TIMING_ERRORS and FRAME_RESTARTS per the
+       model (0, 0, 127, 2 and 0), the underflow, abandon and timing status
+       bits per the model (TIMING_ERROR only), ``irq`` following them, W1C
+       of all, LATCHES 16, STALE_LATCHES 0
+   * - top_waiting_line_vsync
+     - 31
+     - As top_first_proof with one pose and the band model. Both streams
+       stop taking beats from cycle 30 of active line 61 of frame 0, so line
+       62 waits and the start of line 63, the last line of band 15, is
+       ignored. A vsync is forced 100 cycles after the pulse of line 63,
+       which is not early because line 63 has started, and the streams
+       resume 50 cycles after it. Line 62 is sent in the new frame, and the
+       buffer of band 15 is freed once it has been read (section 8.7)
+     - As top_ignored_last_line, over frame 0 and the two frames after the
+       vsync. The model gives no black line, UNDERFLOW_LINES and
+       ABANDONED_BANDS 0, LINES_SENT 191, TIMING_ERRORS 2 (the vsync during
+       line 61 is not a line start), FRAME_RESTARTS 0, LATCHES 24
    * - top_format_srgb, top_format_10a2, top_format_16f
      - 6, 7, 8
      - As top_first_proof in RGBA8 sRGB, RGB10A2 and RGBA16F
@@ -289,12 +307,10 @@ listed below.
    * - top_p4_early_vsync_pending
      - 28
      - As top_early_vsync_pending, with 32 beats a line
-   * - top_p4_ignored_last_line
-     - 30
-     - As top_ignored_last_line. With three buffers, two remain for the
-       bands after band 5, yet frame 0 may still send black lines, because
-       section 8.5 does not say whether a band may take a freed buffer out
-       of turn
+   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync
+     - 30, 31
+     - As top_ignored_last_line and top_waiting_line_vsync, with 32 beats a
+       line and three band buffers in the band model
    * - top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - 13, 16
      - The early vsync in the blanking of frame 1 of the runs of the same

@@ -222,6 +222,11 @@ void Bench::step() {
     mem_.sample(axi_);
     display_.sample(video_);
   }
+  bool line_end[Display::EYES];
+  for (int eye = 0; eye < Display::EYES; ++eye) {
+    line_end[eye] = !in_reset_ && video_[eye].tvalid && video_[eye].tready && video_[eye].tlast;
+  }
+  for (BandModel* model : band_models_) model->step(cycle_, vsync_, line_start_, line_end);
 
   top_->clk = 1;
   top_->eval();

@@ -12,6 +12,7 @@
 #include "Vtb.h"
 #include "bat_apb_driver.h"
 #include "bat_axi_mem.h"
+#include "bat_band_model.h"
 #include "bat_display.h"
 #include "bat_frame_model.h"
 #include "bat_stimulus.h"
@@ -109,6 +110,9 @@ class Bench {
   void check_counters(uint32_t active_frames);
   void check_protocol();
   void check(bool condition, const std::string& text);
+  // Band models stepped with every clock, from the pins the bench drives and sees
+  void add_band_model(BandModel* model) { band_models_.push_back(model); }
+  void clear_band_models() { band_models_.clear(); }
   [[noreturn]] void fail(const std::string& text);
   void pass();
 
@@ -160,6 +164,7 @@ class Bench {
   uint64_t reset_rise_cycle_ = 0;
   bool in_reset_ = true;
   std::vector<std::string> errors_;
+  std::vector<BandModel*> band_models_;
 
   Scenario scenario_;
   std::vector<bat_pose_t> pose_set_;

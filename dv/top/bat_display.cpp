@@ -27,6 +27,7 @@ void Display::violation(int eye, const std::string& text) {
 void Display::reset_stream_state() {
   for (int eye = 0; eye < EYES; ++eye) {
     in_frame_[eye] = false;
+    pulsed_[eye] = false;
     line_in_frame_[eye] = 0;
     beat_in_line_[eye] = 0;
     tokens_[eye] = 0;
@@ -62,6 +63,7 @@ void Display::drive(bool& vsync, bool& line_start, VideoPins (&video)[EYES]) {
       if (line_ == 0) {
         vsync = true;
         ++vsync_count_;
+        for (int eye = 0; eye < EYES; ++eye) pulsed_[eye] = in_frame_[eye];
       }
     }
   }
@@ -111,6 +113,7 @@ void Display::sample(const VideoPins (&video)[EYES]) {
         violation(eye, text);
       }
       in_frame_[eye] = true;
+      pulsed_[eye] = false;
       line_in_frame_[eye] = 0;
       beat_in_line_[eye] = 0;
     } else if (!in_frame_[eye]) {
@@ -121,7 +124,7 @@ void Display::sample(const VideoPins (&video)[EYES]) {
     }
 
     // Line may not start until three cycles after its pulse
-    if (beat_in_line_[eye] == 0) {
+    if (beat_in_line_[eye] == 0 && !pulsed_[eye]) {
       uint32_t display_line = timing_.first_active_line + line_in_frame_[eye];
       if (line_ < display_line || (line_ == display_line && line_cycle_ < 3)) {
         std::snprintf(text, sizeof text, "active line %u started in display line %u",

@@ -115,6 +115,7 @@ class Display {
   // Stream framing per eye
   bool in_frame_[EYES] = {};
   bool restart_allowed_[EYES] = {};
+  bool pulsed_[EYES] = {};   // a vsync came during the frame, so its lines have had their pulses
   uint32_t line_in_frame_[EYES] = {};
   uint32_t beat_in_line_[EYES] = {};
   uint64_t frames_done_[EYES] = {};

@@ -9,6 +9,7 @@
 #include <cstring>
 #include <initializer_list>
 #include <iterator>
+#include <memory>
 #include <set>
 #include <string>
 #include <vector>
@@ -878,6 +879,135 @@ void expect_irq(Bench& bench, uint32_t bits, const std::string& name) {
   bench.check(!bench.irq(), "irq still high after W1C of every bit");
 }
 
+// ===========================================================================
+// Band model checks
+// ===========================================================================
+// The specification leaves the rendering time of a band open, so the band
+// model runs at three fill and homography times that span the bench's memory
+// latency and pipeline, and a case holds only an outcome that all three give.
+class BandCheck {
+ public:
+  BandCheck(Bench& bench, const Scenario& sc) : bench_(bench) {
+    const uint32_t extra[3][2] = {{0, 10}, {200, 100}, {600, 300}};
+    for (const auto& point : extra) {
+      BandModelConfig config;
+      config.active_height = sc.timing.active_height;
+      config.first_active_line = sc.timing.first_active_line;
+      config.line_beats = sc.timing.active_width / BAT_PIX_PER_CLK;
+      config.band_buffers = BAT_PIX_PER_CLK == 4 ? 3 : 2;
+      config.slice_lines = sc.slice_lines;
+      config.frame_lead = sc.frame_lead;
+      config.latch_lead = sc.latch_lead;
+      config.latch_lead0 = sc.latch_lead0;
+      config.fill_cycles = sc.memory.latency_max + point[0];
+      config.homography_cycles = point[1];
+      models_.push_back(std::make_unique<BandModel>(config));
+      bench_.add_band_model(models_.back().get());
+    }
+  }
+
+  void detach() { bench_.clear_band_models(); }
+  const BandModel& model() const { return *models_.front(); }
+
+  // Every rendering time gives the same lines and counts
+  void check_agreement() {
+    for (size_t i = 1; i < models_.size(); ++i) {
+      const BandModel& other = *models_[i];
+      bool same = other.timing_errors() == model().timing_errors() &&
+                  other.frame_restarts() == model().frame_restarts();
+      for (int eye = 0; eye < NUM_EYES; ++eye) {
+        const std::vector<SentLine>& a = model().lines(eye);
+        const std::vector<SentLine>& b = other.lines(eye);
+        same = same && a.size() == b.size();
+        for (size_t k = 0; same && k < a.size(); ++k) {
+          same = a[k].frame == b[k].frame && a[k].line == b[k].line && a[k].black == b[k].black;
+        }
+      }
+      bench_.check(same, "the band model's outcome depends on the rendering time (point " +
+                             std::to_string(i) + "), so the case does not decide it");
+    }
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      const BandEyeCounts& counts = model().counts(eye);
+      std::string black;
+      for (const SentLine& line : model().lines(eye)) {
+        if (line.black) black += " " + std::to_string(line.frame) + ":" + std::to_string(line.line);
+      }
+      std::printf("band model eye %d: %u lines sent, UNDERFLOW_LINES %u, ABANDONED_BANDS %u, "
+                  "black lines (frame:line)%s\n",
+                  eye, counts.lines_sent, counts.underflow_lines, counts.abandoned_bands,
+                  black.empty() ? " none" : black.c_str());
+    }
+    std::printf("band model: TIMING_ERRORS %u, FRAME_RESTARTS %u\n", model().timing_errors(),
+                model().frame_restarts());
+  }
+
+  // One received frame: the model's lines in order, black or exact
+  void check_frame(int eye, uint32_t frame, const Frame& seen, const EyeResult& want) {
+    std::vector<SentLine> lines = model().frame_lines(eye, frame);
+    std::string where = "eye " + std::to_string(eye) + " frame " + std::to_string(frame);
+    bench_.check(seen.lines_received == lines.size(),
+                 where + " carried " + std::to_string(seen.lines_received) +
+                     " lines, the band model sends " + std::to_string(lines.size()));
+    uint32_t wrong = 0;
+    for (uint32_t y = 0; y < std::min<size_t>(seen.lines_received, lines.size()); ++y) {
+      uint32_t line = lines[y].line;
+      bool ok = true, model_dark = true;
+      for (uint32_t x = 0; x < want.width; ++x) {
+        ok = ok && seen.at(x, y) == (lines[y].black ? 0u : want.at(x, line));
+        model_dark = model_dark && want.at(x, line) == 0;
+      }
+      bench_.check(!(lines[y].black && model_dark),
+                   where + " line " + std::to_string(line) + " is black in the image model");
+      if (!ok && ++wrong <= 8) {
+        std::printf("%s line %u (received as %u) is not %s\n", where.c_str(), line, y,
+                    lines[y].black ? "black" : "exact");
+      }
+    }
+    bench_.check(wrong == 0,
+                 where + ": " + std::to_string(wrong) + " lines differ from the band model");
+  }
+
+  // Counters, status bits and their write-one-to-clear
+  void check_registers() {
+    const uint32_t watched = BAT_IRQ_UNDERFLOW0 | BAT_IRQ_UNDERFLOW1 | BAT_IRQ_BAND_ABANDON |
+                             BAT_IRQ_TIMING_ERROR;
+    uint32_t want_bits = model().timing_errors() ? BAT_IRQ_TIMING_ERROR : 0;
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      const BandEyeCounts& counts = model().counts(eye);
+      std::string prefix = "eye " + std::to_string(eye) + " ";
+      expect_reg(bench_, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET),
+                 counts.underflow_lines, prefix + "UNDERFLOW_LINES");
+      expect_reg(bench_, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET),
+                 counts.abandoned_bands, prefix + "ABANDONED_BANDS");
+      expect_reg(bench_, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), counts.lines_sent,
+                 prefix + "LINES_SENT");
+      if (counts.underflow_lines) want_bits |= eye == 0 ? BAT_IRQ_UNDERFLOW0 : BAT_IRQ_UNDERFLOW1;
+      if (counts.abandoned_bands) want_bits |= BAT_IRQ_BAND_ABANDON;
+    }
+    expect_reg(bench_, BAT_TIMING_ERRORS_OFFSET, model().timing_errors(), "TIMING_ERRORS");
+    expect_reg(bench_, BAT_FRAME_RESTARTS_OFFSET, model().frame_restarts(), "FRAME_RESTARTS");
+
+    const uint32_t enabled = BAT_IRQ_ALL & ~BAT_IRQ_FRAME_START & ~BAT_IRQ_SUB_RETIRE;
+    uint32_t status = bench_.read_reg(BAT_IRQ_STATUS_OFFSET);
+    bench_.check((status & watched) == want_bits,
+                 "IRQ_STATUS underflow, abandon and timing bits are " +
+                     std::to_string(status & watched) + ", the band model gives " +
+                     std::to_string(want_bits));
+    bench_.check((status & enabled & ~watched) == 0,
+                 "IRQ_STATUS has other bits set: " + std::to_string(status & enabled & ~watched));
+    bench_.check(bench_.irq() == (want_bits != 0), "irq does not follow the enabled status bits");
+    bench_.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_ALL);
+    bench_.steps(2);
+    bench_.check((bench_.read_reg(BAT_IRQ_STATUS_OFFSET) & watched) == 0,
+                 "status bits not cleared by W1C");
+    bench_.check(!bench_.irq(), "irq still high after W1C of every bit");
+  }
+
+ private:
+  Bench& bench_;
+  std::vector<std::unique_ptr<BandModel>> models_;
+};
+
 void expect_clean_eyes(Bench& bench, uint32_t frames) {
   const Scenario& sc = bench.scenario();
   for (int eye = 0; eye < NUM_EYES; ++eye) {
@@ -1562,138 +1692,154 @@ void test_early_vsync_pending(Bench& bench, Scenario sc) {
 }
 
 // ===========================================================================
-// Last line of a band ignored
+// Line starts during a held line
 // ===========================================================================
-// Both streams stop taking beats from cycle 10 of active line 21 of frame 0
-// until 100 cycles after the pulse of line 23. Line 22 pends behind line 21,
-// and the start of line 23, the last line of band 5, is ignored for sending
-// (section 8.6), so frame 0 carries 63 lines and band 5's buffer is freed
-// only at the next frame start.
-void test_ignored_last_line(Bench& bench, Scenario sc) {
-  const PanelTiming& timing = sc.timing;
-  sc.frames = 2;
-  start(bench, sc);
-  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
-  const uint32_t held_line = 21;
-  const uint32_t ignored_line = held_line + 2;
+void run_to(Bench& bench, uint64_t cycle) {
+  while (bench.cycle() < cycle) {
+    bench.service_poses();
+    bench.step();
+  }
+}
+
+bool streams_in_line(Bench& bench) {
+  const uint32_t line_beats = bench.scenario().timing.active_width / BAT_PIX_PER_CLK;
+  return bench.display().beats(0) % line_beats != 0 && bench.display().beats(1) % line_beats != 0;
+}
+
+// Both streams stop taking beats from cycle 30 of the held line of frame 0
+// until 100 cycles after the pulse two lines later, so the next line waits
+// and the one after is ignored for sending (section 8.6). The hold stays set.
+void hold_two_starts(Bench& bench, uint32_t held_line) {
+  const PanelTiming& timing = bench.scenario().timing;
   const uint32_t line_beats = timing.active_width / BAT_PIX_PER_CLK;
   auto pulse = [&](uint32_t active_line) {
     return bench.first_vsync_cycle() +
            uint64_t(timing.first_active_line + active_line) * timing.line_cycles;
   };
-  auto run_to = [&](uint64_t cycle) {
-    while (bench.cycle() < cycle) {
-      bench.service_poses();
-      bench.step();
-    }
-  };
-  auto in_line = [&](int eye) { return bench.display().beats(eye) % line_beats != 0; };
-
-  // Three pulses inside line 21
-  run_to(pulse(held_line) + 10);
+  run_to(bench, pulse(held_line) + 30);
   bench.display().set_hold(true);
-  run_to(pulse(ignored_line) + 100);
-  bench.check(in_line(0) && in_line(1), "line 21 was not being sent at the pulse of line 23");
-  std::printf("ignored last line: beats %llu and %llu of line 21 taken at the pulse of line 23\n",
+  run_to(bench, pulse(held_line + 2) + 100);
+  bench.check(streams_in_line(bench),
+              "line " + std::to_string(held_line) + " was not being sent at the pulse of line " +
+                  std::to_string(held_line + 2));
+  std::printf("beats %llu and %llu of line %u taken at the pulse of line %u\n",
               (unsigned long long)(bench.display().beats(0) % line_beats),
-              (unsigned long long)(bench.display().beats(1) % line_beats));
-  bench.display().set_hold(false);
-  bench.display().expect_restart();
+              (unsigned long long)(bench.display().beats(1) % line_beats), held_line,
+              held_line + 2);
+}
 
-  // Frame 0 as received, taken at the next vsync
-  run_to(bench.first_vsync_cycle() + bench.frame_cycles() + 1);
-  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
-                         bench.display().frame_in_progress(1)};
-  uint32_t cut_underflows[NUM_EYES], cut_abandoned[NUM_EYES];
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    cut_underflows[eye] =
-        bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET));
-    cut_abandoned[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET));
-    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), timing.active_height - 1,
-               "eye " + std::to_string(eye) + " LINES_SENT of frame 0");
-  }
-  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 2, "TIMING_ERRORS after frame 0");
-
-  // Frame 1 whole
+// Whole frames until the display has seen the given vsyncs, with the engine
+// stopped at the last but one, and the band models detached before the last
+// frame start
+void finish_frames(Bench& bench, BandCheck& bands, uint32_t frames_wanted, uint32_t vsyncs) {
   bool stopped = false;
-  while (bench.display().frames(0).size() < 1 || bench.display().frames(1).size() < 1) {
+  while (bench.display().frames(0).size() < frames_wanted ||
+         bench.display().frames(1).size() < frames_wanted) {
     bench.service_poses();
-    if (!stopped && bench.display().vsync_count() >= sc.frames) {
+    if (!stopped && bench.display().vsync_count() + 1 >= vsyncs) {
       bench.stop_engine();
       stopped = true;
     }
     bench.step();
   }
-  while (bench.display().vsync_count() < sc.frames + 1) bench.step();
+  while (bench.display().vsync_count() < vsyncs) bench.step();
+  bands.detach();
   bench.steps(64);
+  bands.check_agreement();
+}
 
-  // Frame 0: line 23 missing, every line exact or black and counted
-  FrameResult model = bench.model_frame(0);
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    const EyeResult& want = model.eye[eye];
-    bench.check(cut[eye].lines_received == want.height - 1,
-                "eye " + std::to_string(eye) + " frame 0 carried " +
-                    std::to_string(cut[eye].lines_received) + " lines, expected " +
-                    std::to_string(want.height - 1));
-    uint32_t black = 0, wrong = 0;
-    std::string black_lines;
-    for (uint32_t y = 0; y + 1 < want.height; ++y) {
-      uint32_t line = y < ignored_line ? y : y + 1;
-      bool exact = true, dark = true, model_dark = true;
-      for (uint32_t x = 0; x < want.width; ++x) {
-        exact = exact && cut[eye].at(x, y) == want.at(x, line);
-        dark = dark && cut[eye].at(x, y) == 0;
-        model_dark = model_dark && want.at(x, line) == 0;
-      }
-      if (dark && !model_dark) {
-        ++black;
-        black_lines += " " + std::to_string(line);
-      } else if (!exact) {
-        ++wrong;
-        if (wrong <= 8) std::printf("eye %d line %u of frame 0 is wrong\n", eye, line);
-      }
-    }
-    std::printf("ignored last line eye %d frame 0: %u black lines, %u wrong, UNDERFLOW_LINES %u, "
-                "ABANDONED_BANDS %u\n",
-                eye, black, wrong, cut_underflows[eye], cut_abandoned[eye]);
-    if (black != 0) std::printf("  black lines:%s\n", black_lines.c_str());
-    bench.check(wrong == 0, "eye " + std::to_string(eye) + ": " + std::to_string(wrong) +
-                                " lines of frame 0 neither exact nor black");
-    bench.check(cut_underflows[eye] == black,
-                "eye " + std::to_string(eye) + " UNDERFLOW_LINES of frame 0 is " +
-                    std::to_string(cut_underflows[eye]) + ", " + std::to_string(black) +
-                    " black lines seen");
-  }
+// ===========================================================================
+// Last line of a band ignored
+// ===========================================================================
+// Line 22 waits behind line 21, and the start of line 23, the last line of
+// band 5, is ignored, so frame 0 carries 63 lines. The lines sent black and
+// the counters come from the band model.
+void test_ignored_last_line(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.frames = 2;
+  BandCheck bands(bench, sc);
+  start(bench, sc);
+  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  const uint32_t ignored_line = 23;
+  hold_two_starts(bench, ignored_line - 2);
+  bench.display().set_hold(false);
+  bench.display().expect_restart();
 
-  // Frame 1 bit-exact with no further underflow
-  FrameResult next = bench.model_frame(1);
+  // Frame 0 as received, taken at the next vsync
+  run_to(bench, bench.first_vsync_cycle() + bench.frame_cycles() + 1);
+  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
+                         bench.display().frame_in_progress(1)};
+  finish_frames(bench, bands, 1, sc.frames + 1);
+
+  // Both frames against the band model
   for (int eye = 0; eye < NUM_EYES; ++eye) {
-    const Frame& seen = bench.display().frames(eye).at(0);
-    uint32_t mismatches = 0;
-    for (uint32_t y = 0; y < next.eye[eye].height; ++y) {
-      for (uint32_t x = 0; x < next.eye[eye].width; ++x) {
-        mismatches += seen.at(x, y) != next.eye[eye].at(x, y);
-      }
-    }
-    bench.check(mismatches == 0, std::to_string(mismatches) + " pixel mismatches in frame 1 eye " +
-                                     std::to_string(eye));
-    std::string prefix = "eye " + std::to_string(eye) + " ";
-    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), cut_underflows[eye],
-               prefix + "UNDERFLOW_LINES after frame 1");
-    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), cut_abandoned[eye],
-               prefix + "ABANDONED_BANDS after frame 1");
-    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
-               2 * timing.active_height - 1, prefix + "LINES_SENT");
+    std::vector<SentLine> lines = bands.model().frame_lines(eye, 0);
+    bool missing = lines.size() == timing.active_height - 1;
+    for (const SentLine& line : lines) missing = missing && line.line != ignored_line;
+    bench.check(missing, "the band model does not leave out line " +
+                             std::to_string(ignored_line) + " of frame 0");
+    bands.check_frame(eye, 0, cut[eye], bench.model_frame(0).eye[eye]);
+    bands.check_frame(eye, 1, bench.display().frames(eye).at(0), bench.model_frame(1).eye[eye]);
   }
   bench.check_protocol();
-
-  // Two errors, for the pending start and the ignored one
-  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 2, "TIMING_ERRORS");
-  expect_reg(bench, BAT_FRAME_RESTARTS_OFFSET, 0, "FRAME_RESTARTS");
+  bands.check_registers();
   expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
   expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices, "LATCHES");
   expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
-  expect_irq(bench, BAT_IRQ_TIMING_ERROR, "TIMING_ERROR");
+}
+
+// ===========================================================================
+// Vsync behind a waiting line start
+// ===========================================================================
+// Line 62 waits behind line 61 and the start of line 63, the last line of
+// band 15, is ignored. A vsync is forced 100 cycles after the pulse of line
+// 63, so it is not early and line 62 still waits at the frame start, and the
+// pull resumes 50 cycles after the vsync. Line 62 is then read from band 15's
+// buffer in frame 1. The band model gives the lines and counters of frame 0
+// and of the two frames after the vsync.
+void test_waiting_line_vsync(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.pose_mode = PoseMode::RENDER;
+  sc.frames = 2;
+  BandCheck bands(bench, sc);
+  start(bench, sc);
+  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  const uint32_t held_line = timing.active_height - 3;
+  hold_two_starts(bench, held_line);
+
+  // Vsync with line 62 waiting
+  FrameConfig first_config = bench.frame_config(0);
+  bench.display().expect_restart();
+  bench.display().force_vsync();
+  bench.step();
+  uint64_t restart = bench.cycle() - 1;
+  bench.schedule_poses(2, restart);
+  std::printf("vsync at cycle %llu\n", (unsigned long long)restart);
+  run_to(bench, restart + 50);
+  bench.check(streams_in_line(bench), "line 61 was not being sent 50 cycles after the vsync");
+  bench.display().set_hold(false);
+
+  // Frame 0 as received, before the first line of frame 1
+  run_to(bench, restart + uint64_t(timing.first_active_line) * timing.line_cycles);
+  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
+                         bench.display().frame_in_progress(1)};
+  finish_frames(bench, bands, 2, 4);
+  bench.set_frame_poses(
+      {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
+
+  // Frames against the band model
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bands.check_frame(eye, 0, cut[eye], bench.model_frame(0).eye[eye]);
+    for (uint32_t frame = 1; frame < 3; ++frame) {
+      bands.check_frame(eye, frame, bench.display().frames(eye).at(frame - 1),
+                        bench.model_frame(frame).eye[eye]);
+    }
+  }
+  bench.check_protocol();
+  bands.check_registers();
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, 3 * slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
 }
 
 }  // namespace
@@ -1772,6 +1918,8 @@ int main(int argc, char** argv) {
     test_early_vsync_pending(bench, sc);
   } else if (test == "ignored_last_line") {
     test_ignored_last_line(bench, sc);
+  } else if (test == "waiting_line_vsync") {
+    test_waiting_line_vsync(bench, sc);
   } else {
     bench.fail("unknown test " + test);
   }

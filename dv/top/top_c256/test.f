@@ -36,4 +36,5 @@ dv/top/bat_display.cpp
 dv/top/bat_stimulus.cpp
 dv/model/bat_model.cpp
 dv/model/bat_frame_model.cpp
+dv/model/bat_band_model.cpp
 dv/model/bat_geom_ref.cpp
