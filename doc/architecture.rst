@@ -243,9 +243,22 @@ path from the abandon input to its outputs. ``bat_walk_chk`` asserts that the
 flag is set exactly when the walker has claimed band b + 2, which is when it
 is running band b + 2 or stands past it.
 
-A WALK_IDLE event is counted in every cycle in which the walker has a claimed
-band not yet fully sent, or waits for a band whose buffer is free, and offers
-no group to the tag unit.
+A WALK_IDLE event is counted in every cycle in which the walker offers no
+group to the tag unit and one of the following holds:
+
+* A band is open. A band opens with its claim and closes in the cycle after
+  the tag unit accepts its last group, or in the cycle after a stop (a frame
+  start, an early vsync or an abandonment that restarts the walker).
+* A band buffer is free and the frame has a band left to claim. The frame
+  opens in the cycle after the walker starts it (the cycle after its mesh
+  fetch is started) and closes in the cycle after a frame start or an early
+  vsync. The next band to claim is band 0 at the start, one past each claimed
+  band, and band b + 2 after an abandonment of band b that restarts the
+  walker. A band is left while that number is below the frame's band count.
+
+The event is registered and so reaches the counter one clock later. The
+cycles in which a flush after a restarting abandonment drains the corner path
+count, because a buffer is then free and bands are left.
 
 4. Tag Unit
 ===========
@@ -356,12 +369,11 @@ frame cut short by an early vsync cannot land in the new frame's band of the
 same number. The abandoned band's queued requests still pass the tag unit
 and filter and return their references, but their writes are dropped.
 
-Each buffer keeps a state (free, claimed or complete) and the band that owns
-it. Claims take the buffers in turn, starting from buffer 0 at each frame
-start, and the free flag to the walker is that of the buffer next in turn.
-Bands are claimed and freed in order, so that buffer is the one freed longest
-ago. A write goes to the claimed buffer whose band matches its own, found by
-comparing every entry, and the formatter finds the complete buffer of its
+Each buffer keeps a state (free, claimed or complete), the band that owns
+it and the frame epoch of its claim. The free flag to the walker is set when
+any buffer is free, and a claim takes the free buffer with the lowest number.
+A write goes to the claimed buffer whose band and epoch match its own, found
+by comparing every entry, and the formatter finds the complete buffer of its
 line's band the same way.
 
 Each buffer registers its own write (enable, address, pixel mask and data)
@@ -373,16 +385,31 @@ edge that writes that word, so the formatter never reads a word still held
 in the register. A completion is dropped when the buffer is freed or claimed
 in that clock, and a buffer about to complete accepts no further write.
 
-An abandonment of bands b and b + 1 frees every buffer except one held by band
-b + 2, which keeps its rendering. Besides the buffers of the two abandoned
-bands this frees a buffer whose band never had its last line sent because
-that line start was dropped (Belfort-ATW Interface Specification, section
-8.6). Such a buffer would otherwise block the claims until the end of the
-frame. A frame start frees every buffer except one that a waiting line start
-of the old frame still needs. Each buffer also records the frame epoch of its
-claim, and a line finds only a buffer of its own frame's epoch, so a band left
-complete by a dropped line start is never sent as the same band of the next
-frame.
+A buffer is normally freed in the clock in which the formatter issues the
+last read of its band's last line. An abandonment of bands b and b + 1 frees
+every buffer except one held by band b + 2, which keeps its rendering, and an
+early vsync frees every buffer once the line being sent has been read.
+
+A band whose last line start is ignored (Belfort-ATW Interface
+Specification, section 8.6) is never read to its end, so its buffer is given
+up by a separate rule. The reorder buffer keeps the number of the latest band
+whose last line start was ignored in the current frame. Each buffer has an
+ended flag, which is set one clock after its band is found at or below that
+number. A buffer whose flag is set is freed as soon as neither the waiting
+line start nor the line being read belongs to its band and epoch. A frame
+start frees at once every buffer that no line of the old frame still needs,
+and sets the flag of the one that a line still needs. The compare ends at the flag
+register, so it adds nothing to the path from the buffer state to the free
+flag. A buffer claimed by a band that has already ended sets its flag in the
+same way and is freed again after a few clocks, and the writes of that band
+are dropped.
+
+These frees do not follow band order, so a claim takes the lowest free
+buffer rather than a buffer fixed by turn, and the next band takes whichever
+buffer came free. At an abandonment of band b the bands b
+and b + 1 have not ended, so a buffer held by band b + 2 still means that all
+three buffers are held by b, b + 1 and b + 2, and the keep rule of the walker
+(section 3) is unchanged.
 
 The filter writes one group per clock, a ``bat_rob_write_t`` per pair lane
 (section 9), and every pixel of a group lands in one word. The table below

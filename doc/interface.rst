@@ -677,8 +677,9 @@ Each eye has the counters below at base 0x300 (eye 0) and 0x340 (eye 1).
      - Cycles the tag unit held back a ready pixel pair
    * - +0x10
      - WALK_IDLE
-     - Cycles the walker offered no pair while it held a claimed band not yet
-       fully sent or had a free band buffer for its next band
+     - Cycles the walker offered no pixel group while a band it claimed was
+       not yet fully sent to the tag unit, or while a band buffer was free
+       and the started frame had a band left to claim
    * - +0x14, +0x18
      - FRAME_BYTES_LO, HI
      - Texel bytes read for this eye in the last complete frame
@@ -882,14 +883,23 @@ taken on the left-eye stream, minus the latch cycle of section 8.3, plus one.
 Each eye renders its frame in bands of four active lines, numbered from 0 at
 the top. Band buffers per eye hold rendered bands: two with PIX_PER_CLK 1 or
 2, and three with PIX_PER_CLK 4, where a band's four lines take nearly all of
-the four line periods of the band before it. Bands are rendered in order,
-after their frame start, and take the buffers in turn, starting from the
-first buffer at each frame start. Band b is rendered only once its buffer in
-turn has been freed. A buffer is freed when the last line of its band has
-been sent or when its band is abandoned. A buffer still held at a frame
-start (a band whose last line was ignored under section 8.6) is freed then,
-unless a waiting line start still reads it. The bands of a slice are
-rendered only after that slice's latch.
+the four line periods of the band before it. The buffers are numbered from 0.
+Bands are rendered in order, after their frame start, and band b is rendered
+only once a buffer is free. It then takes the free buffer with the lowest
+number. The bands of a slice are rendered only after that slice's latch.
+
+A line reads its band's buffer when the band is complete at the line's start.
+A buffer is freed in the following cases:
+
+1. The last line of its band has been read.
+2. Its band is abandoned.
+3. Its band has ended and no line of the band is waiting or being read. A
+   band ends when the line start of its last line is ignored (section 8.6),
+   and every band of a frame ends at the next frame start. A band that ends
+   before it takes a buffer gives that buffer up in the same way once it has
+   taken it. Rendering that reaches a buffer after it has been freed is
+   dropped.
+4. An early vsync frees every buffer (section 8.7).
 
 When active line a starts and band a >> 2 is complete, the line is sent from
 the band buffer. When the band is not complete, the line is sent black, is
@@ -901,8 +911,10 @@ already abandoned, bands b and b+1 are abandoned: the remaining lines of
 both are sent black and counted as underflows, every band buffer except one
 that band b+2 holds is freed at once, and ABANDONED_BANDS counts two.
 Rendering goes on at band b+2. A band b+2 that has already taken a buffer
-(possible only with three buffers) keeps it and its rendering, and otherwise
-the rendering restarts at band b+2.
+keeps it and its rendering, and otherwise the rendering restarts at band
+b+2. Neither band b nor band b+1 has ended at that point, so band b+2 can
+hold a buffer only with three buffers and only when bands b and b+1 hold the
+other two, and no band after b+2 holds one.
 
 8.6 Line Start During a Line
 ----------------------------
@@ -913,6 +925,28 @@ sent right after it. At most one such pending line start is kept; a further
 pulse before the pending line starts is counted as a timing error and
 ignored for sending.
 
+An ignored line is missing from the stream. It is not counted in LINES_SENT
+or UNDERFLOW_LINES and never causes an abandonment. When it is the last line
+of its band, the band ends, and its buffer is freed once the band's waiting
+line has been read (section 8.5), which is earlier than the ignored line
+would have been read had it been sent after the waiting line. The ignored
+start therefore costs only its own line.
+
+For example, line 4b+1 is still being sent when line 4b+2 starts, and the
+start of line 4b+3 arrives while line 4b+2 waits. The buffer of band b is
+freed once line 4b+2 has been read, and the band that takes it (band b+2
+with two buffers, b+3 with three) is rendered into it. That band has the
+time from the read of line 4b+2 to its own first line start for its 4B
+clocks of rendering (section 8.8). When it is complete by then, and no other
+band of the frame is late, the outcome is as follows:
+
+* Every active line other than 4b+3 is sent from its band, and none is sent
+  black.
+* UNDERFLOW_LINES and ABANDONED_BANDS do not change, and LINES_SENT counts
+  one line fewer than ACTIVE_HEIGHT for that frame.
+* TIMING_ERRORS counts two, for the pending and the ignored start, and
+  TIMING_ERROR is the only status bit that is set.
+
 8.7 Early Vsync
 ---------------
 
@@ -920,10 +954,17 @@ A vsync that arrives before the last active line of the current frame has
 started is an early vsync. The line being sent is finished, a pending line
 start (section 8.6) is dropped without sending, the rendering of
 the old frame stops and its queued work drains without output, every band
-buffer is freed, band numbering restarts at 0, FRAME_RESTARTS and a timing
-error are counted, and the new frame starts as in section 8.2. A vsync that
-arrives later than usual needs no action, because the previous frame has then
-sent all its lines.
+buffer is freed once the line being sent has been read, band numbering
+restarts at 0, FRAME_RESTARTS and a timing error are counted, and the new
+frame starts as in section 8.2. A vsync that arrives later than usual needs
+no action, because the previous frame has then sent all its lines.
+
+At a vsync that is not early, a line of the old frame may still be waiting
+or being sent. The buffer of its band is freed once no line of that band
+waits or is being read (section 8.5, case 3), whether or not that line is
+its band's last, and every other buffer is freed at the frame start. The new
+frame's band 0 takes the lowest free buffer, so it does not wait for the old
+line.
 
 8.8 Where the Targets Apply
 ---------------------------
