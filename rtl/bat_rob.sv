@@ -59,8 +59,6 @@ module bat_rob
   // A word holds one beat, PIX_PER_CLK pixels, so the writes of a group touch
   // one word and every beat reads exactly one word.
   localparam int BAND_BUFFERS = band_buffers(PIX_PER_CLK);
-  localparam int BUF_IDX_W = $clog2(BAND_BUFFERS);
-  localparam logic [BUF_IDX_W-1:0] LAST_BUF = BUF_IDX_W'(BAND_BUFFERS - 1);
   localparam int LANE_PIX = lane_pixels(PIX_PER_CLK);
   localparam int WORD_PIX = PIX_PER_CLK;
   localparam int WORD_W = WORD_PIX * PIXEL_W;
@@ -106,11 +104,13 @@ module bat_rob
   logic           [BAND_BUFFERS-1:0][BAND_W-1:0] buf_band_q;
   logic           [BAND_BUFFERS-1:0]             buf_epoch_q;
   logic           [BAND_BUFFERS-1:0]             buf_free_deferred_q;
+  logic           [BAND_BUFFERS-1:0]             buf_ended_q;
+  logic           [BAND_BUFFERS-1:0]             buf_free;
+  logic           [BAND_BUFFERS-1:0]             claim_target;
   logic           [BAND_BUFFERS-1:0]             buf_free_now;
   logic           [BAND_BUFFERS-1:0]             buf_claim;
   logic           [BAND_BUFFERS-1:0]             buf_complete;
   logic           [BAND_BUFFERS-1:0]             buf_complete_q;
-  logic           [   BUF_IDX_W-1:0]             claim_ptr_q;
   logic                                          claim_accept;
   logic                                          abandon_valid_q;
   logic           [      BAND_W-1:0]             abandon_through_q;
@@ -192,27 +192,18 @@ module bat_rob
   assign ram_wr_en = filter_rob_write_valid && write_owned && write_in_line
       && !write_head.empty && write_any_pixel;
 
-  // Claims in turn
-  // The walker claims bands in order and buffers are freed in band order, so
-  // the next buffer in turn is the one freed longest ago. A frame starts again
-  // at buffer 0.
+  // Claim of the lowest free buffer
+  // An ended band frees its buffer ahead of band order, so the claim takes
+  // whichever buffer is free instead of a fixed turn.
   assign claim_accept = walk_rob_band_start
       && !(abandon_valid_q && (walk_rob_band <= abandon_through_q));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      claim_ptr_q <= '0;
-    end else if (seq_rob_frame_start) begin
-      claim_ptr_q <= '0;
-    end else if (claim_accept) begin
-      claim_ptr_q <= (claim_ptr_q == LAST_BUF) ? '0 : claim_ptr_q + 1'b1;
-    end
-  end
+  assign claim_target = buf_free & ~(buf_free - BAND_BUFFERS'(1));
 
   for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_complete
+    assign buf_free[index] = (buf_state_q[index] == BUF_FREE);
     assign buf_complete[index] = filter_rob_write_valid && write_owned && write_target[index]
         && write_head.last_of_band;
-    assign buf_claim[index] = claim_accept && (claim_ptr_q == BUF_IDX_W'(index));
+    assign buf_claim[index] = claim_accept && claim_target[index];
   end
 
   // Completion one cycle late
@@ -246,6 +237,28 @@ module bat_rob
   assign line_accept = line_start && (!pending_valid_q || pending_take);
   assign timing_error = line_start && (line_busy || pending_valid_q);
 
+  // Ended bands
+  // A band whose last line start is ignored is never read to its end. The
+  // latest such band of the frame is kept, and every band up to it has ended.
+  logic              ignored_last;
+  logic              ended_valid_q;
+  logic [BAND_W-1:0] ended_through_q;
+
+  assign ignored_last = line_start && !line_accept && (seq_rob_line[1:0] == 2'(LAST_LINE_OF_BAND));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_valid_q   <= 1'b0;
+      ended_through_q <= '0;
+    end else if (seq_rob_frame_start) begin
+      ended_valid_q   <= 1'b0;
+      ended_through_q <= '0;
+    end else if (ignored_last) begin
+      ended_valid_q   <= 1'b1;
+      ended_through_q <= seq_rob_line[BAND_W+1:2];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_valid_q <= 1'b0;
@@ -256,13 +269,25 @@ module bat_rob
     end
   end
 
+  // A line keeps the width and buffer of its own frame, even when a frame
+  // start comes while it waits
+  logic [XPOS_W-1:0] line_beats;
+  logic [XPOS_W-1:0] pending_last_beat_q;
+  logic              pending_buffered_q;
+
+  assign line_beats = frame_cfg.active_width >> PIX_SHIFT;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_line_q  <= '0;
-      pending_epoch_q <= 1'b0;
+      pending_line_q      <= '0;
+      pending_epoch_q     <= 1'b0;
+      pending_last_beat_q <= '0;
+      pending_buffered_q  <= 1'b0;
     end else if (line_accept) begin
-      pending_line_q  <= seq_rob_line;
-      pending_epoch_q <= epoch_q;
+      pending_line_q      <= seq_rob_line;
+      pending_epoch_q     <= epoch_q;
+      pending_last_beat_q <= (line_beats == '0) ? '0 : line_beats - 1'b1;
+      pending_buffered_q  <= eye_buf.valid;
     end
   end
 
@@ -298,8 +323,8 @@ module bat_rob
   end
 
   assign start_buf = start_match & ~(start_match - BAND_BUFFERS'(1));
-  assign start_complete = eye_buf.valid && (start_match != '0);
-  assign start_underflow = eye_buf.valid && !start_complete;
+  assign start_complete = pending_buffered_q && (start_match != '0);
+  assign start_underflow = pending_buffered_q && !start_complete;
   assign abandoned_band = abandon_valid_q && (start_band <= abandon_through_q);
   assign start_abandon = pending_take && start_underflow && start_last_line && !abandoned_band;
 
@@ -345,12 +370,10 @@ module bat_rob
   logic [     ADDR_W-1:0] gen_addr_q;
   logic                   gen_last;
   logic                   gen_read;
-  logic [     XPOS_W-1:0] line_beats;
   logic                   out_credit;
   logic [OUT_COUNT_W-1:0] out_count;
   logic                   s1_valid_q;
 
-  assign line_beats = frame_cfg.active_width >> PIX_SHIFT;
   assign out_credit = (OUT_COUNT_W'(s1_valid_q) + out_count) < OUT_COUNT_W'(OUT_DEPTH - 1);
   assign gen_issue  = gen_active_q && out_credit;
   assign gen_last   = (gen_beat_q == gen_last_beat_q);
@@ -378,7 +401,7 @@ module bat_rob
       gen_black_q     <= !start_complete;
       gen_buf_q       <= start_buf;
       gen_line_q      <= pending_line_q;
-      gen_last_beat_q <= (line_beats == '0) ? '0 : line_beats - 1'b1;
+      gen_last_beat_q <= pending_last_beat_q;
     end
   end
 
@@ -406,11 +429,10 @@ module bat_rob
   // pulse, and a claim of an abandoned band is ignored, so the walker cannot
   // claim band b+1 again in the cycle the buffers come free.
   //
-  // An abandonment frees every buffer except one that band b+2 holds, which
-  // keeps its rendering. Besides bands b and b+1 that frees a buffer whose
-  // last line start was dropped, which would otherwise block the claims. A
-  // frame start frees such a buffer as well, and keeps only the buffer of a
-  // line start still waiting.
+  // An ended band frees its buffer once no line of it waits or is read. A
+  // frame start ends every band of the old frame, and an ignored last line
+  // start ends its band and every band before it. The band compare of the
+  // ignored start ends at the ended flag, off the path to the free flag.
   logic line_done_free;
 
   assign line_done_free = gen_done && !gen_black_q && (gen_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
@@ -419,6 +441,9 @@ module bat_rob
     logic reading;
     logic keep;
     logic pending_band;
+    logic needed;
+    logic held;
+    logic ended_now;
     logic release_req;
 
     // Only a third buffer lets band b+2 hold one at an abandonment
@@ -429,12 +454,15 @@ module bat_rob
       assign keep = 1'b0;
     end
 
+    assign held = (buf_state_q[index] != BUF_FREE);
     assign reading = gen_active_q && !gen_black_q && gen_buf_q[index] && !gen_done;
-    assign pending_band = pending_valid_q && (buf_band_q[index] == start_band);
-    assign release_req = seq_rob_early_vsync
-        || (seq_rob_frame_start && (buf_state_q[index] != BUF_FREE) && !pending_band)
-        || (rob_walk_abandon && (buf_state_q[index] != BUF_FREE) && !keep);
+    assign pending_band = pending_valid_q && (buf_band_q[index] == start_band)
+        && (buf_epoch_q[index] == pending_epoch_q);
+    assign needed = reading || pending_band;
+    assign ended_now = buf_ended_q[index] || (seq_rob_frame_start && held);
+    assign release_req = seq_rob_early_vsync || (rob_walk_abandon && held && !keep);
     assign buf_free_now[index] = (release_req && !reading)
+        || (ended_now && !needed)
         || (gen_done && gen_buf_q[index]
             && (buf_free_deferred_q[index] || (line_done_free
                 && buf_band_q[index] == gen_line_q[BAND_W+1:2])));
@@ -446,6 +474,18 @@ module bat_rob
         buf_free_deferred_q[index] <= 1'b0;
       end else if (release_req && reading) begin
         buf_free_deferred_q[index] <= 1'b1;
+      end
+    end
+
+    // Ended flag
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_ended_q[index] <= 1'b0;
+      end else if (buf_free_now[index]) begin
+        buf_ended_q[index] <= 1'b0;
+      end else if (held) begin
+        buf_ended_q[index] <= ended_now || (ended_valid_q
+            && (buf_epoch_q[index] == epoch_q) && (buf_band_q[index] <= ended_through_q));
       end
     end
 
@@ -472,7 +512,7 @@ module bat_rob
     end
   end
 
-  assign rob_walk_buf_free = (buf_state_q[claim_ptr_q] == BUF_FREE);
+  assign rob_walk_buf_free = (buf_free != '0);
 
   // ===========================================================================
   // Band store

@@ -14,6 +14,11 @@ module bat_rob_chk
     input logic rst_n,
 
     input logic [XPOS_W-1:0] active_width,
+    input logic              enable,
+
+    input logic              seq_rob_frame_start,
+    input logic              seq_rob_line_start,
+    input logic [LINE_W-1:0] seq_rob_line,
 
     input logic                            filter_rob_write_valid,
     input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
@@ -44,6 +49,9 @@ module bat_rob_chk
     input logic [    BUFFERS-1:0][BAND_W-1:0] buf_band_q,
     input logic [    BUFFERS-1:0]             buf_epoch_q,
     input logic [    BUFFERS-1:0]             buf_free_deferred_q,
+    input logic                               pending_valid_q,
+    input logic [     LINE_W-1:0]             pending_line_q,
+    input logic                               pending_epoch_q,
     input logic                               gen_read,
     input logic                               write_owned,
     input logic                               ram_wr_en,
@@ -155,6 +163,16 @@ module bat_rob_chk
   a_claim_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
+  // The walker sees a free buffer whenever any buffer is free
+  logic [BUFFERS-1:0] free_now;
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_free_now
+    assign free_now[index] = (buf_state_q[index] == BUF_FREE);
+  end
+
+  a_free_flag_any :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_walk_buf_free == (free_now != '0));
+
   a_read_one_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) gen_active_q && !gen_black_q |-> $onehot(
       gen_buf_q
@@ -168,6 +186,13 @@ module bat_rob_chk
     a_claim_takes_free :
     assert property (@(posedge clk) disable iff (!rst_n)
       buf_claim[index] |-> buf_state_q[index] == BUF_FREE);
+
+    // A claim takes the lowest free buffer
+    if (index > 0) begin : g_lower
+      a_claim_lowest_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        buf_claim[index] |-> free_now[index-1:0] == '0);
+    end
 
     // A write lands only in the buffer its own band has claimed
     a_write_owner :
@@ -226,6 +251,59 @@ module bat_rob_chk
   end else begin : g_no_keep_flag
     a_keep_flag_low :
     assert property (@(posedge clk) disable iff (!rst_n) !rob_walk_abandon_keep);
+  end
+
+  // ===========================================================================
+  // Ended bands
+  // ===========================================================================
+  // A band has ended once the start of its last line has arrived, taken or
+  // ignored, or its frame is over. A buffer of an ended band that no waiting
+  // or current line reads must be free within three cycles.
+  localparam int ENDED_WAIT = 3;
+
+  logic              frame_epoch_q;
+  logic              line_seen_q;
+  logic [LINE_W-1:0] line_latest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_epoch_q <= 1'b0;
+      line_seen_q   <= 1'b0;
+      line_latest_q <= '0;
+    end else if (seq_rob_frame_start) begin
+      frame_epoch_q <= !frame_epoch_q;
+      line_seen_q   <= 1'b0;
+    end else if (seq_rob_line_start && enable) begin
+      line_seen_q   <= 1'b1;
+      line_latest_q <= seq_rob_line;
+    end
+  end
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_ended
+    logic [LINE_W-1:0] last_line;
+    logic              ended;
+    logic              needed;
+    logic [       2:0] unneeded_cycles_q;
+
+    assign last_line = LINE_W'({buf_band_q[index], 2'(BAND_LINES - 1)});
+    assign ended = (buf_epoch_q[index] != frame_epoch_q)
+        || (line_seen_q && (line_latest_q >= last_line));
+    assign needed = (gen_active_q && !gen_black_q && gen_buf_q[index])
+        || (pending_valid_q && (pending_line_q[BAND_W+1:2] == buf_band_q[index])
+            && (pending_epoch_q == buf_epoch_q[index]));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unneeded_cycles_q <= '0;
+      end else if ((buf_state_q[index] != BUF_FREE) && ended && !needed) begin
+        unneeded_cycles_q <= unneeded_cycles_q + 3'(unneeded_cycles_q != 3'(ENDED_WAIT + 1));
+      end else begin
+        unneeded_cycles_q <= '0;
+      end
+    end
+
+    a_ended_buffer_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) unneeded_cycles_q <= 3'(ENDED_WAIT));
   end
 
   // ===========================================================================
@@ -362,6 +440,10 @@ bind bat_rob bat_rob_chk #(
     .clk                    (clk),
     .rst_n                  (rst_n),
     .active_width           (frame_cfg.active_width),
+    .enable                 (frame_cfg.enable),
+    .seq_rob_frame_start    (seq_rob_frame_start),
+    .seq_rob_line_start     (seq_rob_line_start),
+    .seq_rob_line           (seq_rob_line),
     .filter_rob_write_valid (filter_rob_write_valid),
     .filter_rob_write       (filter_rob_write),
     .walk_rob_band_start    (walk_rob_band_start),
@@ -387,6 +469,9 @@ bind bat_rob bat_rob_chk #(
     .buf_band_q             (buf_band_q),
     .buf_epoch_q            (buf_epoch_q),
     .buf_free_deferred_q    (buf_free_deferred_q),
+    .pending_valid_q        (pending_valid_q),
+    .pending_line_q         (pending_line_q),
+    .pending_epoch_q        (pending_epoch_q),
     .gen_read               (gen_read),
     .write_owned            (write_owned),
     .ram_wr_en              (ram_wr_en),

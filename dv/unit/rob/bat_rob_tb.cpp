@@ -113,6 +113,9 @@ struct FrameSetup {
   bool burst;                 // three line starts in a row on one line
   int hold_band;              // band whose last write waits past its last line, or -1
   bool drop_last;             // the dropped start of a burst is a last line never sent
+  int burst_line;             // line whose start opens the burst
+  bool end_waiting;           // the next vsync comes while the burst's lines wait
+  bool expect_clean;          // no black line and no abandonment in this frame
 };
 
 struct LaneWrite {
@@ -287,6 +290,10 @@ class RobTest {
     if (!render_active_ && band_start_allowed && render_band_ < bands_ &&
         top_->rob_walk_buf_free && rand(100) < 50) {
       claim_check(render_band_);
+      must_free_[key(render_frame_, render_band_)] = kNever;
+      if (abandoned_.count(key(render_frame_, render_band_))) {
+        release_by(key(render_frame_, render_band_), cycle_);
+      }
       render_current_ = render_band_;
       ++render_band_;
       render_active_ = true;
@@ -382,6 +389,53 @@ class RobTest {
 
   void release_band(uint32_t band) { held_.erase(band); }
 
+  // A band holds its buffer at most until its last line has left the stream,
+  // its abandonment, or, once it has ended (last line start ignored, frame
+  // over), until no line of it waits or is sent. The design must report a
+  // free buffer a few cycles after fewer bands than buffers are held that way.
+  void release_by(uint64_t band_key, uint64_t when) {
+    auto entry = must_free_.find(band_key);
+    if (entry != must_free_.end() && entry->second > when) entry->second = when;
+  }
+
+  bool band_has_line(uint64_t band_key) const {
+    for (const LineRecord& record : lines_) {
+      if (key(record.frame, record.line / kBandLines) == band_key) return true;
+    }
+    return false;
+  }
+
+  void end_band(uint64_t band_key) { ended_.insert(band_key); }
+
+  void free_check() {
+    for (auto band = ended_.begin(); band != ended_.end();) {
+      if (!band_has_line(*band) && must_free_.count(*band)) {
+        release_by(*band, cycle_);
+        ++ended_frees_;
+        band = ended_.erase(band);
+      } else {
+        ++band;
+      }
+    }
+    uint32_t held = 0;
+    for (auto band = must_free_.begin(); band != must_free_.end();) {
+      if (band->second != kNever && band->second + kFreeSlack <= cycle_) {
+        band = must_free_.erase(band);
+      } else {
+        ++held;
+        ++band;
+      }
+    }
+    if (held < kBuffers) {
+      ++free_checks_;
+      if (!top_->rob_walk_buf_free) {
+        char text[120];
+        std::snprintf(text, sizeof(text), "no free buffer reported while %u bands may hold one", held);
+        fail(text);
+      }
+    }
+  }
+
   // ===========================================================================
   // Stream sink and scoreboard
   // ===========================================================================
@@ -440,6 +494,15 @@ class RobTest {
   std::map<uint32_t, uint64_t> complete_at_;
   std::map<uint32_t, uint64_t> claimed_;
   std::set<uint32_t> held_;  // bands of the frame holding a buffer
+  std::map<uint64_t, uint64_t> must_free_;  // band, cycle by which its buffer is free
+  std::set<uint64_t> ended_;                // ended bands with a line still to send
+  uint64_t free_checks_ = 0;
+  uint64_t ended_frees_ = 0;
+  uint64_t clean_frames_ = 0;
+  uint64_t end_waiting_frames_ = 0;
+  std::map<uint32_t, uint32_t> black_in_frame_;
+  std::vector<uint32_t> clean_pending_;  // frames to check at the next drained frame end
+  static constexpr uint64_t kFreeSlack = 4;
   std::set<uint64_t> kept_;  // bands that kept their buffer through an abandonment
   Write late_{};
   bool late_valid_ = false;
@@ -489,6 +552,8 @@ void RobTest::sink_sample() {
     ++abandons_;
     abandoned_.insert(key(frame_, top_->rob_walk_abandon_band));
     abandoned_.insert(key(frame_, top_->rob_walk_abandon_band + 1));
+    release_by(key(frame_, top_->rob_walk_abandon_band), cycle_);
+    release_by(key(frame_, top_->rob_walk_abandon_band + 1), cycle_);
     if (render_enabled_ && render_frame_ == frame_) {
       uint32_t band = top_->rob_walk_abandon_band;
       release_band(band);
@@ -530,6 +595,9 @@ void RobTest::sink_sample() {
     bool black = true;
     for (uint32_t value : beat_pixels_) black = black && value == 0;
     check_line(record, black, line_first_beat_);
+    if (record.line % kBandLines == kBandLines - 1) {
+      release_by(key(record.frame, record.line / kBandLines), cycle_);
+    }
     lines_.pop_front();
     beat_pixels_.clear();
     beats_in_line_ = 0;
@@ -552,6 +620,7 @@ void RobTest::check_line(const LineRecord& record, bool black, uint64_t first_be
   }
   if (black) {
     ++black_lines_;
+    ++black_in_frame_[record.frame];
     ++expect_underflows_;
     // A band complete well before the line start must be sent
     if (complete != kNever && complete + 2 < record.pulse && !abandoned) {
@@ -601,6 +670,7 @@ void RobTest::cycle(bool band_start_allowed) {
   top_->vid_tready = chance(setup_.ready_pct) ? 1 : 0;
   top_->eval();
   sink_sample();
+  free_check();
   step();
   clear_pulses();
 }
@@ -623,6 +693,8 @@ void RobTest::do_reset() {
   beats_in_line_ = 0;
   delay_.clear();
   held_.clear();
+  must_free_.clear();
+  ended_.clear();
   late_valid_ = false;
   render_active_ = false;
   render_enabled_ = false;
@@ -667,6 +739,17 @@ void RobTest::end_frame_checks() {
                   expect_lines_sent_);
     fail(text);
   }
+  for (uint32_t clean : clean_pending_) {
+    ++clean_frames_;
+    uint32_t frame_abandons = 0;
+    for (uint64_t pulse : abandon_pulses_) frame_abandons += (pulse >> 16) == clean;
+    if (black_in_frame_[clean] != 0 || frame_abandons != 0) {
+      std::snprintf(text, sizeof(text), "frame %u with no late band sent %u black lines and %u "
+                    "abandonments", clean, black_in_frame_[clean], frame_abandons);
+      fail(text);
+    }
+  }
+  clean_pending_.clear();
   seen_underflows_ = expect_underflows_ = 0;
   seen_timing_errors_ = expect_timing_errors_ = 0;
   seen_band_abandoned_ = 0;
@@ -690,6 +773,9 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
   if (render_active_ || !delay_.empty()) render_stop();
   claimed_.clear();
   held_.clear();
+  for (const auto& band : must_free_) {
+    if (band.second == kNever) end_band(band.first);
+  }
   late_valid_ = false;
   cfg_pending_ = true;
   render_enabled_ = false;
@@ -703,6 +789,10 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
 
   // Lead-in before the first active line
   uint32_t lead = 200 + rand(400);
+  if (setup.expect_clean) {
+    lead += 8 * beats;
+    clean_pending_.push_back(frame_);
+  }
   for (uint32_t i = 0; i < lead; ++i) cycle();
 
   uint32_t reset_line = reset_inside ? rand(setup.height) : ~0u;
@@ -730,24 +820,33 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     }
     cycle();
 
-    // Three starts in a row: the third finds the pending slot full
-    if (setup.burst && setup.enable && line == 1 && !busy && beats > 4) {
+    // Three starts in a row: the third finds the pending slot full. A burst
+    // that drops a band's last line moves on past it, since the display
+    // never repeats a line, and any other burst drops an inner line that
+    // starts again in its own period.
+    if (setup.burst && setup.enable && int(line) == setup.burst_line && !busy && beats > 4) {
       top_->seq_rob_line_start = 1;
       top_->seq_rob_line = line + 1;
       cycle();
       top_->seq_rob_line_start = 1;
       top_->seq_rob_line = line + 2;
-      if ((line + 2) % kBandLines == kBandLines - 1) release_band((line + 2) / kBandLines);
+      if (setup.drop_last) {
+        release_band((line + 2) / kBandLines);
+        end_band(key(frame_, (line + 2) / kBandLines));
+      }
       cycle();
       lines_.push_back({line + 1, frame_, cycle_ - 2, setup.buffer, width_});
       expect_timing_errors_ += 2;
       ++dropped_lines_;
       ++line;
       if (setup.drop_last) {
-        // The dropped line is band 0's last and gets no second start, so its
-        // buffer is never freed by a sent line
         ++line;
         ++dropped_last_;
+      }
+      if (setup.end_waiting) {
+        // The next vsync finds one line sent and one waiting
+        ++end_waiting_frames_;
+        return;
       }
     }
 
@@ -809,6 +908,8 @@ int RobTest::run(int frames) {
     setup.burst = false;
     setup.hold_band = -1;
     setup.drop_last = false;
+    setup.end_waiting = false;
+    setup.expect_clean = false;
 
     // Directed frames first, then random mixes
     switch (frame) {
@@ -823,6 +924,19 @@ int RobTest::run(int frames) {
       case 8: setup.burst = true; break;
       case 9: setup.early_after = 1; break;
       case 10: setup.early_after = int(setup.height / 2); setup.ready_pct = 10; break;  // line stalled
+      case 13:
+      case 14:
+      case 15:
+        // An ignored last line start, then a vsync behind a waiting line
+        // that is not its band's last, then a frame after it. Every band
+        // renders in time, so no line of these frames may be black.
+        setup.height = 24;
+        setup.line_period = 2 * beats + 16;
+        setup.burst = frame != 15;
+        setup.drop_last = frame != 15;
+        setup.end_waiting = frame == 14;
+        setup.expect_clean = true;
+        break;
       case 11:
       case 12:
         // With three buffers band b+2 holds one when b and b+1 are abandoned
@@ -843,11 +957,12 @@ int RobTest::run(int frames) {
         setup.burst = chance(10);
         break;
     }
-    bool reset_inside = frame >= 10 && chance(8);
-    if (drop_last_ && setup.burst) {
+    bool reset_inside = frame >= 10 && chance(8) && (frame < 13 || frame > 15);
+    if (drop_last_ && setup.burst && frame > 15) {
       setup.drop_last = true;
       if (chance(50)) setup.height = 8;
     }
+    setup.burst_line = setup.end_waiting ? int(setup.height) - 3 : setup.drop_last ? 1 : 0;
     run_frame(setup, reset_inside);
     if (errors_ > 10) break;
   }
@@ -870,6 +985,13 @@ int RobTest::run(int frames) {
   if (drop_last_) {
     std::printf("rob: %llu last lines of a band left unsent\n", (unsigned long long)dropped_last_);
     if (dropped_last_ == 0) fail("no last line left unsent");
+  }
+  std::printf("rob: free flag checked on %llu cycles, %llu buffers of ended bands freed, %llu "
+              "frames ended with lines waiting, %llu frames checked for no black line\n",
+              (unsigned long long)free_checks_, (unsigned long long)ended_frees_,
+              (unsigned long long)end_waiting_frames_, (unsigned long long)clean_frames_);
+  if (free_checks_ == 0 || ended_frees_ == 0 || end_waiting_frames_ == 0 || clean_frames_ < 2) {
+    fail("the release of an ended band or a frame with no black line was never checked");
   }
   if (kBuffers == 2 && (deep_claims_ != 0 || kept_abandons_ != 0)) {
     fail("band b+2 held a buffer with two buffers");
