@@ -78,7 +78,6 @@ module bat_walk
   localparam int INFLIGHT_W = $clog2(COLUMN_DEPTH * CORNER_ROWS * NUM_CHANNELS + 1);
   localparam int SLICE_LINE_W = 8;
   localparam int ROW_CNT_W = MESH_ROW_W + 1;
-  localparam int BANDS_OPEN_W = 3;
   localparam int BAND_BUFFERS = band_buffers(PIX_PER_CLK);
   localparam logic [XPOS_W-1:0] WIDTH_LIMIT = XPOS_W'(MAX_WIDTH);
   localparam logic [LINE_W-1:0] HEIGHT_LIMIT = LINE_W'(MAX_HEIGHT);
@@ -642,7 +641,6 @@ module bat_walk
   // Interpolator
   // ===========================================================================
   logic interp_busy;
-  logic band_done;
 
   bat_walk_interp #(
       .PIX_PER_CLK(PIX_PER_CLK)
@@ -655,7 +653,6 @@ module bat_walk
       .buf_height  (eye_buf.height),
       .stop        (stop_request),
       .busy        (interp_busy),
-      .band_done   (band_done),
       .column_valid(column_fifo_valid && !flushing),
       .column_ready(interp_column_ready),
       .column      (column_fifo_data),
@@ -670,22 +667,66 @@ module bat_walk
   // ===========================================================================
   // Idle cycles
   // ===========================================================================
-  logic [BANDS_OPEN_W-1:0] bands_open_q;
-  logic                    work_waiting;
+  // Bands from the oldest open one up to the next to claim are open. A band
+  // closes when its own last group leaves for the tag unit, and a stop closes
+  // every open band. Groups of a stopped band may still leave after the
+  // flush, so a group closes a band only when its band and epoch match the
+  // oldest open one. A band is left to claim from the start of a rendered
+  // frame until its last band is claimed.
+  logic [BAND_CNT_W-1:0] oldest_open_q;
+  logic [BAND_CNT_W-1:0] oldest_open_next;
+  logic [BAND_CNT_W-1:0] claim_next_q;
+  logic [BAND_CNT_W-1:0] claim_next;
+  logic                  band_open;
+  logic                  band_sent;
+  logic                  frame_open_q;
+  logic                  work_waiting;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bands_open_q <= '0;
-    end else if (flushing) begin
-      bands_open_q <= '0;
-    end else if (claim != band_done) begin
-      bands_open_q <= claim ? bands_open_q + 1'b1 : bands_open_q - 1'b1;
+  assign band_open = (oldest_open_q != claim_next_q);
+  assign band_sent = walk_tag_valid && tag_walk_ready && walk_tag_pair[0].last_of_band
+      && (walk_tag_pair[0].band == oldest_open_q[BAND_W-1:0])
+      && (walk_tag_pair[0].epoch == epoch_q) && band_open;
+
+  always_comb begin
+    claim_next = claim_next_q;
+    if (frame_begin) begin
+      claim_next = '0;
+    end else if (abandon_hit) begin
+      claim_next = BAND_CNT_W'(rob_walk_abandon_band) + BAND_CNT_W'(2);
+    end else if (claim) begin
+      claim_next = front_band_q + BAND_CNT_W'(1);
+    end
+
+    oldest_open_next = oldest_open_q;
+    if (frame_begin || stop_request) begin
+      oldest_open_next = claim_next;
+    end else if (band_sent) begin
+      oldest_open_next = oldest_open_q + BAND_CNT_W'(1);
     end
   end
 
-  assign work_waiting = (bands_open_q != '0)
-                     || (band_active && (state_q != WALK_RUN)
-                         && rob_walk_buf_free);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_next_q  <= '0;
+      oldest_open_q <= '0;
+    end else begin
+      claim_next_q  <= claim_next;
+      oldest_open_q <= oldest_open_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q <= 1'b0;
+    end else if (seq_walk_frame_start || seq_walk_early_vsync) begin
+      frame_open_q <= 1'b0;
+    end else if (frame_begin) begin
+      frame_open_q <= start_run;
+    end
+  end
+
+  assign work_waiting = band_open
+                     || (rob_walk_buf_free && frame_open_q && (claim_next_q < band_count_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

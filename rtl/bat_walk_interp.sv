@@ -22,7 +22,6 @@ module bat_walk_interp
     // Band control
     input  logic stop,
     output logic busy,
-    output logic band_done,
 
     // Corner columns
     input  logic             column_valid,
@@ -379,7 +378,6 @@ module bat_walk_interp
   assign block_end = column_end && (group_column_q == GROUP_COLUMN_W'(GROUP_COLUMNS - 1));
   assign bank_take = bank_valid_q && (!run_valid_q || (advance && block_end));
   assign bank_load = bank_take && !stop;
-  assign band_done = issue && block_end && run_last_q;
   // Groups already in the output stages still use this frame's fade values
   assign busy = marker_pending_q || (out_valid_q != '0);
 

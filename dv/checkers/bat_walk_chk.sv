@@ -48,7 +48,10 @@ module bat_walk_chk
     input logic                  abandon_hit,
     input logic                  running,
     input logic                  walking,
-    input logic [    BAND_W+1:0] front_band_q
+    input logic [    BAND_W+1:0] front_band_q,
+    input logic                  band_sent,
+    input logic [    BAND_W+1:0] oldest_open_q,
+    input logic [    BAND_W+1:0] claim_next_q
 );
 
   // ===========================================================================
@@ -130,6 +133,12 @@ module bat_walk_chk
     cover property (@(posedge clk) disable iff (!rst_n)
       rob_walk_abandon && rob_walk_abandon_keep && running);
   end
+
+  // Open bands of WALK_IDLE
+  // Claims, band ends and stops keep the oldest open band at or below the
+  // next band to claim
+  a_open_bands_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_open_q <= claim_next_q);
 
   a_claim_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -273,6 +282,9 @@ bind bat_walk bat_walk_chk #(
     .running                     (state_q == WALK_RUN),
     .walking                     (band_active || (state_q == WALK_DONE)),
     .front_band_q                (front_band_q),
+    .band_sent                   (band_sent),
+    .oldest_open_q               (oldest_open_q),
+    .claim_next_q                (claim_next_q),
     .tag_fifo_ready              (tag_fifo_ready)
 );
 

@@ -301,68 +301,92 @@ BandCorners band_corners(const Frame& frame, int band) {
 // =============================================================================
 // WALK_IDLE reference
 // =============================================================================
-// The event follows the bench's own band bookkeeping, one cycle behind the
-// cycle it describes because the walker registers it. A claimed band from
-// which no pair has left must count when no pair is offered, since the pair
-// credits hold at most 16 pairs in flight and a band has at least 32. With no
-// band open and none left to claim the event must stay low.
+// The bench keeps its own count of the event's two conditions from the
+// walker's ports. A band is open from its claim until its own last group
+// leaves, and a stop (frame start, early vsync, abandonment without keep)
+// closes every open band. Groups of a stopped band that leave later close
+// nothing, and they are told apart by band number and frame parity. A frame
+// has bands left from its mesh start until its last band is claimed, and the
+// next band to claim moves to b + 2 at a restarting abandonment of band b.
+// The walker registers the event, so the value seen in a cycle is compared
+// with the bench's value of the cycle before.
 struct IdleCheck {
   bool enabled = false;
   bool have_previous = false;
-  bool previous_must = false;
-  bool previous_may = false;
-  uint64_t claims_before = 0;
-  uint64_t claims_now = 0;
-  uint64_t bands_sent = 0;
-  bool band_started = false;
-  int frame_claims = 0;
-  uint64_t must_cycles = 0;
+  bool previous_expect = false;
+  std::deque<int> open_bands;
+  int parity = 0;
+  bool frame_open = false;
+  int next_claim = 0;
+  int frame_bands = 0;
   uint64_t checked_cycles = 0;
+  uint64_t idle_cycles = 0;
+  uint64_t open_idle_cycles = 0;
+  uint64_t waiting_idle_cycles = 0;
+  uint64_t stale_ends = 0;
 
   void clear() {
     have_previous = false;
-    claims_before = 0;
-    claims_now = 0;
-    bands_sent = 0;
-    band_started = false;
-    frame_claims = 0;
+    open_bands.clear();
+    parity = 0;
+    frame_open = false;
+    next_claim = 0;
+    frame_bands = 0;
   }
 
-  void observe(bool frame_running, int frame_bands) {
+  void observe(int bands_of_frame) {
     if (!enabled) return;
     bool idle = top->walk_idle;
     if (have_previous) {
       ++checked_cycles;
-      if (previous_must && !idle) fail("WALK_IDLE low while a claimed band waits for its first pair");
-      if (!previous_may && idle) fail("WALK_IDLE high with no band open or left to claim");
-    }
-
-    // Claims and frame starts of this cycle
-    claims_before = claims_now;
-    if (top->seq_frame_start) frame_claims = 0;
-    if (top->rob_band_start) {
-      ++claims_now;
-      ++frame_claims;
-    }
-
-    bool offered = top->pair_valid;
-    uint64_t open_before = claims_before - bands_sent;
-    uint64_t open_now = claims_now - bands_sent;
-    uint64_t unstarted = open_before - ((band_started && open_before != 0) ? 1 : 0);
-    bool bands_left = frame_running && frame_claims < frame_bands;
-    previous_must = !offered && unstarted != 0;
-    previous_may = !offered && (open_now != 0 || bands_left);
-    if (previous_must) ++must_cycles;
-    have_previous = true;
-
-    // Pairs leaving this cycle
-    if (offered && top->pair_ready && !group_empty()) {
-      band_started = true;
-      if (group_last()) {
-        ++bands_sent;
-        band_started = false;
+      if (idle != previous_expect) {
+        fail(std::string("WALK_IDLE ") + (idle ? "high" : "low") + ", the bench counts " +
+             (previous_expect ? "an idle cycle" : "no idle cycle") + " (open bands " +
+             std::to_string(open_bands.size()) + ", frame open " + std::to_string(frame_open) +
+             ", next band " + std::to_string(next_claim) + " of " + std::to_string(frame_bands) +
+             ")");
       }
     }
+
+    // This cycle's event from the state before the clock edge
+    bool offered = top->pair_valid;
+    bool left = top->rob_buf_free && frame_open && next_claim < frame_bands;
+    previous_expect = !offered && (!open_bands.empty() || left);
+    have_previous = true;
+    if (previous_expect) {
+      ++idle_cycles;
+      if (!open_bands.empty()) ++open_idle_cycles;
+      if (open_bands.empty()) ++waiting_idle_cycles;
+    }
+
+    // Claims, band ends, frame start and stops of this cycle
+    if (top->rob_band_start) {
+      open_bands.push_back(int(top->rob_band));
+      next_claim = int(top->rob_band) + 1;
+    }
+    if (offered && top->pair_ready && group_last()) {
+      bool own = !open_bands.empty() && lane_band(0) == open_bands.front() &&
+                 int(top->pair_epoch) == parity;
+      if (own && !group_empty()) {
+        open_bands.pop_front();
+      } else {
+        ++stale_ends;
+      }
+    }
+    if (top->frame_run) {
+      frame_open = true;
+      next_claim = 0;
+      frame_bands = bands_of_frame;
+    }
+    if (top->rob_abandon && !top->rob_abandon_keep) {
+      open_bands.clear();
+      next_claim = int(top->rob_abandon_band) + 2;
+    }
+    if (top->seq_frame_start || top->seq_early_vsync) {
+      open_bands.clear();
+      frame_open = false;
+    }
+    if (top->seq_frame_start) parity ^= 1;
   }
 };
 
@@ -739,7 +763,7 @@ struct Bench {
     }
     if (top->pair_valid && top->pair_ready) on_pair();
     if (top->walk_idle) ++stats.idle_pulses;
-    idle_check.observe(frame != nullptr && frame->run, frame != nullptr ? frame->bands() : 0);
+    idle_check.observe(frame != nullptr ? frame->bands() : 0);
   }
 
   void on_claim(int band) {
@@ -1143,7 +1167,7 @@ int main(int argc, char** argv) {
   top = std::make_unique<Vtb>();
 
   Bench bench;
-  idle_check.enabled = options.mode == Mode::kRandom || options.mode == Mode::kThroughput;
+  idle_check.enabled = true;
   if (options.mode == Mode::kThroughput) {
     bench.vx_latency = 32;
   } else {
@@ -1234,11 +1258,15 @@ int main(int argc, char** argv) {
                 stats.timed_cycles ? double(stats.timed_groups) / double(stats.timed_cycles) : 0.0);
   }
   if (stats.pairs == 0) fail("no pairs checked");
-  if (idle_check.enabled) {
-    std::printf("walk: WALK_IDLE checked on %llu cycles, %llu of them with a band waiting\n",
-                (unsigned long long)idle_check.checked_cycles,
-                (unsigned long long)idle_check.must_cycles);
-    if (idle_check.must_cycles == 0) fail("no cycle with a claimed band waiting for its first pair");
+  std::printf("walk: WALK_IDLE checked on %llu cycles, %llu idle, %llu with a band open, %llu "
+              "waiting for a claim, %llu band ends of stopped bands\n",
+              (unsigned long long)idle_check.checked_cycles,
+              (unsigned long long)idle_check.idle_cycles,
+              (unsigned long long)idle_check.open_idle_cycles,
+              (unsigned long long)idle_check.waiting_idle_cycles,
+              (unsigned long long)idle_check.stale_ends);
+  if (idle_check.open_idle_cycles == 0 || idle_check.waiting_idle_cycles == 0) {
+    fail("WALK_IDLE never counted with a band open or with a claim waiting");
   }
   if (options.mode == Mode::kThroughput && stats.throughput_bands == 0) fail("no band timed");
   if (options.mode == Mode::kThroughput && stats.band_gap_max != 0) {

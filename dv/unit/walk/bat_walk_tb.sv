@@ -90,7 +90,9 @@ module bat_walk_tb
     output logic [MAX_PAIR_LANES-1:0][2*$bits(bat_pix_coord_t)-1:0] pair_pix,
 
     // Events
-    output logic walk_idle
+    output logic walk_idle,
+    output logic frame_run,
+    output logic pair_epoch
 );
 
   bat_frame_cfg_t frame_cfg;
@@ -183,6 +185,9 @@ module bat_walk_tb
   logic [MESH_COL_W-1:0]                         walk_mesh_rd_col;
   logic [           1:0][1:0][MESH_VERTEX_W-1:0] mesh_walk_rd_vertex;
   logic [           1:0][1:0]                    mesh_walk_rd_vertex_valid;
+
+  assign frame_run  = walk_mesh_frame_run;
+  assign pair_epoch = pair[0].epoch;
 
   bat_mesh #(
       .MAX_WIDTH(MAX_WIDTH)
