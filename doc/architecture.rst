@@ -248,7 +248,10 @@ group to the tag unit and one of the following holds:
 
 * A band is open. A band opens with its claim and closes in the cycle after
   the tag unit accepts its last group, or in the cycle after a stop (a frame
-  start, an early vsync or an abandonment that restarts the walker).
+  start, an early vsync or an abandonment that restarts the walker). Groups
+  of a stopped band can still leave the pair FIFO after the flush, so a group
+  closes a band only when its band number and frame epoch match the oldest
+  open band.
 * A band buffer is free and the frame has a band left to claim. The frame
   opens in the cycle after the walker starts it (the cycle after its mesh
   fetch is started) and closes in the cycle after a frame start or an early
@@ -258,7 +261,9 @@ group to the tag unit and one of the following holds:
 
 The event is registered and so reaches the counter one clock later. The
 cycles in which a flush after a restarting abandonment drains the corner path
-count, because a buffer is then free and bands are left.
+count, because a buffer is then free and bands are left. After an
+abandonment of the frame's last band, and from an early vsync to the start of
+the new frame, no band is open or left, so no cycle is counted.
 
 4. Tag Unit
 ===========
@@ -387,29 +392,42 @@ in that clock, and a buffer about to complete accepts no further write.
 
 A buffer is normally freed in the clock in which the formatter issues the
 last read of its band's last line. An abandonment of bands b and b + 1 frees
-every buffer except one held by band b + 2, which keeps its rendering, and an
-early vsync frees every buffer once the line being sent has been read.
+the buffers of those two bands of the current frame epoch, and an early vsync
+frees every buffer once the line being sent has been read. The formatter makes
+the completeness and abandonment tests of a line when it takes the line from
+the waiting slot, so at an abandonment it reads no buffer of band b or b + 1.
+A line of an abandoned band is sent black even when a late write has
+completed its buffer in the meantime.
 
-A band whose last line start is ignored (Belfort-ATW Interface
-Specification, section 8.6) is never read to its end, so its buffer is given
-up by a separate rule. The reorder buffer keeps the number of the latest band
-whose last line start was ignored in the current frame. Each buffer has an
-ended flag, which is set one clock after its band is found at or below that
-number. A buffer whose flag is set is freed as soon as neither the waiting
-line start nor the line being read belongs to its band and epoch. A frame
-start frees at once every buffer that no line of the old frame still needs,
-and sets the flag of the one that a line still needs. The compare ends at the flag
-register, so it adds nothing to the path from the buffer state to the free
-flag. A buffer claimed by a band that has already ended sets its flag in the
-same way and is freed again after a few clocks, and the writes of that band
-are dropped.
+An ignored start of a band's last line (Belfort-ATW Interface Specification,
+section 8.6) is tested in its own cycle. When the band has no complete buffer
+of the current epoch and is not already abandoned, the reorder buffer
+abandons bands b and b + 1 through the same registers as a line that is
+taken, and with the same keep flag for band b + 2. The two sources cannot
+meet in one clock, because a start is ignored only while the waiting slot is
+full and not taken.
+
+A complete band whose last line start is ignored is never read to its end,
+so its buffer is given up by a separate rule. The reorder buffer keeps the
+number of the latest band whose last line start was ignored in the current
+frame. Each buffer has an ended flag, which is set one clock after its band
+is found at or below that number. A buffer whose flag is set is freed as
+soon as neither the waiting line start nor the line being read belongs to
+its band and epoch. A frame start frees at once every buffer that no line of
+the old frame still needs, and sets the flag of the one that a line still
+needs. The compare ends at the flag register, so it adds nothing to the path
+from the buffer state to the free flag.
+
+A line keeps the active width and the buffer valid flag that were in effect
+at its line start, so a line of the old frame still waiting at a frame start
+is sent with the old frame's width and framing.
 
 These frees do not follow band order, so a claim takes the lowest free
 buffer rather than a buffer fixed by turn, and the next band takes whichever
-buffer came free. At an abandonment of band b the bands b
-and b + 1 have not ended, so a buffer held by band b + 2 still means that all
-three buffers are held by b, b + 1 and b + 2, and the keep rule of the walker
-(section 3) is unchanged.
+buffer came free. At an abandonment of band b the bands b and b + 1 have not
+ended, so a buffer held by band b + 2 still means that all three buffers are
+held by b, b + 1 and b + 2, and the keep rule of the walker (section 3) is
+unchanged.
 
 The filter writes one group per clock, a ``bat_rob_write_t`` per pair lane
 (section 9), and every pixel of a group lands in one word. The table below

@@ -32,7 +32,10 @@ and the microarchitecture before its RTL was written.
 
 Rows B1 to B5 come from a review of the third band buffer at four pixels per
 clock, made from the specification before its RTL was written, and rows B6
-to B9 from the same reviewer's reading of that RTL.
+to B9 from the same reviewer's reading of that RTL. Rows B10 to B15 come from
+a review of the band-buffer free and claim rule, made from the specification
+and the microarchitecture before its RTL was final, and row B16 was found by
+the reorder buffer's unit test of that rule.
 
 .. list-table::
    :header-rows: 1
@@ -482,16 +485,24 @@ to B9 from the same reviewer's reading of that RTL.
        line is not its band's last, and the buffer stays held into the next
        frame.
      - minor
-     - Not fixed. Listed in the README's known issues.
-     - None (worked with a scratch bench)
+     - Every band of a frame ends at the next frame start, and the buffer of
+       an ended band is freed once no line of it waits or is read
+       (Interface Specification, section 8.5). ``bat_rob_chk`` asserts that
+       such a buffer is free within three cycles.
+     - rob_s1 to rob_p4_drop_last_s9 (each run ends a frame with one line
+       sent and one waiting, and the next frame must send no black line);
+       a_ended_buffer_freed in bat_rob_chk
    * - B7
      - An ignored last line start leaves its band's buffer held until the
        next abandonment or frame start, and claims in turn then cost two
        bands.
      - minor
-     - Not fixed. Listed in the README's known issues.
-     - top_ignored_last_line, top_p4_ignored_last_line (8 black lines per
-       eye, accepted as the specified outcome)
+     - The ignored start ends its band, the band's buffer is freed once its
+       waiting line has been read, and a claim takes the lowest free buffer.
+     - rob_drop_last_s7, rob_p1_drop_last_s8, rob_p4_drop_last_s9 and a
+       directed frame of every rob run (no black line), a_claim_lowest_free
+       in bat_rob_chk; top_ignored_last_line and top_p4_ignored_last_line
+       with the expectation of the reference model
    * - B8
      - The keep test of band b+2 lengthened the walker's path from the
        abandon input to its outputs to -102.3 ps at PIX_PER_CLK 4.
@@ -507,3 +518,60 @@ to B9 from the same reviewer's reading of that RTL.
        and covers a kept band while the walker runs. The two assertions
        that could not fail were removed.
      - walk_p4_abandon, top_p4_abandon, top_p4_abandon_b10
+   * - B10
+     - The specification did not say when a waiting line starts, so the
+       completeness test of a waiting last line had two outcomes, and an
+       abandonment freed every buffer, including one that an earlier band's
+       line was still reading.
+     - major
+     - A line's tests are made when it begins to be sent, the early vsync
+       counts a start at its pulse, and an abandonment frees only the buffers
+       of bands b and b+1 (Interface Specification, sections 8.5 and 8.7).
+     - rob runs (a line of an abandoned band sent with data or read from a
+       freed buffer fails the bench), a_abandon_frees and
+       a_abandon_keeps_third in bat_rob_chk
+   * - B11
+     - An ignored last line start of an incomplete band caused no
+       abandonment, so the walker finished the late band, the next band came
+       late as well, and three bands were lost instead of two.
+     - minor
+     - Such a start abandons bands b and b+1 as a start that is taken does.
+     - rob runs (a directed frame with a late band and an ignored last line
+       start, and the bench checks every ignored last start for the
+       abandonment that band's state calls for)
+   * - B12
+     - The outcome of the ignored-line example left out FRAME_START and the
+       line timing that gives two timing errors.
+     - minor
+     - The example states its line timing and names the status bits it sets.
+     - top_ignored_last_line, top_p4_ignored_last_line
+   * - B13
+     - The WALK_IDLE register description counted a stopped band until the
+       frame start, while the walker closes it at the stop.
+     - minor
+     - The register table states the walker's open-band rule and cites its
+       description.
+     - Every walk run (the bench counts WALK_IDLE on its own and compares it
+       on every cycle)
+   * - B14
+     - At a vsync that is not early the specification left open whether the
+       vsync counted a timing error or took the waiting slot, and claimed
+       that band 0 never waits for an old line.
+     - minor
+     - Only active lines have line starts, and band 0 does not wait only when
+       a buffer is left free.
+     - rob runs (a frame ending with one line sent and one waiting)
+   * - B15
+     - Rows B6 and B7 and the expected results of the ignored-line runs still
+       gave the outcome of claims in turn.
+     - minor
+     - Rows B6 and B7 give the fix, and the runs take their expectation from
+       the reference model.
+     - top_ignored_last_line, top_p4_ignored_last_line
+   * - B16
+     - A line of the old frame still waiting at a frame start was sent with
+       the new frame's active width and buffer valid flag.
+     - minor
+     - A line keeps the width and buffer flag of its own line start.
+     - rob runs (the frame after a frame that ends with a waiting line has
+       another width)

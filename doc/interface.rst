@@ -678,8 +678,9 @@ Each eye has the counters below at base 0x300 (eye 0) and 0x340 (eye 1).
    * - +0x10
      - WALK_IDLE
      - Cycles the walker offered no pixel group while a band it claimed was
-       not yet fully sent to the tag unit, or while a band buffer was free
-       and the started frame had a band left to claim
+       open (from its claim until its last group was accepted or the walker
+       stopped it), or while a band buffer was free and the frame had a band
+       left to claim (Belfort-ATW Microarchitecture, section 3)
    * - +0x14, +0x18
      - FRAME_BYTES_LO, HI
      - Texel bytes read for this eye in the last complete frame
@@ -888,33 +889,37 @@ Bands are rendered in order, after their frame start, and band b is rendered
 only once a buffer is free. It then takes the free buffer with the lowest
 number. The bands of a slice are rendered only after that slice's latch.
 
-A line reads its band's buffer when the band is complete at the line's start.
+Only active lines have line starts in the sense of this section and section
+8.6. A line begins to be sent at its line start, or, when its start waits
+(section 8.6), once the line before it has been sent. The tests below are
+made at that moment. When active line a begins to be sent and band a >> 2 is
+complete, the line is read from the band buffer. When the band is not
+complete, or has been abandoned, the line is sent black, is counted in
+UNDERFLOW_LINES and sets UNDERFLOW0 or UNDERFLOW1. A band that completes
+later serves its remaining lines normally.
+
+When the last line of band b begins to be sent and band b is still
+incomplete and not already abandoned, bands b and b+1 are abandoned. The
+remaining lines of both are sent black and counted as underflows, the buffers
+of both are freed at once, and ABANDONED_BANDS counts two. An ignored start
+of the last line of band b (section 8.6) abandons bands b and b+1 in the same
+way when band b is incomplete and not already abandoned at that start.
+Rendering goes on at band b+2. A band b+2 that has already taken a buffer
+keeps it and its rendering, and otherwise the rendering restarts at band b+2.
+Band b+2 can hold a buffer only with three buffers and only when bands b and
+b+1 hold the other two, and no band after b+2 holds one. No line reads the
+buffer of band b or b+1 when they are abandoned, so a buffer that a waiting
+line or the line being sent still reads belongs to an earlier band and is
+not freed by the abandonment.
+
 A buffer is freed in the following cases:
 
 1. The last line of its band has been read.
 2. Its band is abandoned.
-3. Its band has ended and no line of the band is waiting or being read. A
-   band ends when the line start of its last line is ignored (section 8.6),
-   and every band of a frame ends at the next frame start. A band that ends
-   before it takes a buffer gives that buffer up in the same way once it has
-   taken it. Rendering that reaches a buffer after it has been freed is
-   dropped.
+3. Its band has ended and no line of the band waits or is being read. A band
+   ends when the start of its last line is ignored (section 8.6), and every
+   band of a frame ends at the next frame start.
 4. An early vsync frees every buffer (section 8.7).
-
-When active line a starts and band a >> 2 is complete, the line is sent from
-the band buffer. When the band is not complete, the line is sent black, is
-counted in UNDERFLOW_LINES and sets UNDERFLOW0 or UNDERFLOW1. A band that
-completes later serves its remaining lines normally.
-
-When the last line of band b starts and band b is still incomplete and not
-already abandoned, bands b and b+1 are abandoned: the remaining lines of
-both are sent black and counted as underflows, every band buffer except one
-that band b+2 holds is freed at once, and ABANDONED_BANDS counts two.
-Rendering goes on at band b+2. A band b+2 that has already taken a buffer
-keeps it and its rendering, and otherwise the rendering restarts at band
-b+2. Neither band b nor band b+1 has ended at that point, so band b+2 can
-hold a buffer only with three buffers and only when bands b and b+1 hold the
-other two, and no band after b+2 holds one.
 
 8.6 Line Start During a Line
 ----------------------------
@@ -926,45 +931,54 @@ pulse before the pending line starts is counted as a timing error and
 ignored for sending.
 
 An ignored line is missing from the stream. It is not counted in LINES_SENT
-or UNDERFLOW_LINES and never causes an abandonment. When it is the last line
-of its band, the band ends, and its buffer is freed once the band's waiting
-line has been read (section 8.5), which is earlier than the ignored line
-would have been read had it been sent after the waiting line. The ignored
-start therefore costs only its own line.
+or UNDERFLOW_LINES. When it is the last line of its band, the band ends. If
+the band is then complete, its buffer is freed once the band's waiting line
+has been read (section 8.5), which is earlier than the ignored line would
+have been read had it been sent after the waiting line, so the ignored start
+costs only its own line. If the band is then incomplete, bands b and b+1 are
+abandoned as at a last line that begins to be sent (section 8.5).
 
 For example, line 4b+1 is still being sent when line 4b+2 starts, and the
-start of line 4b+3 arrives while line 4b+2 waits. The buffer of band b is
-freed once line 4b+2 has been read, and the band that takes it (band b+2
-with two buffers, b+3 with three) is rendered into it. That band has the
-time from the read of line 4b+2 to its own first line start for its 4B
-clocks of rendering (section 8.8). When it is complete by then, and no other
-band of the frame is late, the outcome is as follows:
+start of line 4b+3 arrives while line 4b+2 waits. Band b is complete at that
+start, and line 4b+2 has been sent before line 4b+4 starts. The buffer of
+band b is freed once line 4b+2 has been read, and the band that takes it
+(band b+2 with two buffers, b+3 with three) is rendered into it. That band
+has the time from the read of line 4b+2 to its own first line start for its
+4B clocks of rendering (section 8.8). When it is complete by then, and no
+other band of the frame is late, the outcome is as follows:
 
-* Every active line other than 4b+3 is sent from its band, and none is sent
+* Every active line other than 4b+3 is read from its band, and none is sent
   black.
 * UNDERFLOW_LINES and ABANDONED_BANDS do not change, and LINES_SENT counts
   one line fewer than ACTIVE_HEIGHT for that frame.
-* TIMING_ERRORS counts two, for the pending and the ignored start, and
-  TIMING_ERROR is the only status bit that is set.
+* TIMING_ERRORS counts two, for the pending and the ignored start. Of the
+  status bits of section 5.6 the example sets TIMING_ERROR and neither
+  UNDERFLOW nor BAND_ABANDON bit.
 
 8.7 Early Vsync
 ---------------
 
 A vsync that arrives before the last active line of the current frame has
-started is an early vsync. The line being sent is finished, a pending line
-start (section 8.6) is dropped without sending, the rendering of
-the old frame stops and its queued work drains without output, every band
-buffer is freed once the line being sent has been read, band numbering
-restarts at 0, FRAME_RESTARTS and a timing error are counted, and the new
-frame starts as in section 8.2. A vsync that arrives later than usual needs
-no action, because the previous frame has then sent all its lines.
+started is an early vsync. For this test a line has started once its line
+start has arrived, whether the line is sent at once, waits or is ignored
+(section 8.6). The line being sent is finished, a pending line start (section
+8.6) is dropped without sending, the rendering of the old frame stops and its
+queued work drains without output, every band buffer is freed (at once, or,
+when the line being sent reads a buffer, once that line has been read), band
+numbering restarts at 0, FRAME_RESTARTS and a timing error are counted, and
+the new frame starts as in section 8.2. A vsync that arrives later than usual
+needs no action, because the previous frame has then sent all its lines.
 
 At a vsync that is not early, a line of the old frame may still be waiting
-or being sent. The buffer of its band is freed once no line of that band
-waits or is being read (section 8.5, case 3), whether or not that line is
-its band's last, and every other buffer is freed at the frame start. The new
-frame's band 0 takes the lowest free buffer, so it does not wait for the old
-line.
+or being sent. The vsync and the starts of blanking lines are not line
+starts of section 8.6, so they count no timing error and never take the
+waiting slot. The old lines are sent with the old frame's ACTIVE_WIDTH and
+buffer in use, and the buffer of their band is freed once no line of that
+band waits or is being read (section 8.5, case 3), whether or not the line
+is its band's last. Every other buffer is freed at the frame start. The new
+frame's band 0 does not wait when a buffer is left free, which is always so
+with three buffers, and with two buffers when only one old band still has a
+line to send.
 
 8.8 Where the Targets Apply
 ---------------------------
@@ -1356,7 +1370,7 @@ The response to each error and mode change is given below.
        MESH_ERRORS, MESH_ERROR
    * - Band not complete at a line start
      - Black line with full framing, UNDERFLOW_LINES, UNDERFLOW bit
-   * - Band still incomplete at its last line
+   * - Band still incomplete at its last line, sent or ignored
      - Bands b and b+1 abandoned, ABANDONED_BANDS += 2, BAND_ABANDON
    * - No pose due at a latch
      - Previous pose kept, STALE_LATCHES, STALE_LATCH
