@@ -201,6 +201,17 @@ unless stated.
        model (0, 0, 127, 2 and 0), the underflow, abandon and timing status
        bits per the model (TIMING_ERROR only), ``irq`` following them, W1C
        of all, LATCHES 16, STALE_LATCHES 0
+   * - top_ignored_late_band
+     - 32
+     - As top_ignored_last_line, with reordering across IDs. Every tile that
+       band 5 of eye 0 is the first band to read is held in memory until 200
+       cycles after the pulse of line 23, and the band model is told of the
+       hold, so band 5 of eye 0 is incomplete when the start of its last line
+       is ignored (section 8.6)
+     - As top_ignored_last_line. The model sends lines 20 to 22 and 24 to 27
+       of frame 0 black on eye 0, abandons bands 5 and 6 there at the
+       ignored start, and sends eye 1 without a black line. At least one
+       burst was held
    * - top_waiting_line_vsync
      - 31
      - As top_first_proof with one pose and the band model. Both streams
@@ -307,10 +318,12 @@ listed below.
    * - top_p4_early_vsync_pending
      - 28
      - As top_early_vsync_pending, with 32 beats a line
-   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync
-     - 30, 31
-     - As top_ignored_last_line and top_waiting_line_vsync, with 32 beats a
-       line and three band buffers in the band model
+   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync,
+       top_p4_ignored_late_band
+     - 30, 31, 32
+     - As top_ignored_last_line, top_waiting_line_vsync and
+       top_ignored_late_band, with 32 beats a line and three band buffers in
+       the band model
    * - top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - 13, 16
      - The early vsync in the blanking of frame 1 of the runs of the same
@@ -399,7 +412,10 @@ shared, loaded machine. The rows of the runs of section 2.1 were measured by
 ``make test TESTS="<runs>"`` with the runs named in the row. The abandonment,
 pending line start and ignored last line runs, ``top_p4_first_proof``,
 ``top_p4_reset`` and the early vsync runs of ``top_p4`` were measured on the
-design with three band buffers at PIX_PER_CLK 4.
+design with three band buffers at PIX_PER_CLK 4. The ignored-line and
+waiting-line rows were measured on the design that claims the lowest free
+buffer and frees the buffer of an ended band (Interface Specification,
+section 8.5).
 
 .. list-table::
    :header-rows: 1
@@ -450,10 +466,9 @@ design with three band buffers at PIX_PER_CLK 4.
    * - top_early_vsync_pending
      - pass
      - 59 s
-   * - top_ignored_last_line
-     - pass (frame 0 sends lines 28 to 35 black on both eyes and abandons
-       bands 7 and 8, frame 1 exact)
-     - 36 s
+   * - top_ignored_last_line, top_waiting_line_vsync
+     - pass (no black line, as the band model gives)
+     - 24.5 s, 30.5 s
    * - top_model_check
      - pass
      - 0.3 s
@@ -484,10 +499,9 @@ design with three band buffers at PIX_PER_CLK 4.
        top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - pass
      - 107 s, 120 s, 200 s, 180 s, 170 s
-   * - top_p4_ignored_last_line
-     - pass (frame 0 sends lines 32 to 39 black on both eyes and abandons
-       bands 8 and 9, frame 1 exact)
-     - 41 s
+   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync
+     - pass (no black line, as the band model gives)
+     - 20.9 s, 31.9 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run

@@ -291,6 +291,12 @@ void BandModel::schedule(Eye& eye, uint32_t band_index) {
   band.walk_start = std::max({band.claimed, slice_ready_[slice], eye.walker_free});
   band.walk_end = band.walk_start + 4ull * config_.line_beats;
   band.complete = band.walk_end + config_.fill_cycles;
+  int eye_index = &eye == &eye_[0] ? 0 : 1;
+  for (const Hold& hold : holds_) {
+    if (hold.eye == eye_index && hold.frame == frame_ && hold.band == band_index) {
+      band.complete = std::max(band.complete, hold.release + 1);
+    }
+  }
   eye.walker_free = band.walk_end;
 }
 

@@ -57,6 +57,11 @@ class BandModel {
   // last beat of a line was taken
   void step(uint64_t cycle, bool vsync, bool line_start, const bool line_end[EYES]);
 
+  // A band whose reads the memory holds completes no earlier than the release
+  void hold_band(int eye, uint32_t frame, uint32_t band, uint64_t release) {
+    holds_.push_back({eye, frame, band, release});
+  }
+
   const std::vector<SentLine>& lines(int eye) const { return eye_[eye].sent; }
   const BandEyeCounts& counts(int eye) const { return eye_[eye].counts; }
   uint32_t timing_errors() const { return timing_errors_; }
@@ -119,8 +124,16 @@ class BandModel {
   void release_if_unread(Eye& eye, uint32_t frame, uint32_t band);
   void count_error(uint64_t cycle);
 
+  struct Hold {
+    int eye;
+    uint32_t frame;
+    uint32_t band;
+    uint64_t release;
+  };
+
   BandModelConfig config_;
   Eye eye_[EYES];
+  std::vector<Hold> holds_;
 
   // Display lines and frame timing
   bool started_ = false;

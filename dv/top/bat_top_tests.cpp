@@ -907,6 +907,9 @@ class BandCheck {
   }
 
   void detach() { bench_.clear_band_models(); }
+  void hold_band(int eye, uint32_t frame, uint32_t band, uint64_t release) {
+    for (auto& model : models_) model->hold_band(eye, frame, band, release);
+  }
   const BandModel& model() const { return *models_.front(); }
 
   // Every rendering time gives the same lines and counts
@@ -1391,6 +1394,17 @@ std::vector<std::set<uint64_t>> band_tiles(const FrameConfig& config, const EyeR
   return tiles;
 }
 
+// Tiles that a band is the first of its frame to read
+std::vector<uint64_t> first_reads(const std::vector<std::set<uint64_t>>& tiles, uint32_t band) {
+  std::set<uint64_t> earlier;
+  for (uint32_t b = 0; b < band; ++b) earlier.insert(tiles[b].begin(), tiles[b].end());
+  std::vector<uint64_t> first_read;
+  for (uint64_t tile : tiles[band]) {
+    if (earlier.count(tile) == 0) first_read.push_back(tile);
+  }
+  return first_read;
+}
+
 // Every tile that band b of eye 0 is the first to read is held in memory until
 // 40 cycles after the pulse of the band's last line, so band b is incomplete
 // when that line starts. Bands b and b+1 are then abandoned, and every other
@@ -1419,14 +1433,7 @@ void test_abandon(Bench& bench, Scenario sc, uint32_t band) {
                     std::to_string(all.size()) + " and " +
                     std::to_string(model.eye[eye].tiles.size()) + " tiles");
   }
-  std::set<uint64_t> earlier;
-  for (uint32_t b = 0; b < band; ++b) {
-    earlier.insert(tiles[eye_held][b].begin(), tiles[eye_held][b].end());
-  }
-  std::vector<uint64_t> first_read;
-  for (uint64_t tile : tiles[eye_held][band]) {
-    if (earlier.count(tile) == 0) first_read.push_back(tile);
-  }
+  std::vector<uint64_t> first_read = first_reads(tiles[eye_held], band);
   if (first_read.empty()) bench.fail("band " + std::to_string(band) + " reads no new tile");
 
   // Pulses at the port, counted from the first vsync
@@ -1842,6 +1849,60 @@ void test_waiting_line_vsync(Bench& bench, Scenario sc) {
   expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
 }
 
+// ===========================================================================
+// Ignored last line of a late band
+// ===========================================================================
+// As top_ignored_last_line, and every tile that band 5 of eye 0 is the first
+// to read is held in memory until 200 cycles after the pulse of line 23, so
+// band 5 of eye 0 is incomplete when the start of its last line is ignored.
+// The band model, told of the hold, gives the lines and counters.
+void test_ignored_late_band(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  const int eye_held = 0;
+  const uint32_t band = 5;
+  const uint32_t ignored_line = 4 * band + 3;
+  sc.memory.reorder = true;
+  sc.frames = 2;
+  BandCheck bands(bench, sc);
+  start(bench, sc);
+  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+
+  // Tiles first read by the band, held in memory
+  const uint64_t release = bench.first_vsync_cycle() +
+                           uint64_t(timing.first_active_line + ignored_line) * timing.line_cycles +
+                           200;
+  FrameResult model = bench.model_frame(0);
+  std::vector<uint64_t> held =
+      first_reads(band_tiles(bench.frame_config(0), model.eye[eye_held], eye_held), band);
+  if (held.empty()) bench.fail("band " + std::to_string(band) + " reads no new tile");
+  for (uint64_t tile : held) {
+    bench.mem().add_hold(AxiHoldRange{tile, model.eye[eye_held].tile_bytes, release});
+  }
+  bands.hold_band(eye_held, 0, band, release);
+  std::printf("ignored late band: %zu tiles of band %u of eye %d held until cycle %llu\n",
+              held.size(), band, eye_held, (unsigned long long)release);
+
+  hold_two_starts(bench, ignored_line - 2);
+  bench.display().set_hold(false);
+  bench.display().expect_restart();
+  run_to(bench, bench.first_vsync_cycle() + bench.frame_cycles() + 1);
+  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
+                         bench.display().frame_in_progress(1)};
+  finish_frames(bench, bands, 1, sc.frames + 1);
+  bench.check(bench.mem().held_bursts() > 0, "no burst was held");
+
+  // Both frames against the band model
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bands.check_frame(eye, 0, cut[eye], model.eye[eye]);
+    bands.check_frame(eye, 1, bench.display().frames(eye).at(0), bench.model_frame(1).eye[eye]);
+  }
+  bench.check_protocol();
+  bands.check_registers();
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+}
+
 }  // namespace
 
 // ===========================================================================
@@ -1920,6 +1981,8 @@ int main(int argc, char** argv) {
     test_ignored_last_line(bench, sc);
   } else if (test == "waiting_line_vsync") {
     test_waiting_line_vsync(bench, sc);
+  } else if (test == "ignored_late_band") {
+    test_ignored_late_band(bench, sc);
   } else {
     bench.fail("unknown test " + test);
   }
