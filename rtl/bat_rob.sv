@@ -322,11 +322,33 @@ module bat_rob
         && (buf_band_q[index] == start_band) && (buf_epoch_q[index] == pending_epoch_q);
   end
 
+  // A line of an abandoned band is black even when a late write completed
+  // its buffer after the abandonment
   assign start_buf = start_match & ~(start_match - BAND_BUFFERS'(1));
-  assign start_complete = pending_buffered_q && (start_match != '0);
-  assign start_underflow = pending_buffered_q && !start_complete;
   assign abandoned_band = abandon_valid_q && (start_band <= abandon_through_q);
+  assign start_complete = pending_buffered_q && (start_match != '0) && !abandoned_band;
+  assign start_underflow = pending_buffered_q && !start_complete;
   assign start_abandon = pending_take && start_underflow && start_last_line && !abandoned_band;
+
+  // Ignored last line start of a late band
+  // The start is tested in its own cycle. It never meets a taken line, since
+  // a start is ignored only while the waiting slot is full and not taken.
+  logic [      BAND_W-1:0] ignored_band;
+  logic [BAND_BUFFERS-1:0] ignored_match;
+  logic                    ignored_abandon;
+  logic                    abandon_now;
+  logic [      BAND_W-1:0] abandon_band;
+
+  assign ignored_band = seq_rob_line[BAND_W+1:2];
+  for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_ignored_match
+    assign ignored_match[index] = (buf_state_q[index] == BUF_COMPLETE)
+        && (buf_band_q[index] == ignored_band) && (buf_epoch_q[index] == epoch_q);
+  end
+
+  assign ignored_abandon = ignored_last && eye_buf.valid && (ignored_match == '0)
+      && !(abandon_valid_q && (ignored_band <= abandon_through_q));
+  assign abandon_now = start_abandon || ignored_abandon;
+  assign abandon_band = start_abandon ? start_band : ignored_band;
 
   // Band b+2 keeps its buffer
   // The walker runs on exactly when band b+2 holds a buffer or claims one in
@@ -338,10 +360,10 @@ module bat_rob
     logic [      BAND_W-1:0] keep_band;
     logic [BAND_BUFFERS-1:0] keep_match;
 
-    assign keep_band = start_band + BAND_W'(2);
+    assign keep_band = abandon_band + BAND_W'(2);
     for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_keep_match
       assign keep_match[index] = (buf_state_q[index] != BUF_FREE)
-          && (buf_band_q[index] == keep_band);
+          && (buf_band_q[index] == keep_band) && (buf_epoch_q[index] == epoch_q);
     end
     assign start_keep = (keep_match != '0) || (claim_accept && (walk_rob_band == keep_band));
   end else begin : g_no_start_keep
@@ -356,9 +378,9 @@ module bat_rob
     end else if (seq_rob_frame_start) begin
       abandon_valid_q   <= 1'b0;
       abandon_through_q <= '0;
-    end else if (start_abandon) begin
+    end else if (abandon_now) begin
       abandon_valid_q   <= 1'b1;
-      abandon_through_q <= start_band + 1'b1;
+      abandon_through_q <= abandon_band + 1'b1;
     end
   end
 
@@ -429,30 +451,24 @@ module bat_rob
   // pulse, and a claim of an abandoned band is ignored, so the walker cannot
   // claim band b+1 again in the cycle the buffers come free.
   //
-  // An ended band frees its buffer once no line of it waits or is read. A
-  // frame start ends every band of the old frame, and an ignored last line
-  // start ends its band and every band before it. The band compare of the
-  // ignored start ends at the ended flag, off the path to the free flag.
+  // An abandonment frees the buffers of bands b and b+1, which no line reads
+  // at that point. An ended band frees its buffer once no line of it waits
+  // or is read. A frame start ends every band of the old frame, and an
+  // ignored last line start ends its band and every band before it. The
+  // band compare of the ignored start ends at the ended flag, off the path to
+  // the free flag.
   logic line_done_free;
 
   assign line_done_free = gen_done && !gen_black_q && (gen_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
 
   for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_buf
     logic reading;
-    logic keep;
+    logic abandoned;
     logic pending_band;
     logic needed;
     logic held;
     logic ended_now;
     logic release_req;
-
-    // Only a third buffer lets band b+2 hold one at an abandonment
-    if (BAND_BUFFERS > 2) begin : g_keep
-      assign keep = rob_walk_abandon_keep
-          && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
-    end else begin : g_no_keep
-      assign keep = 1'b0;
-    end
 
     assign held = (buf_state_q[index] != BUF_FREE);
     assign reading = gen_active_q && !gen_black_q && gen_buf_q[index] && !gen_done;
@@ -460,7 +476,10 @@ module bat_rob
         && (buf_epoch_q[index] == pending_epoch_q);
     assign needed = reading || pending_band;
     assign ended_now = buf_ended_q[index] || (seq_rob_frame_start && held);
-    assign release_req = seq_rob_early_vsync || (rob_walk_abandon && held && !keep);
+    assign abandoned = rob_walk_abandon && held && (buf_epoch_q[index] == epoch_q)
+        && ((buf_band_q[index] == rob_walk_abandon_band)
+            || (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(1)));
+    assign release_req = seq_rob_early_vsync || abandoned;
     assign buf_free_now[index] = (release_req && !reading)
         || (ended_now && !needed)
         || (gen_done && gen_buf_q[index]
@@ -699,13 +718,13 @@ module bat_rob
       rob_seq_first_beat_line <= out_beat.line;
       rob_seq_timing_error    <= timing_error;
       rob_regs_underflow_line <= pending_take && start_underflow;
-      rob_regs_band_abandoned <= start_abandon || abandon_second_q;
+      rob_regs_band_abandoned <= abandon_now || abandon_second_q;
       rob_regs_line_sent      <= out_take && out_beat.tlast;
-      rob_walk_abandon        <= start_abandon;
-      rob_walk_abandon_keep   <= start_abandon && start_keep;
-      abandon_second_q        <= start_abandon;
-      if (start_abandon) begin
-        rob_walk_abandon_band <= start_band;
+      rob_walk_abandon        <= abandon_now;
+      rob_walk_abandon_keep   <= abandon_now && start_keep;
+      abandon_second_q        <= abandon_now;
+      if (abandon_now) begin
+        rob_walk_abandon_band <= abandon_band;
       end
     end
   end

@@ -160,6 +160,25 @@ module bat_rob_chk
   // ===========================================================================
   // Band ownership
   // ===========================================================================
+  // Frame parity and the latest line start of the frame, taken or ignored
+  logic              frame_epoch_q;
+  logic              line_seen_q;
+  logic [LINE_W-1:0] line_latest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_epoch_q <= 1'b0;
+      line_seen_q   <= 1'b0;
+      line_latest_q <= '0;
+    end else if (seq_rob_frame_start) begin
+      frame_epoch_q <= !frame_epoch_q;
+      line_seen_q   <= 1'b0;
+    end else if (seq_rob_line_start && enable) begin
+      line_seen_q   <= 1'b1;
+      line_latest_q <= seq_rob_line;
+    end
+  end
+
   a_claim_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
@@ -213,7 +232,7 @@ module bat_rob_chk
     // Abandonment of b and b+1 frees their buffers and keeps that of b+2
     a_abandon_frees :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rob_walk_abandon && buf_state_q[index] != BUF_FREE
+      rob_walk_abandon && buf_state_q[index] != BUF_FREE && buf_epoch_q[index] == frame_epoch_q
         && (buf_band_q[index] == rob_walk_abandon_band
             || buf_band_q[index] == rob_walk_abandon_band + BAND_W'(1))
       |=> buf_state_q[index] == BUF_FREE || buf_free_deferred_q[index]);
@@ -260,24 +279,6 @@ module bat_rob_chk
   // ignored, or its frame is over. A buffer of an ended band that no waiting
   // or current line reads must be free within three cycles.
   localparam int ENDED_WAIT = 3;
-
-  logic              frame_epoch_q;
-  logic              line_seen_q;
-  logic [LINE_W-1:0] line_latest_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_epoch_q <= 1'b0;
-      line_seen_q   <= 1'b0;
-      line_latest_q <= '0;
-    end else if (seq_rob_frame_start) begin
-      frame_epoch_q <= !frame_epoch_q;
-      line_seen_q   <= 1'b0;
-    end else if (seq_rob_line_start && enable) begin
-      line_seen_q   <= 1'b1;
-      line_latest_q <= seq_rob_line;
-    end
-  end
 
   for (genvar index = 0; index < BUFFERS; index++) begin : g_ended
     logic [LINE_W-1:0] last_line;

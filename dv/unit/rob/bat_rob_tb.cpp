@@ -407,6 +407,34 @@ class RobTest {
 
   void end_band(uint64_t band_key) { ended_.insert(band_key); }
 
+  // An ignored start of a band's last line abandons the band when it is not
+  // complete at that start. A band completes two cycles after its last write,
+  // so a start within three cycles of that write is not judged.
+  void expect_ignored_abandon(uint32_t band) {
+    uint64_t band_key = key(frame_, band);
+    if (!setup_.buffer || abandoned_.count(band_key)) return;
+    auto done = complete_at_.find(band_key);
+    bool complete = done != complete_at_.end() && done->second + 3 < cycle_;
+    if (done != complete_at_.end() && !complete) return;
+    ignored_checks_.push_back({band_key, cycle_ + 3, !complete});
+  }
+
+  void ignored_check() {
+    while (!ignored_checks_.empty() && ignored_checks_.front().due <= cycle_) {
+      const IgnoredCheck& check = ignored_checks_.front();
+      bool abandoned = abandoned_.count(check.band_key) != 0;
+      if (abandoned != check.abandon) {
+        char text[120];
+        std::snprintf(text, sizeof(text), "ignored last line start of %s band %u %s",
+                      check.abandon ? "incomplete" : "complete", uint32_t(check.band_key & 0xFFFF),
+                      abandoned ? "abandoned it" : "did not abandon it");
+        fail(text);
+      }
+      ++(check.abandon ? ignored_abandons_ : ignored_kept_);
+      ignored_checks_.pop_front();
+    }
+  }
+
   void free_check() {
     for (auto band = ended_.begin(); band != ended_.end();) {
       if (!band_has_line(*band) && must_free_.count(*band)) {
@@ -500,6 +528,14 @@ class RobTest {
   uint64_t ended_frees_ = 0;
   uint64_t clean_frames_ = 0;
   uint64_t end_waiting_frames_ = 0;
+  struct IgnoredCheck {
+    uint64_t band_key;
+    uint64_t due;
+    bool abandon;
+  };
+  std::deque<IgnoredCheck> ignored_checks_;
+  uint64_t ignored_abandons_ = 0;
+  uint64_t ignored_kept_ = 0;
   std::map<uint32_t, uint32_t> black_in_frame_;
   std::vector<uint32_t> clean_pending_;  // frames to check at the next drained frame end
   static constexpr uint64_t kFreeSlack = 4;
@@ -671,6 +707,7 @@ void RobTest::cycle(bool band_start_allowed) {
   top_->eval();
   sink_sample();
   free_check();
+  ignored_check();
   step();
   clear_pulses();
 }
@@ -695,6 +732,8 @@ void RobTest::do_reset() {
   held_.clear();
   must_free_.clear();
   ended_.clear();
+  ignored_checks_.clear();
+  clean_pending_.clear();
   late_valid_ = false;
   render_active_ = false;
   render_enabled_ = false;
@@ -831,8 +870,10 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
       top_->seq_rob_line_start = 1;
       top_->seq_rob_line = line + 2;
       if (setup.drop_last) {
-        release_band((line + 2) / kBandLines);
-        end_band(key(frame_, (line + 2) / kBandLines));
+        uint32_t band = (line + 2) / kBandLines;
+        release_band(band);
+        end_band(key(frame_, band));
+        expect_ignored_abandon(band);
       }
       cycle();
       lines_.push_back({line + 1, frame_, cycle_ - 2, setup.buffer, width_});
@@ -930,12 +971,23 @@ int RobTest::run(int frames) {
         // An ignored last line start, then a vsync behind a waiting line
         // that is not its band's last, then a frame after it. Every band
         // renders in time, so no line of these frames may be black.
+        // The two frames across the vsync differ in width
         setup.height = 24;
-        setup.line_period = 2 * beats + 16;
+        setup.width = frame == 14 ? 32 : 64;
+        setup.line_period = 2 * setup.width / kPix + 16;
         setup.burst = frame != 15;
         setup.drop_last = frame != 15;
         setup.end_waiting = frame == 14;
         setup.expect_clean = true;
+        break;
+      case 16:
+        // An ignored last line start of a band that is still rendering
+        setup.height = 16;
+        setup.width = 64;
+        setup.line_period = 64 / kPix + 8;
+        setup.burst = true;
+        setup.drop_last = true;
+        setup.render_delay = 1000 + setup.line_period * 8;
         break;
       case 11:
       case 12:
@@ -957,8 +1009,8 @@ int RobTest::run(int frames) {
         setup.burst = chance(10);
         break;
     }
-    bool reset_inside = frame >= 10 && chance(8) && (frame < 13 || frame > 15);
-    if (drop_last_ && setup.burst && frame > 15) {
+    bool reset_inside = frame >= 10 && chance(8) && (frame < 13 || frame > 16);
+    if (drop_last_ && setup.burst && frame > 16) {
       setup.drop_last = true;
       if (chance(50)) setup.height = 8;
     }
@@ -990,8 +1042,13 @@ int RobTest::run(int frames) {
               "frames ended with lines waiting, %llu frames checked for no black line\n",
               (unsigned long long)free_checks_, (unsigned long long)ended_frees_,
               (unsigned long long)end_waiting_frames_, (unsigned long long)clean_frames_);
-  if (free_checks_ == 0 || ended_frees_ == 0 || end_waiting_frames_ == 0 || clean_frames_ < 2) {
-    fail("the release of an ended band or a frame with no black line was never checked");
+  std::printf("rob: %llu ignored last line starts of an incomplete band abandoned it, %llu of a "
+              "complete band did not\n",
+              (unsigned long long)ignored_abandons_, (unsigned long long)ignored_kept_);
+  if (free_checks_ == 0 || ended_frees_ == 0 || end_waiting_frames_ == 0 || clean_frames_ < 2 ||
+      ignored_abandons_ == 0 || ignored_kept_ == 0) {
+    fail("the release of an ended band, a frame with no black line or an ignored last line start "
+         "was never checked");
   }
   if (kBuffers == 2 && (deep_claims_ != 0 || kept_abandons_ != 0)) {
     fail("band b+2 held a buffer with two buffers");
