@@ -24,7 +24,10 @@ module bat_rob_cov
     input logic                                        rob_walk_abandon,
     input logic           [    BAND_W-1:0]             rob_walk_abandon_band,
     input logic           [   BUFFERS-1:0][       1:0] buf_state_q,
-    input logic           [   BUFFERS-1:0][BAND_W-1:0] buf_band_q
+    input logic           [   BUFFERS-1:0][BAND_W-1:0] buf_band_q,
+    input logic                                        ignored_abandon,
+    input logic           [   BUFFERS-1:0]             buf_ended_q,
+    input logic           [   BUFFERS-1:0]             buf_free_now
 );
 
   localparam logic [1:0] LAST_LINE = 2'(BAND_LINES - 1);
@@ -42,6 +45,15 @@ module bat_rob_cov
 
   c_early_vsync_line_pending :
   cover property (@(posedge clk) disable iff (!rst_n) seq_rob_early_vsync && pending_valid_q);
+
+  // ===========================================================================
+  // Ended bands
+  // ===========================================================================
+  c_ignored_last_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) ignored_abandon);
+
+  c_ended_buffer_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) (buf_ended_q & buf_free_now) != '0);
 
   // ===========================================================================
   // Third band buffer
