@@ -496,7 +496,8 @@ the reorder buffer's unit test of that rule.
        such a buffer is free within three cycles.
      - rob_s1 to rob_p4_drop_last_s9 (each run ends a frame with one line
        sent and one waiting, and the next frame must send no black line);
-       a_ended_buffer_freed in bat_rob_chk
+       a_ended_buffer_freed in bat_rob_chk; top_waiting_line_vsync and
+       top_p4_waiting_line_vsync with the expectation of the reference model
    * - B7
      - An ignored last line start leaves its band's buffer held until the
        next abandonment or frame start, and claims in turn then cost two
@@ -543,7 +544,8 @@ the reorder buffer's unit test of that rule.
      - Such a start abandons bands b and b+1 as a start that is taken does.
      - rob runs (a directed frame with a late band and an ignored last line
        start, and the bench checks every ignored last start for the
-       abandonment that band's state calls for)
+       abandonment that band's state calls for); top_ignored_late_band and
+       top_p4_ignored_late_band with the expectation of the reference model
    * - B12
      - The outcome of the ignored-line example left out FRAME_START and the
        line timing that gives two timing errors.
@@ -565,7 +567,8 @@ the reorder buffer's unit test of that rule.
      - minor
      - Only active lines have line starts, and band 0 does not wait only when
        a buffer is left free.
-     - rob runs (a frame ending with one line sent and one waiting)
+     - rob runs (a frame ending with one line sent and one waiting);
+       top_waiting_line_vsync (TIMING_ERRORS 2 with the vsync during a line)
    * - B15
      - Rows B6 and B7 and the expected results of the ignored-line runs still
        gave the outcome of claims in turn.

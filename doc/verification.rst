@@ -468,7 +468,11 @@ section 8.5).
      - 59 s
    * - top_ignored_last_line, top_waiting_line_vsync
      - pass (no black line, as the band model gives)
-     - 24.5 s, 30.5 s
+     - 17.1 s, 31.2 s
+   * - top_ignored_late_band
+     - pass (lines 20 to 22 and 24 to 27 of frame 0 black on eye 0 and bands
+       5 and 6 abandoned, as the band model gives)
+     - 21.0 s
    * - top_model_check
      - pass
      - 0.3 s
@@ -499,9 +503,11 @@ section 8.5).
        top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - pass
      - 107 s, 120 s, 200 s, 180 s, 170 s
-   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync
-     - pass (no black line, as the band model gives)
-     - 20.9 s, 31.9 s
+   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync,
+       top_p4_ignored_late_band
+     - pass, as top_ignored_last_line, top_waiting_line_vsync and
+       top_ignored_late_band
+     - 27.7 s, 33.4 s, 25.3 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
