@@ -415,7 +415,9 @@ pending line start and ignored last line runs, ``top_p4_first_proof``,
 design with three band buffers at PIX_PER_CLK 4. The ignored-line and
 waiting-line rows were measured on the design that claims the lowest free
 buffer and frees the buffer of an ended band (Interface Specification,
-section 8.5).
+section 8.5). On that design the abandonment runs and every early vsync run
+of ``top``, ``top_p4`` and ``top_p1`` passed again, and the times in their
+rows are those of the earlier design.
 
 .. list-table::
    :header-rows: 1
