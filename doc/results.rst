@@ -329,8 +329,8 @@ an overfetch of at most 1.25. The results per eye are listed below.
    * - WALK_IDLE
      - 7,050
      - 7,101
-     - 1,777
-     - 1,812
+     - 1,881
+     - 1,948
    * - Overfetch of the cold frame
      - 1.115
      - 1.116
@@ -357,6 +357,13 @@ lines per eye are sent black, 14 and 13 abandonments occur, and the
 overfetch of 1.453 and 1.467 misses its target. How the extra reads divide
 between abandoned bands and the cache was not analysed. Every line that is
 not black is exact. Both runs stay in the test list as known issues.
+The figures were measured twice, before and after the band buffers were
+changed to take the lowest free buffer and to free the buffer of an ended
+band (Interface Specification, section 8.5). Every figure was the same
+except WALK_IDLE at 12 texels, whose definition changed with the walker and
+which read 1,777 and 1,812 before, and the table gives the second
+measurement. On the second design ``perf_p4_throughput`` and
+``perf_p4_throughput_s12`` gave the figures of section 2.2 again.
 Interface Specification section 8.8 states the four-pixel throughput target
 on this window at scale 1.0, so the underflow at scale 1.2 is reported
 against the general target of that section.
@@ -590,7 +597,8 @@ two-frame ``perf_throughput_s8`` being the longest. The runs of section 2.2
 simulated 490 and 519 cycles per second with two band buffers, and 613 and
 1,926 in the second measurement with three. The runs of section 2.3
 simulated 317,050 cycles each, at 3,201 and 3,135 cycles per second (99 and
-101 seconds). The same runs simulate
+101 seconds) in the first measurement and at 1,783 and 3,794 (178 and 84
+seconds) in the second. The same runs simulate
 faster on an idle machine, but no rate on an idle machine was measured with
 every checker bound.
 
