@@ -418,9 +418,13 @@ the old frame still needs, and sets the flag of the one that a line still
 needs. The compare ends at the flag register, so it adds nothing to the path
 from the buffer state to the free flag.
 
-A line keeps the active width and the buffer valid flag that were in effect
-at its line start, so a line of the old frame still waiting at a frame start
-is sent with the old frame's width and framing.
+A line keeps the active width, the buffer valid flag and the frame epoch
+that were in effect at its line start, so a line of the old frame still
+waiting at a frame start is sent with the old frame's width and framing. Its
+tests use its own epoch, so it never abandons a band of the new frame and the
+new frame's abandonment registers never make it black. An early vsync blocks
+the take of the waiting line in its own cycle, because the line is dropped
+and its buffer freed in that cycle.
 
 These frees do not follow band order, so a claim takes the lowest free
 buffer rather than a buffer fixed by turn, and the next band takes whichever

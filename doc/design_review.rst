@@ -35,7 +35,8 @@ clock, made from the specification before its RTL was written, and rows B6
 to B9 from the same reviewer's reading of that RTL. Rows B10 to B15 come from
 a review of the band-buffer free and claim rule, made from the specification
 and the microarchitecture before its RTL was final, and row B16 was found by
-the reorder buffer's unit test of that rule.
+the reorder buffer's unit test of that rule. Rows B17 to B19 come from a
+review of that RTL with a directed scratch bench.
 
 .. list-table::
    :header-rows: 1
@@ -575,3 +576,33 @@ the reorder buffer's unit test of that rule.
      - A line keeps the width and buffer flag of its own line start.
      - rob runs (the frame after a frame that ends with a waiting line has
        another width)
+   * - B17
+     - The last line of an incomplete band of the old frame, still waiting at
+       a vsync that is not early, was tested against the new frame's
+       abandonment registers and abandoned the same band numbers of the new
+       frame, whose lines up to that band were then sent black.
+     - major
+     - A line's abandonment and abandoned-band tests use its own frame epoch,
+       and an old line abandons no band (Interface Specification, section
+       8.7).
+     - rob_end_waiting_late_s10, rob_p1_end_waiting_late_s12,
+       rob_p4_end_waiting_late_s13 (a late frame ends with its last line
+       waiting, and the next frame must send no black line);
+       a_abandon_current_frame in bat_rob_chk
+   * - B18
+     - An early vsync in the cycle in which the waiting line was taken sent
+       that line and freed the buffer it read, so the new frame's first band
+       could be sent with stale pixels.
+     - major
+     - The early vsync blocks the take in its own cycle.
+     - rob_early_vsync_take_s11, rob_p1_early_vsync_take_s14,
+       rob_p4_early_vsync_take_s15 (the checker fails a run in which no early
+       vsync meets that cycle); a_no_take_at_early_vsync in bat_rob_chk
+   * - B19
+     - No check saw an abandonment from an old frame's line, the unit bench
+       never gave an early vsync while a line waited, and the keep-flag check
+       matched band b+2 in any frame epoch.
+     - minor
+     - ``bat_rob_chk`` asserts both cases above and compares the epoch in
+       the keep-flag check, and the rob bench has both modes.
+     - The six runs of rows B17 and B18

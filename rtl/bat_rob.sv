@@ -310,7 +310,8 @@ module bat_rob
   logic                    start_last_line;
   logic                    abandoned_band;
 
-  assign pending_take = pending_valid_q && !gen_active_q;
+  // An early vsync drops the waiting line even in the cycle it would be taken
+  assign pending_take = pending_valid_q && !gen_active_q && !seq_rob_early_vsync;
   assign start_band = pending_line_q[BAND_W+1:2];
   assign start_last_line = (pending_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
 
@@ -325,10 +326,16 @@ module bat_rob
   // A line of an abandoned band is black even when a late write completed
   // its buffer after the abandonment
   assign start_buf = start_match & ~(start_match - BAND_BUFFERS'(1));
-  assign abandoned_band = abandon_valid_q && (start_band <= abandon_through_q);
+  // A line of the old frame taken after a frame start abandons no band, and
+  // the abandonment registers of the new frame do not apply to it
+  logic start_current;
+
+  assign start_current = (pending_epoch_q == epoch_q);
+  assign abandoned_band = abandon_valid_q && start_current && (start_band <= abandon_through_q);
   assign start_complete = pending_buffered_q && (start_match != '0) && !abandoned_band;
   assign start_underflow = pending_buffered_q && !start_complete;
-  assign start_abandon = pending_take && start_underflow && start_last_line && !abandoned_band;
+  assign start_abandon = pending_take && start_underflow && start_last_line && !abandoned_band
+      && start_current;
 
   // Ignored last line start of a late band
   // The start is tested in its own cycle. It never meets a taken line, since

@@ -261,6 +261,7 @@ module bat_rob_chk
 
     for (genvar index = 0; index < BUFFERS; index++) begin : g_held
       assign third_held[index] = (buf_state_q[index] != BUF_FREE)
+          && (buf_epoch_q[index] == frame_epoch_q)
           && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
     end
 
@@ -305,6 +306,39 @@ module bat_rob_chk
 
     a_ended_buffer_freed :
     assert property (@(posedge clk) disable iff (!rst_n) unneeded_cycles_q <= 3'(ENDED_WAIT));
+  end
+
+  // ===========================================================================
+  // Lines across a frame start
+  // ===========================================================================
+  // A waiting line of the old frame, taken after a frame start, abandons no
+  // band of the new frame
+  a_abandon_current_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending_valid_q && !gen_active_q && pending_epoch_q != frame_epoch_q |=> !rob_walk_abandon);
+
+  // An early vsync drops the waiting line, also in the cycle it would be taken
+  a_no_take_at_early_vsync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_early_vsync && !gen_active_q |=> !gen_active_q);
+
+  // Early vsyncs in the cycle a waiting line would be taken, counted for the
+  // test that needs them
+  longint unsigned vsync_take_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_rob_early_vsync && pending_valid_q && !gen_active_q) begin
+      vsync_take_count <= vsync_take_count + 1;
+    end
+  end
+
+  final begin
+    if ($test$plusargs("need_vsync_take") && vsync_take_count == 0) begin
+      $error("bat_rob_chk: no early vsync came in the cycle a waiting line would be taken");
+    end else if ($test$plusargs("need_vsync_take")) begin
+      $display("bat_rob_chk: %0d early vsyncs in the cycle a waiting line would be taken",
+               vsync_take_count);
+    end
   end
 
   // ===========================================================================

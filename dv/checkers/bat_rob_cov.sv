@@ -25,6 +25,8 @@ module bat_rob_cov
     input logic           [    BAND_W-1:0]             rob_walk_abandon_band,
     input logic           [   BUFFERS-1:0][       1:0] buf_state_q,
     input logic           [   BUFFERS-1:0][BAND_W-1:0] buf_band_q,
+    input logic           [   BUFFERS-1:0]             buf_epoch_q,
+    input logic                                        epoch_q,
     input logic                                        ignored_abandon,
     input logic           [   BUFFERS-1:0]             buf_ended_q,
     input logic           [   BUFFERS-1:0]             buf_free_now
@@ -45,6 +47,10 @@ module bat_rob_cov
 
   c_early_vsync_line_pending :
   cover property (@(posedge clk) disable iff (!rst_n) seq_rob_early_vsync && pending_valid_q);
+
+  c_early_vsync_at_take :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_early_vsync && pending_valid_q && !gen_active_q);
 
   // ===========================================================================
   // Ended bands
@@ -69,6 +75,7 @@ module bat_rob_cov
       assign two_back_claimed[index] = (buf_state_q[index] == BUF_CLAIMED)
           && (buf_band_q[index] == walk_rob_band - BAND_W'(2));
       assign third_held[index] = (buf_state_q[index] != BUF_FREE)
+          && (buf_epoch_q[index] == epoch_q)
           && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
     end
 

@@ -116,6 +116,8 @@ struct FrameSetup {
   int burst_line;             // line whose start opens the burst
   bool end_waiting;           // the next vsync comes while the burst's lines wait
   bool expect_clean;          // no black line and no abandonment in this frame
+  bool end_waiting_last;      // the next vsync comes while the last line waits
+  bool vsync_take;            // the early vsync comes about when a waiting line is taken
 };
 
 struct LaneWrite {
@@ -149,6 +151,7 @@ struct LineRecord {
   uint64_t pulse;
   bool buffer;
   uint32_t width;
+  bool optional = false;  // waiting at an early vsync, sent only if taken first
 };
 
 class RobTest {
@@ -165,6 +168,8 @@ class RobTest {
   int run(int frames);
   void args(int argc, char** argv) { context_->commandArgs(argc, argv); }
   bool drop_last_ = false;  // bursts leave a band's last line unsent
+  bool end_waiting_last_late_ = false;  // late frames end with their last line waiting
+  bool early_vsync_at_take_ = false;    // early vsyncs meet a waiting line
 
  private:
   static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
@@ -407,6 +412,15 @@ class RobTest {
 
   void end_band(uint64_t band_key) { ended_.insert(band_key); }
 
+  // A line that waited at an early vsync and has sent no beat by the next
+  // frame's lines was dropped. Called at least a frame lead after the vsync.
+  void drop_untaken() {
+    if (lines_.size() == 1 && lines_.front().optional && beats_in_line_ == 0) {
+      lines_.pop_front();
+      ++vsync_lines_dropped_;
+    }
+  }
+
   // An ignored start of a band's last line abandons the band when it is not
   // complete at that start. A band completes two cycles after its last write,
   // so a start within three cycles of that write is not judged.
@@ -528,6 +542,9 @@ class RobTest {
   uint64_t ended_frees_ = 0;
   uint64_t clean_frames_ = 0;
   uint64_t end_waiting_frames_ = 0;
+  uint64_t end_waiting_last_frames_ = 0;
+  uint64_t vsync_lines_sent_ = 0;
+  uint64_t vsync_lines_dropped_ = 0;
   struct IgnoredCheck {
     uint64_t band_key;
     uint64_t due;
@@ -616,6 +633,10 @@ void RobTest::sink_sample() {
     fail("beat with no line started");
     return;
   }
+  if (lines_.front().optional) {
+    lines_.front().optional = false;
+    ++vsync_lines_sent_;
+  }
   const LineRecord& record = lines_.front();
   if (beats_in_line_ == 0) line_first_beat_ = cycle_;
   bool expect_user = (record.line == 0) && beats_in_line_ == 0;
@@ -664,7 +685,9 @@ void RobTest::check_line(const LineRecord& record, bool black, uint64_t first_be
                     record.line, band, (unsigned long long)complete, (unsigned long long)record.pulse);
       fail(text);
     }
-    if ((record.line % kBandLines) == kBandLines - 1 && complete == kNever) {
+    // A line of the old frame taken after the frame start abandons nothing
+    if ((record.line % kBandLines) == kBandLines - 1 && complete == kNever &&
+        record.frame == frame_) {
       bool covered = abandoned_.count(key(record.frame, band)) != 0;
       if (!covered) {
         std::snprintf(text, sizeof(text), "band %u incomplete at its last line but not abandoned", band);
@@ -842,6 +865,8 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
       return;
     }
 
+    drop_untaken();
+
     // Line start, with the line-start-during-a-line rule
     bool busy = !lines_.empty();
     if (setup.enable) {
@@ -891,6 +916,20 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
       }
     }
 
+    // Two starts in a row on the frame's last two lines, and the vsync while
+    // the last one waits
+    if (setup.end_waiting_last && setup.enable && line + 2 == last_line && !busy && beats > 4) {
+      top_->seq_rob_line_start = 1;
+      top_->seq_rob_line = line + 1;
+      lines_.push_back({line + 1, frame_, cycle_, setup.buffer, width_});
+      release_band((line + 1) / kBandLines);
+      ++expect_timing_errors_;
+      cycle();
+      ++end_waiting_frames_;
+      ++end_waiting_last_frames_;
+      return;
+    }
+
     // Line period, shortened now and then so the next start lands in a line
     uint32_t period = setup.line_period;
     if (chance(setup.short_period_pct)) period = beats / 2 + rand(beats / 2 + 1);
@@ -903,7 +942,31 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     }
   }
 
-  // Early vsync only with no line waiting behind the one being sent
+  // Early vsync, with no line waiting behind the one being sent, or, in the
+  // vsync-take mode, with a line waiting and the vsync placed around the
+  // cycle in which that line would be taken
+  if (early && setup.vsync_take && setup.enable && beats > 4) {
+    drop_untaken();
+    while (!lines_.empty()) cycle();
+    for (uint32_t line = last_line; line < last_line + 2; ++line) {
+      if (line % kBandLines == kBandLines - 1) release_band(line / kBandLines);
+    }
+    top_->seq_rob_line_start = 1;
+    top_->seq_rob_line = last_line;
+    lines_.push_back({last_line, frame_, cycle_, setup.buffer, width_});
+    cycle();
+    top_->seq_rob_line_start = 1;
+    top_->seq_rob_line = last_line + 1;
+    LineRecord waiting{last_line + 1, frame_, cycle_, setup.buffer, width_};
+    waiting.optional = true;
+    lines_.push_back(waiting);
+    ++expect_timing_errors_;
+    cycle();
+    uint32_t delay = beats > 6 ? beats - 6 + rand(14) : rand(beats + 8);
+    for (uint32_t i = 0; i < delay; ++i) cycle();
+    early_pending_ = true;
+    return;
+  }
   if (early) {
     for (int i = 0; i < 3 || lines_.size() > 1; ++i) cycle();
     early_pending_ = true;
@@ -912,6 +975,7 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
 
   // Drain the frame
   uint64_t start = cycle_;
+  drop_untaken();
   while (!lines_.empty()) {
     cycle();
     if (cycle_ - start > 400000) {
@@ -933,6 +997,7 @@ int RobTest::run(int frames) {
   do_reset();
   resets_ = 0;
 
+  bool clean_next = false;
   for (int frame = 0; frame < frames; ++frame) {
     FrameSetup setup{};
     setup.width = 16 * (1 + rand(6));
@@ -951,6 +1016,8 @@ int RobTest::run(int frames) {
     setup.drop_last = false;
     setup.end_waiting = false;
     setup.expect_clean = false;
+    setup.end_waiting_last = false;
+    setup.vsync_take = false;
 
     // Directed frames first, then random mixes
     switch (frame) {
@@ -1009,7 +1076,38 @@ int RobTest::run(int frames) {
         setup.burst = chance(10);
         break;
     }
-    bool reset_inside = frame >= 10 && chance(8) && (frame < 13 || frame > 16);
+    // The late frame that ends with its last line waiting, then a frame
+    // whose bands are all in time
+    bool late_end = end_waiting_last_late_ && frame > 16 && !clean_next && chance(25);
+    if (late_end) {
+      setup.enable = true;
+      setup.buffer = true;
+      setup.burst = false;
+      setup.early_after = -1;
+      setup.render_pct = 100;
+      setup.render_delay = 1000 + setup.line_period * 8;
+      setup.end_waiting_last = true;
+    } else if (clean_next) {
+      setup.ready_pct = 100;
+      setup.render_pct = 100;
+      setup.render_delay = 0;
+      setup.short_period_pct = 0;
+      setup.buffer = true;
+      setup.enable = true;
+      setup.early_after = -1;
+      setup.burst = false;
+      setup.expect_clean = true;
+    }
+    if (early_vsync_at_take_ && frame > 16 && !late_end && !clean_next && chance(30)) {
+      setup.enable = true;
+      setup.ready_pct = 100;
+      setup.early_after = int(1 + rand(setup.height - 3));
+      setup.vsync_take = true;
+      setup.burst = false;
+    }
+    bool reset_inside = frame >= 10 && chance(8) && (frame < 13 || frame > 16) && !late_end &&
+                        !clean_next;
+    clean_next = late_end;
     if (drop_last_ && setup.burst && frame > 16) {
       setup.drop_last = true;
       if (chance(50)) setup.height = 8;
@@ -1037,6 +1135,18 @@ int RobTest::run(int frames) {
   if (drop_last_) {
     std::printf("rob: %llu last lines of a band left unsent\n", (unsigned long long)dropped_last_);
     if (dropped_last_ == 0) fail("no last line left unsent");
+  }
+  if (end_waiting_last_late_) {
+    std::printf("rob: %llu late frames ended with their last line waiting\n",
+                (unsigned long long)end_waiting_last_frames_);
+    if (end_waiting_last_frames_ == 0) fail("no late frame ended with its last line waiting");
+  }
+  if (early_vsync_at_take_) {
+    std::printf("rob: lines waiting at an early vsync: %llu sent, %llu dropped\n",
+                (unsigned long long)vsync_lines_sent_, (unsigned long long)vsync_lines_dropped_);
+    if (vsync_lines_sent_ == 0 || vsync_lines_dropped_ == 0) {
+      fail("no line waiting at an early vsync was both sent and dropped");
+    }
   }
   std::printf("rob: free flag checked on %llu cycles, %llu buffers of ended bands freed, %llu "
               "frames ended with lines waiting, %llu frames checked for no black line\n",
@@ -1075,6 +1185,10 @@ int main(int argc, char** argv) {
   test->args(argc, argv);
   arg = Verilated::commandArgsPlusMatch("drop_last");
   test->drop_last_ = arg && *arg;
+  arg = Verilated::commandArgsPlusMatch("end_waiting_last_late");
+  test->end_waiting_last_late_ = arg && *arg;
+  arg = Verilated::commandArgsPlusMatch("early_vsync_at_take");
+  test->early_vsync_at_take_ = arg && *arg;
   int result = test->run(frames);
   std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
   return result;
