@@ -247,8 +247,10 @@ A WALK_IDLE event is counted in every cycle in which the walker offers no
 group to the tag unit and one of the following holds:
 
 * A band is open. A band opens with its claim and closes in the cycle after
-  the tag unit accepts its last group, or in the cycle after a stop (a frame
-  start, an early vsync or an abandonment that restarts the walker). Groups
+  the tag unit accepts its last group, in the cycle after a frame start or an
+  early vsync, or two cycles after an abandonment that restarts the walker,
+  which acts here from the registered skip target to keep this logic off the
+  path from the abandon inputs to the outputs. Groups
   of a stopped band can still leave the pair FIFO after the flush, so a group
   closes a band only when its band number and frame epoch match the oldest
   open band.
@@ -256,8 +258,9 @@ group to the tag unit and one of the following holds:
   opens in the cycle after the walker starts it (the cycle after its mesh
   fetch is started) and closes in the cycle after a frame start or an early
   vsync. The next band to claim is band 0 at the start, one past each claimed
-  band, and band b + 2 after an abandonment of band b that restarts the
-  walker. A band is left while that number is below the frame's band count.
+  band, and band b + 2 from two cycles after an abandonment of band b that
+  restarts the walker. A band is left while that number is below the frame's
+  band count.
 
 The event is registered and so reaches the counter one clock later. The
 cycles in which a flush after a restarting abandonment drains the corner path

@@ -673,6 +673,11 @@ module bat_walk
   // flush, so a group closes a band only when its band and epoch match the
   // oldest open one. A band is left to claim from the start of a rendered
   // frame until its last band is claimed.
+  //
+  // A restarting abandonment acts here one clock late, from the registered
+  // skip target, to keep this logic off the path from the abandon inputs to
+  // the walker's outputs.
+  logic                  restart_q;
   logic [BAND_CNT_W-1:0] oldest_open_q;
   logic [BAND_CNT_W-1:0] oldest_open_next;
   logic [BAND_CNT_W-1:0] claim_next_q;
@@ -687,18 +692,26 @@ module bat_walk
       && (walk_tag_pair[0].band == oldest_open_q[BAND_W-1:0])
       && (walk_tag_pair[0].epoch == epoch_q) && band_open;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= abandon_hit && !seq_walk_frame_start && !seq_walk_early_vsync;
+    end
+  end
+
   always_comb begin
     claim_next = claim_next_q;
     if (frame_begin) begin
       claim_next = '0;
-    end else if (abandon_hit) begin
-      claim_next = BAND_CNT_W'(rob_walk_abandon_band) + BAND_CNT_W'(2);
+    end else if (restart_q) begin
+      claim_next = skip_target_q;
     end else if (claim) begin
       claim_next = front_band_q + BAND_CNT_W'(1);
     end
 
     oldest_open_next = oldest_open_q;
-    if (frame_begin || stop_request) begin
+    if (frame_begin || seq_walk_frame_start || seq_walk_early_vsync || restart_q) begin
       oldest_open_next = claim_next;
     end else if (band_sent) begin
       oldest_open_next = oldest_open_q + BAND_CNT_W'(1);

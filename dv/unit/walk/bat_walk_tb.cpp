@@ -308,8 +308,10 @@ BandCorners band_corners(const Frame& frame, int band) {
 // nothing, and they are told apart by band number and frame parity. A frame
 // has bands left from its mesh start until its last band is claimed, and the
 // next band to claim moves to b + 2 at a restarting abandonment of band b.
-// The walker registers the event, so the value seen in a cycle is compared
-// with the bench's value of the cycle before.
+// A restarting abandonment takes effect one cycle after its pulse, as the
+// walker applies it from its registered skip target. The walker registers
+// the event, so the value seen in a cycle is compared with the bench's value
+// of the cycle before.
 struct IdleCheck {
   bool enabled = false;
   bool have_previous = false;
@@ -319,6 +321,8 @@ struct IdleCheck {
   bool frame_open = false;
   int next_claim = 0;
   int frame_bands = 0;
+  bool restart_due = false;
+  int restart_band = 0;
   uint64_t checked_cycles = 0;
   uint64_t idle_cycles = 0;
   uint64_t open_idle_cycles = 0;
@@ -329,6 +333,7 @@ struct IdleCheck {
     have_previous = false;
     open_bands.clear();
     parity = 0;
+    restart_due = false;
     frame_open = false;
     next_claim = 0;
     frame_bands = 0;
@@ -378,9 +383,15 @@ struct IdleCheck {
       next_claim = 0;
       frame_bands = bands_of_frame;
     }
-    if (top->rob_abandon && !top->rob_abandon_keep) {
+    if (restart_due) {
+      restart_due = false;
       open_bands.clear();
-      next_claim = int(top->rob_abandon_band) + 2;
+      next_claim = restart_band + 2;
+    }
+    if (top->rob_abandon && !top->rob_abandon_keep && !top->seq_frame_start &&
+        !top->seq_early_vsync) {
+      restart_due = true;
+      restart_band = int(top->rob_abandon_band);
     }
     if (top->seq_frame_start || top->seq_early_vsync) {
       open_bands.clear();
