@@ -555,6 +555,14 @@ and runs, and fails on a point that was never hit unless
      - An early vsync arrives while a line of a band is being sent
    * - ``bat_rob_cov.c_early_vsync_line_pending``
      - An early vsync arrives with a line start queued
+   * - ``bat_rob_cov.c_early_vsync_at_take``
+     - An early vsync arrives in the cycle in which the queued line start
+       would be taken
+   * - ``bat_rob_cov.c_ignored_last_abandon``
+     - An ignored start of a band's last line abandons the band, which is
+       still incomplete
+   * - ``bat_rob_cov.c_ended_buffer_freed``
+     - The buffer of an ended band is freed once no line reads it
    * - ``bat_unpack_cov.c_half_negative``, ``c_half_infinite``,
        ``c_half_not_a_number``
      - An RGBA16F fill beat holds a negative value, an infinity or a NaN
