@@ -247,8 +247,10 @@ A WALK_IDLE event is counted in every cycle in which the walker offers no
 group to the tag unit and one of the following holds:
 
 * A band is open. A band opens with its claim and closes in the cycle after
-  the tag unit accepts its last group, or in the cycle after a stop (a frame
-  start, an early vsync or an abandonment that restarts the walker). Groups
+  the tag unit accepts its last group, in the cycle after a frame start or an
+  early vsync, or two cycles after an abandonment that restarts the walker,
+  which acts here from the registered skip target to keep this logic off the
+  path from the abandon inputs to the outputs. Groups
   of a stopped band can still leave the pair FIFO after the flush, so a group
   closes a band only when its band number and frame epoch match the oldest
   open band.
@@ -256,8 +258,9 @@ group to the tag unit and one of the following holds:
   opens in the cycle after the walker starts it (the cycle after its mesh
   fetch is started) and closes in the cycle after a frame start or an early
   vsync. The next band to claim is band 0 at the start, one past each claimed
-  band, and band b + 2 after an abandonment of band b that restarts the
-  walker. A band is left while that number is below the frame's band count.
+  band, and band b + 2 from two cycles after an abandonment of band b that
+  restarts the walker. A band is left while that number is below the frame's
+  band count.
 
 The event is registered and so reaches the counter one clock later. The
 cycles in which a flush after a restarting abandonment drains the corner path
@@ -418,9 +421,13 @@ the old frame still needs, and sets the flag of the one that a line still
 needs. The compare ends at the flag register, so it adds nothing to the path
 from the buffer state to the free flag.
 
-A line keeps the active width and the buffer valid flag that were in effect
-at its line start, so a line of the old frame still waiting at a frame start
-is sent with the old frame's width and framing.
+A line keeps the active width, the buffer valid flag and the frame epoch
+that were in effect at its line start, so a line of the old frame still
+waiting at a frame start is sent with the old frame's width and framing. Its
+tests use its own epoch, so it never abandons a band of the new frame and the
+new frame's abandonment registers never make it black. An early vsync blocks
+the take of the waiting line in its own cycle, because the line is dropped
+and its buffer freed in that cycle.
 
 These frees do not follow band order, so a claim takes the lowest free
 buffer rather than a buffer fixed by turn, and the next band takes whichever
