@@ -62,6 +62,11 @@ void BandModel::step(uint64_t cycle, bool vsync, bool line_start, const bool lin
     } else {
       ++display_line_;
     }
+
+    // For the early vsync test a line has started once its pulse has arrived
+    if (display_line_ + 1 == config_.first_active_line + config_.active_height) {
+      last_line_started_ = true;
+    }
     delayed_.push_back({cycle + LINE_START_DELAY, cycle, display_line_});
   }
 
@@ -160,7 +165,6 @@ void BandModel::seen_line_start(const PortLine& port, uint64_t cycle) {
   const uint32_t height = config_.active_height;
   if (port.display_line < first || port.display_line >= first + height) return;
   uint32_t active = port.display_line - first;
-  if (active + 1 == height) last_line_started_ = true;
   if (active == 0 && port.pulse - frame_vsync_ < config_.frame_lead) count_error(cycle);
 
   Line line;
