@@ -1903,6 +1903,85 @@ void test_ignored_late_band(Bench& bench, Scenario sc) {
   expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
 }
 
+// ===========================================================================
+// Vsync behind a waiting last line of a late band
+// ===========================================================================
+// Every tile that band 15 of eye 0 is the first to read is held in memory
+// until 200 cycles after a vsync forced 100 cycles after the pulse of line
+// 63. Both streams stop taking beats from cycle 30 of line 62 until 50 cycles
+// after the vsync, so line 63, the last line of band 15, waits at the frame
+// start and begins to be sent in the new frame while band 15 of eye 0 is
+// still incomplete (section 8.7). The band model gives the lines and counters.
+void test_waiting_late_band_vsync(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  const int eye_held = 0;
+  const uint32_t last_line = timing.active_height - 1;
+  const uint32_t band = last_line / 4;
+  sc.pose_mode = PoseMode::RENDER;
+  sc.memory.reorder = true;
+  sc.frames = 2;
+  BandCheck bands(bench, sc);
+  start(bench, sc);
+  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  auto pulse = [&](uint32_t active_line) {
+    return bench.first_vsync_cycle() +
+           uint64_t(timing.first_active_line + active_line) * timing.line_cycles;
+  };
+  const uint64_t forced_vsync = pulse(last_line) + 100;
+  const uint64_t release = forced_vsync + 200;
+
+  // Tiles first read by the band, held in memory
+  FrameResult model = bench.model_frame(0);
+  std::vector<uint64_t> held =
+      first_reads(band_tiles(bench.frame_config(0), model.eye[eye_held], eye_held), band);
+  if (held.empty()) bench.fail("band " + std::to_string(band) + " reads no new tile");
+  for (uint64_t tile : held) {
+    bench.mem().add_hold(AxiHoldRange{tile, model.eye[eye_held].tile_bytes, release});
+  }
+  bands.hold_band(eye_held, 0, band, release);
+
+  // Line 63 waits behind line 62, then the vsync
+  run_to(bench, pulse(last_line - 1) + 30);
+  bench.display().set_hold(true);
+  run_to(bench, forced_vsync);
+  bench.check(streams_in_line(bench), "line 62 was not being sent at the vsync");
+  FrameConfig first_config = bench.frame_config(0);
+  bench.display().expect_restart();
+  bench.display().force_vsync();
+  bench.step();
+  uint64_t restart = bench.cycle() - 1;
+  bench.schedule_poses(2, restart);
+  std::printf("waiting late band: %zu tiles of band %u of eye %d held until cycle %llu, vsync at "
+              "cycle %llu\n",
+              held.size(), band, eye_held, (unsigned long long)release,
+              (unsigned long long)restart);
+  run_to(bench, restart + 50);
+  bench.display().set_hold(false);
+
+  // Frame 0 as received, before the first line of frame 1
+  run_to(bench, restart + uint64_t(timing.first_active_line) * timing.line_cycles);
+  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
+                         bench.display().frame_in_progress(1)};
+  finish_frames(bench, bands, 2, 4);
+  bench.check(bench.mem().held_bursts() > 0, "no burst was held");
+  bench.set_frame_poses(
+      {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
+
+  // Frames against the band model
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bands.check_frame(eye, 0, cut[eye], model.eye[eye]);
+    for (uint32_t frame = 1; frame < 3; ++frame) {
+      bands.check_frame(eye, frame, bench.display().frames(eye).at(frame - 1),
+                        bench.model_frame(frame).eye[eye]);
+    }
+  }
+  bench.check_protocol();
+  bands.check_registers();
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, 3 * slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+}
+
 }  // namespace
 
 // ===========================================================================
@@ -1983,6 +2062,8 @@ int main(int argc, char** argv) {
     test_waiting_line_vsync(bench, sc);
   } else if (test == "ignored_late_band") {
     test_ignored_late_band(bench, sc);
+  } else if (test == "waiting_late_band_vsync") {
+    test_waiting_late_band_vsync(bench, sc);
   } else {
     bench.fail("unknown test " + test);
   }
