@@ -131,21 +131,21 @@ no other setting, unless noted below the table.
      - ``g_ring[1].u_bank_even.g_macros.g_row[0].g_column[0].u_tile.g_64x28.u_macro``
      - 5
    * - ``bat_rob``
-     - 3,830
-     - 40,771
+     - 4,174
+     - 40,815
      - 12 fakeram7_2048x39
-     - 1,110.2
-     - Input ``filter_rob_write[77]``
-     - ``store_wr_q[100]``
-     - 8
+     - 962.6
+     - Input ``seq_rob_line[6]``
+     - ``rob_walk_abandon_band[3]``
+     - 12
    * - ``bat_rob``, PIX_PER_CLK 4
-     - 15,353
-     - 51,203
+     - 15,732
+     - 51,243
      - 144 fakeram7_256x32
-     - 113.2
+     - 72.5
      - ``u_out_fifo.count[1]``
-     - ``g_buffer[1].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_256x32.u_macro``
-     - 10
+     - ``g_buffer[0].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_256x32.u_macro``
+     - 11
    * - ``bat_filter``
      - 65,237
      - 7,732
@@ -205,22 +205,66 @@ unit's own default is 4,096. Its rows at one and four pixels per clock add
 ``bat_filter`` were run with ``BAT_PARAMS="PIX_PER_CLK 1"`` or
 ``BAT_PARAMS="PIX_PER_CLK 4"``.
 
-The ``bat_walk`` row predates the third band buffer. On the walker with the
-keep flag that the reorder buffer sends with an abandonment, ``make
-synth-unit UNIT=bat_walk`` gave 68.9 ps with ``BAT_PARAMS="PIX_PER_CLK
-1"``, 170.6 ps at 2 and 50.1 ps with ``BAT_PARAMS="PIX_PER_CLK 4"``, each on
-the abandon path. The earlier run at one pixel per clock gave -4.2 ps on
-a path of the same logic. The difference comes from the rest of the netlist
-and its mapping, which were not analysed.
+The ``bat_walk`` row predates the third band buffer. The walker whose
+WALK_IDLE count follows a band to its last group gave the figures below, each
+on the abandon path from the input ``rob_walk_abandon_band`` through the test
+of the front band to an output. The earlier figures were measured on the
+walker with the keep flag of the reorder buffer and the earlier WALK_IDLE
+count.
 
-The ``bat_rob`` row at four pixels per clock was run with
-``BAT_PARAMS="PIX_PER_CLK 4"`` on the unit with three band buffers and a
-write register in front of each buffer's RAMs. Before that register the run
-gave -379.1 ps, from the input ``filter_rob_write`` through the band match to
-the address pins of every band-store macro. Its worst path now starts at the
-output queue count and ends at the same pins through the read select of the
-address multiplexer, and 1,554.5 ps of it still sit in the last gate, which
-synthesis leaves unbuffered in front of the macro pins.
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Slack (ps)
+     - Earlier (ps)
+     - Cells
+     - Levels
+     - Worst path end
+   * - ``BAT_PARAMS="PIX_PER_CLK 1"``
+     - 170.4
+     - 68.9
+     - 81,226
+     - 19
+     - Output ``walk_rob_band_start``
+   * - Default (PIX_PER_CLK 2)
+     - 89.0
+     - 170.6
+     - 124,202
+     - 18
+     - Output ``walk_rob_band_start``
+   * - ``BAT_PARAMS="PIX_PER_CLK 4"``
+     - 14.1
+     - 50.1
+     - 218,814
+     - 20
+     - Output ``walk_mesh_rd_en``
+
+The runs used ``make synth-unit UNIT=bat_walk`` with a work folder of their
+own for each setting. The new logic of the count does not lie on these
+paths. It takes a restarting abandonment from the registered skip target one
+clock late, and a first version that took it from the abandon test itself
+gave 9.1 ps at four pixels per clock and 219.8 ps at two. The spread between
+the runs comes from the mapping of the whole netlist, as with the -4.2 ps of
+an earlier run at one pixel per clock on a path of the same logic, and was
+not analysed further. The slack at four pixels per clock is the smallest of
+the unit's three settings and has little margin for the wires of a layout.
+
+The ``bat_rob`` rows were run on the unit that claims the lowest free band
+buffer, frees the buffer of an ended band and tests an ignored start of a
+band's last line, by ``make synth-unit UNIT=bat_rob`` and with
+``BAT_PARAMS="PIX_PER_CLK 4"``. At two pixels per clock the worst path is now
+that ignored-start test, from the input ``seq_rob_line`` through the band
+compare to the abandon band register, and the register-to-register slack is
+1,514.1 ps. The row at four pixels per clock is on the unit with three band
+buffers and a write register in front of each buffer's RAMs. Before that
+register the run gave -379.1 ps, from the input ``filter_rob_write`` through
+the band match to the address pins of every band-store macro. Its worst path
+starts at the output queue count and ends at the same pins through the read
+select of the address multiplexer, and 1,555.3 ps of it sit in the last gate,
+which synthesis leaves unbuffered in front of the macro pins. None of the
+changed logic is on that path, and the run before the change gave 113.2 ps on
+it.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -278,13 +322,13 @@ budgets leave 839 ps for a path from an input to an output.
      - 1,023.6
      - No path
    * - ``bat_rob``
-     - 1,490.4
-     - 1,110.2
+     - 1,514.1
+     - 962.6
      - 1,125.5
      - No path
    * - ``bat_rob``, PIX_PER_CLK 4
-     - 113.2
-     - 941.8
+     - 72.5
+     - 932.1
      - 1,097.7
      - No path
    * - ``bat_filter``
