@@ -511,7 +511,7 @@ review of that RTL with a directed scratch bench.
      - The reorder buffer sends a keep flag with the abandon pulse, and the
        walker takes that flag instead of testing band b+2 itself.
      - ``make synth-unit UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 4"`` (50.1 ps,
-       and 14.1 ps after the WALK_IDLE change of row B13)
+       and 14.1 ps after WALK_IDLE came to follow a band to its last group)
    * - B9
      - Nothing checked that the walker runs on exactly when the reorder
        buffer keeps band b+2, and two of the new assertions could not fail.
