@@ -120,6 +120,18 @@ struct FrameSetup {
   bool vsync_take;            // the early vsync comes about when a waiting line is taken
 };
 
+// Full display rate, every band rendered at once, no timing fault
+void calm(FrameSetup& setup) {
+  setup.short_period_pct = 0;
+  setup.ready_pct = 100;
+  setup.render_pct = 100;
+  setup.render_delay = 0;
+  setup.enable = true;
+  setup.buffer = true;
+  setup.early_after = -1;
+  setup.burst = false;
+}
+
 struct LaneWrite {
   uint32_t pix_valid;
   uint32_t xpair;
@@ -1004,14 +1016,7 @@ int RobTest::run(int frames) {
     setup.height = 4 * (2 + rand(5));
     uint32_t beats = setup.width / kPix;
     setup.line_period = beats + 4 + rand(beats);
-    setup.short_period_pct = 0;
-    setup.ready_pct = 100;
-    setup.render_pct = 100;
-    setup.render_delay = 0;
-    setup.enable = true;
-    setup.buffer = true;
-    setup.early_after = -1;
-    setup.burst = false;
+    calm(setup);
     setup.hold_band = -1;
     setup.drop_last = false;
     setup.end_waiting = false;
@@ -1088,14 +1093,7 @@ int RobTest::run(int frames) {
       setup.render_delay = 1000 + setup.line_period * 8;
       setup.end_waiting_last = true;
     } else if (clean_next) {
-      setup.ready_pct = 100;
-      setup.render_pct = 100;
-      setup.render_delay = 0;
-      setup.short_period_pct = 0;
-      setup.buffer = true;
-      setup.enable = true;
-      setup.early_after = -1;
-      setup.burst = false;
+      calm(setup);
       setup.expect_clean = true;
     }
     if (early_vsync_at_take_ && frame > 16 && !late_end && !clean_next && chance(30)) {
