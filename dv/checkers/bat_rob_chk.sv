@@ -389,9 +389,11 @@ module bat_rob_chk
   // ===========================================================================
   // Every pixel of a band is written exactly once between the claim of its
   // buffer and its completion. Tracking starts with the first claim after
-  // reset.
+  // reset. The width is the one at the claim, since a late last write of an
+  // old frame can meet the new frame's width in the frame-start cycle.
   logic [BUFFERS-1:0] tracked_q;
-  bit                 written    [BUFFERS][BAND_LINES][MAX_WIDTH];
+  bit                 written    [BUFFERS] [BAND_LINES][MAX_WIDTH];
+  int                 claim_width[BUFFERS];
   int                 write_buf;
   int                 write_line;
   int                 pixel_x;
@@ -406,6 +408,7 @@ module bat_rob_chk
       for (int index = 0; index < BUFFERS; index++) begin
         if (buf_claim[index]) begin
           tracked_q[index] <= 1'b1;
+          claim_width[index] = int'(active_width);
           for (int line = 0; line < BAND_LINES; line++) begin
             for (int x = 0; x < MAX_WIDTH; x++) begin
               written[index][line][x] = 1'b0;
@@ -444,7 +447,7 @@ module bat_rob_chk
           missing = 0;
           for (int line = 0; line < BAND_LINES; line++) begin
             for (int x = 0; x < MAX_WIDTH; x++) begin
-              if (x < int'(active_width) && !written[index][line][x]) begin
+              if (x < claim_width[index] && !written[index][line][x]) begin
                 missing = missing + 1;
               end
             end

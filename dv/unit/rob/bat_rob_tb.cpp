@@ -974,7 +974,9 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     lines_.push_back(waiting);
     ++expect_timing_errors_;
     cycle();
-    uint32_t delay = beats > 6 ? beats - 6 + rand(14) : rand(beats + 8);
+    // Most delays lie within a cycle of the take, which comes one line of
+    // beats after the second start
+    uint32_t delay = chance(60) ? beats - 1 + rand(2) : beats - 6 + rand(14);
     for (uint32_t i = 0; i < delay; ++i) cycle();
     early_pending_ = true;
     return;
