@@ -961,26 +961,27 @@ other band of the frame is late, the outcome is as follows:
 A vsync that arrives before the last active line of the current frame has
 started is an early vsync. For this test a line has started once its line
 start has arrived, whether the line is sent at once, waits or is ignored
-(section 8.6). The line being sent is finished, a pending line start (section
+(section 8.6). The line being sent is finished. A pending line start (section
 8.6) is dropped without sending, also when the vsync comes in the cycle in
-which that line would begin to be sent, the rendering of the old frame stops and its
-queued work drains without output, every band buffer is freed (at once, or,
-when the line being sent reads a buffer, once that line has been read), band
-numbering restarts at 0, FRAME_RESTARTS and a timing error are counted, and
-the new frame starts as in section 8.2. A vsync that arrives later than usual
-needs no action, because the previous frame has then sent all its lines.
+which that line would begin to be sent. The rendering of the old frame stops
+and its queued work drains without output. Every band buffer is freed at
+once, or, when the line being sent reads a buffer, once that line has been
+read. Band numbering restarts at 0, FRAME_RESTARTS and a timing error are
+counted, and the new frame starts as in section 8.2. A vsync that arrives
+later than usual needs no action, because the previous frame has then sent all
+its lines.
 
-At a vsync that is not early, a line of the old frame may still be waiting
-or being sent. The vsync and the starts of blanking lines are not line
-starts of section 8.6, so they count no timing error and never take the
-waiting slot. The old lines are sent with the old frame's ACTIVE_WIDTH and
-buffer in use, and the buffer of their band is freed once no line of that
-band waits or is being read (section 8.5, case 3), whether or not the line
-is its band's last. An old line whose band is incomplete is sent black and
-counted in UNDERFLOW_LINES, and it abandons no band. Every other buffer is freed at the frame start. The new
-frame's band 0 does not wait when a buffer is left free, which is always so
-with three buffers, and with two buffers when only one old band still has a
-line to send.
+At a vsync that is not early, a line of the old frame may still be waiting or
+being sent. The vsync and the starts of blanking lines are not line starts of
+section 8.6, so they count no timing error and never take the waiting slot.
+The old lines are sent with the old frame's ACTIVE_WIDTH and buffer in use,
+and the buffer of their band is freed once no line of that band waits or is
+being read (section 8.5, case 3), whether or not the line is its band's last.
+An old line whose band is incomplete is sent black and counted in
+UNDERFLOW_LINES, and it abandons no band. Every other buffer is freed at the
+frame start. The new frame's band 0 does not wait when a buffer is left free,
+which is always so with three buffers, and with two buffers when only one old
+band still has a line to send.
 
 8.8 Where the Targets Apply
 ---------------------------
