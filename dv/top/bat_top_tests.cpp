@@ -955,15 +955,19 @@ class BandCheck {
     for (uint32_t y = 0; y < std::min<size_t>(seen.lines_received, lines.size()); ++y) {
       uint32_t line = lines[y].line;
       bool ok = true, model_dark = true;
+      uint32_t first_x = 0;
       for (uint32_t x = 0; x < want.width; ++x) {
-        ok = ok && seen.at(x, y) == (lines[y].black ? 0u : want.at(x, line));
+        uint32_t expected = lines[y].black ? 0u : want.at(x, line);
+        if (ok && seen.at(x, y) != expected) first_x = x;
+        ok = ok && seen.at(x, y) == expected;
         model_dark = model_dark && want.at(x, line) == 0;
       }
       bench_.check(!(lines[y].black && model_dark),
                    where + " line " + std::to_string(line) + " is black in the image model");
       if (!ok && ++wrong <= 8) {
-        std::printf("%s line %u (received as %u) is not %s\n", where.c_str(), line, y,
-                    lines[y].black ? "black" : "exact");
+        std::printf("%s line %u (received as %u) is not %s, pixel %u is 0x%08x for 0x%08x\n",
+                    where.c_str(), line, y, lines[y].black ? "black" : "exact", first_x,
+                    seen.at(first_x, y), lines[y].black ? 0u : want.at(first_x, line));
       }
     }
     bench_.check(wrong == 0,
