@@ -212,6 +212,19 @@ unless stated.
        of frame 0 black on eye 0, abandons bands 5 and 6 there at the
        ignored start, and sends eye 1 without a black line. At least one
        burst was held
+   * - top_waiting_late_band_vsync
+     - 33
+     - As top_waiting_line_vsync, with reordering across IDs. Every tile
+       that band 15 of eye 0 is the first band to read is held in memory
+       until 200 cycles after the vsync, and the band model is told of the
+       hold. The streams stop from cycle 30 of line 62 until 50 cycles after
+       the vsync, so line 63, the last line of band 15, waits at the frame
+       start and begins to be sent in the new frame while band 15 of eye 0 is
+       incomplete (section 8.7)
+     - As top_waiting_line_vsync. The model sends lines 60 to 63 of frame 0
+       black on eye 0, line 63 abandons no band, and the two frames after the
+       vsync are exact. UNDERFLOW_LINES 4 on eye 0, ABANDONED_BANDS 0,
+       TIMING_ERRORS 1, STALE_LATCHES 0
    * - top_waiting_line_vsync
      - 31
      - As top_first_proof with one pose and the band model. Both streams
@@ -319,11 +332,10 @@ listed below.
      - 28
      - As top_early_vsync_pending, with 32 beats a line
    * - top_p4_ignored_last_line, top_p4_waiting_line_vsync,
-       top_p4_ignored_late_band
-     - 30, 31, 32
-     - As top_ignored_last_line, top_waiting_line_vsync and
-       top_ignored_late_band, with 32 beats a line and three band buffers in
-       the band model
+       top_p4_ignored_late_band, top_p4_waiting_late_band_vsync
+     - 30, 31, 32, 33
+     - As the runs of ``top`` of the same names, with 32 beats a line and
+       three band buffers in the band model
    * - top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - 13, 16
      - The early vsync in the blanking of frame 1 of the runs of the same
@@ -475,6 +487,11 @@ rows are those of the earlier design.
      - pass (lines 20 to 22 and 24 to 27 of frame 0 black on eye 0 and bands
        5 and 6 abandoned, as the band model gives)
      - 21.0 s
+   * - top_waiting_late_band_vsync, top_p4_waiting_late_band_vsync
+     - fail, known issue. Frame 0 is as the band model gives, but in the
+       frame after the vsync lines 60 to 63 of eye 0 are sent black without
+       counting in UNDERFLOW_LINES, and STALE_LATCHES reads 8
+     - not recorded
    * - top_model_check
      - pass
      - 0.3 s
