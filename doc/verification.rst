@@ -174,7 +174,9 @@ unless stated.
        ABANDONED_BANDS 0, 0, 0 and 2, UNDERFLOW0 is set from line 20 and
        BAND_ABANDON from line 23, ``irq`` follows, and UNDERFLOW1 stays clear.
        FRAME_BYTES of frame 0 at least the tiles of the bands sent and at
-       most 1.25 times all tiles, no other error counted, W1C of both bits
+       most 1.25 times all tiles, no other error counted, W1C of both bits.
+       The band model, told of the hold, agrees at its three rendering times
+       and gives the same black lines and counts
    * - top_early_vsync_pending
      - 28
      - As top_first_proof with one pose. Both streams stop taking beats at

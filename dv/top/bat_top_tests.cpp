@@ -1421,6 +1421,7 @@ void test_abandon(Bench& bench, Scenario sc, uint32_t band) {
                                                 std::to_string(bands - 3));
   sc.memory.reorder = true;
   sc.frames = 2;
+  BandCheck band_check(bench, sc);
   start(bench, sc);
   uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
 
@@ -1451,6 +1452,7 @@ void test_abandon(Bench& bench, Scenario sc, uint32_t band) {
   for (uint64_t tile : first_read) {
     bench.mem().add_hold(AxiHoldRange{tile, model.eye[eye_held].tile_bytes, release});
   }
+  band_check.hold_band(eye_held, 0, band, release);
   std::printf("abandon: %zu tiles first read by band %u of eye %d held until cycle %llu, "
               "%llu cycles after the pulse of line %u\n",
               first_read.size(), band, eye_held, (unsigned long long)release,
@@ -1511,6 +1513,7 @@ void test_abandon(Bench& bench, Scenario sc, uint32_t band) {
     bench.step();
   }
   while (bench.display().vsync_count() < sc.frames + 1) bench.step();
+  band_check.detach();
   bench.steps(64);
   bench.check(next_probe == std::size(probes), "not every probe was taken");
   bench.check(bytes_read, "FRAME_BYTES of frame 0 was not read");
@@ -1552,6 +1555,23 @@ void test_abandon(Bench& bench, Scenario sc, uint32_t band) {
   }
   bench.compare_frames(1, 1, false);
   bench.check_protocol();
+
+  // The band model, told of the hold, gives the same lines and counts
+  band_check.check_agreement();
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const BandEyeCounts& counts = band_check.model().counts(eye);
+    uint32_t black = 0, misplaced = 0;
+    for (const SentLine& line : band_check.model().frame_lines(eye, 0)) {
+      bool expect_black = eye == eye_held && line.line >= first_line && line.line < first_line + 8;
+      black += line.black;
+      misplaced += line.black != expect_black;
+    }
+    bench.check(misplaced == 0 && counts.underflow_lines == black &&
+                    counts.abandoned_bands == (eye == eye_held ? 2u : 0u),
+                "the band model gives eye " + std::to_string(eye) + " " + std::to_string(black) +
+                    " black lines, " + std::to_string(misplaced) + " of them misplaced, and " +
+                    std::to_string(counts.abandoned_bands) + " abandoned bands");
+  }
 
   // FRAME_BYTES of frame 0 counts at least the tiles of the bands that were sent
   for (int eye = 0; eye < NUM_EYES; ++eye) {
