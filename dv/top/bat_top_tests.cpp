@@ -1779,6 +1779,62 @@ void finish_frames(Bench& bench, BandCheck& bands, uint32_t frames_wanted, uint3
   bands.check_agreement();
 }
 
+// Frame 0 as cut short and the whole frames after it against the band model,
+// then the protocol, the band model's registers and the latch counts
+void check_band_run(Bench& bench, BandCheck& bands, const Frame (&cut)[NUM_EYES],
+                    uint32_t whole_frames) {
+  const Scenario& sc = bench.scenario();
+  const uint32_t slices = (sc.timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bands.check_frame(eye, 0, cut[eye], bench.model_frame(0).eye[eye]);
+    for (uint32_t frame = 1; frame <= whole_frames; ++frame) {
+      bands.check_frame(eye, frame, bench.display().frames(eye).at(frame - 1),
+                        bench.model_frame(frame).eye[eye]);
+    }
+  }
+  bench.check_protocol();
+  bands.check_registers();
+  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, (whole_frames + 1) * slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+}
+
+// A vsync forced now, with the poses of two frames scheduled from it
+uint64_t force_vsync_now(Bench& bench) {
+  bench.display().expect_restart();
+  bench.display().force_vsync();
+  bench.step();
+  uint64_t restart = bench.cycle() - 1;
+  bench.schedule_poses(2, restart);
+  return restart;
+}
+
+// Frame 0 with the start of the given line ignored, taken as received at the
+// next vsync, then frame 1 whole
+void run_ignored_start(Bench& bench, BandCheck& bands, uint32_t ignored_line,
+                       Frame (&cut)[NUM_EYES]) {
+  hold_two_starts(bench, ignored_line - 2);
+  bench.display().set_hold(false);
+  bench.display().expect_restart();
+  run_to(bench, bench.first_vsync_cycle() + bench.frame_cycles() + 1);
+  for (int eye = 0; eye < NUM_EYES; ++eye) cut[eye] = bench.display().frame_in_progress(eye);
+  finish_frames(bench, bands, 1, 3);
+}
+
+// Every tile that a band of frame 0 is the first to read held in memory until
+// the release, and the band models told of it
+size_t hold_band_reads(Bench& bench, BandCheck& bands, int eye, uint32_t band, uint64_t release) {
+  FrameResult model = bench.model_frame(0);
+  std::vector<uint64_t> held =
+      first_reads(band_tiles(bench.frame_config(0), model.eye[eye], eye), band);
+  if (held.empty()) bench.fail("band " + std::to_string(band) + " reads no new tile");
+  for (uint64_t tile : held) {
+    bench.mem().add_hold(AxiHoldRange{tile, model.eye[eye].tile_bytes, release});
+  }
+  bands.hold_band(eye, 0, band, release);
+  return held.size();
+}
+
 // ===========================================================================
 // Last line of a band ignored
 // ===========================================================================
@@ -1790,17 +1846,9 @@ void test_ignored_last_line(Bench& bench, Scenario sc) {
   sc.frames = 2;
   BandCheck bands(bench, sc);
   start(bench, sc);
-  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
   const uint32_t ignored_line = 23;
-  hold_two_starts(bench, ignored_line - 2);
-  bench.display().set_hold(false);
-  bench.display().expect_restart();
-
-  // Frame 0 as received, taken at the next vsync
-  run_to(bench, bench.first_vsync_cycle() + bench.frame_cycles() + 1);
-  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
-                         bench.display().frame_in_progress(1)};
-  finish_frames(bench, bands, 1, sc.frames + 1);
+  Frame cut[NUM_EYES];
+  run_ignored_start(bench, bands, ignored_line, cut);
 
   // Both frames against the band model
   for (int eye = 0; eye < NUM_EYES; ++eye) {
@@ -1809,14 +1857,8 @@ void test_ignored_last_line(Bench& bench, Scenario sc) {
     for (const SentLine& line : lines) missing = missing && line.line != ignored_line;
     bench.check(missing, "the band model does not leave out line " +
                              std::to_string(ignored_line) + " of frame 0");
-    bands.check_frame(eye, 0, cut[eye], bench.model_frame(0).eye[eye]);
-    bands.check_frame(eye, 1, bench.display().frames(eye).at(0), bench.model_frame(1).eye[eye]);
   }
-  bench.check_protocol();
-  bands.check_registers();
-  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
-  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  check_band_run(bench, bands, cut, 1);
 }
 
 // ===========================================================================
@@ -1834,17 +1876,12 @@ void test_waiting_line_vsync(Bench& bench, Scenario sc) {
   sc.frames = 2;
   BandCheck bands(bench, sc);
   start(bench, sc);
-  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
   const uint32_t held_line = timing.active_height - 3;
   hold_two_starts(bench, held_line);
 
   // Vsync with line 62 waiting
   FrameConfig first_config = bench.frame_config(0);
-  bench.display().expect_restart();
-  bench.display().force_vsync();
-  bench.step();
-  uint64_t restart = bench.cycle() - 1;
-  bench.schedule_poses(2, restart);
+  uint64_t restart = force_vsync_now(bench);
   std::printf("vsync at cycle %llu\n", (unsigned long long)restart);
   run_to(bench, restart + 50);
   bench.check(streams_in_line(bench), "line 61 was not being sent 50 cycles after the vsync");
@@ -1858,19 +1895,7 @@ void test_waiting_line_vsync(Bench& bench, Scenario sc) {
   bench.set_frame_poses(
       {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
 
-  // Frames against the band model
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    bands.check_frame(eye, 0, cut[eye], bench.model_frame(0).eye[eye]);
-    for (uint32_t frame = 1; frame < 3; ++frame) {
-      bands.check_frame(eye, frame, bench.display().frames(eye).at(frame - 1),
-                        bench.model_frame(frame).eye[eye]);
-    }
-  }
-  bench.check_protocol();
-  bands.check_registers();
-  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
-  expect_reg(bench, BAT_LATCHES_OFFSET, 3 * slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  check_band_run(bench, bands, cut, 2);
 }
 
 // ===========================================================================
@@ -1889,42 +1914,20 @@ void test_ignored_late_band(Bench& bench, Scenario sc) {
   sc.frames = 2;
   BandCheck bands(bench, sc);
   start(bench, sc);
-  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
 
   // Tiles first read by the band, held in memory
   const uint64_t release = bench.first_vsync_cycle() +
                            uint64_t(timing.first_active_line + ignored_line) * timing.line_cycles +
                            200;
-  FrameResult model = bench.model_frame(0);
-  std::vector<uint64_t> held =
-      first_reads(band_tiles(bench.frame_config(0), model.eye[eye_held], eye_held), band);
-  if (held.empty()) bench.fail("band " + std::to_string(band) + " reads no new tile");
-  for (uint64_t tile : held) {
-    bench.mem().add_hold(AxiHoldRange{tile, model.eye[eye_held].tile_bytes, release});
-  }
-  bands.hold_band(eye_held, 0, band, release);
+  size_t held = hold_band_reads(bench, bands, eye_held, band, release);
   std::printf("ignored late band: %zu tiles of band %u of eye %d held until cycle %llu\n",
-              held.size(), band, eye_held, (unsigned long long)release);
+              held, band, eye_held, (unsigned long long)release);
 
-  hold_two_starts(bench, ignored_line - 2);
-  bench.display().set_hold(false);
-  bench.display().expect_restart();
-  run_to(bench, bench.first_vsync_cycle() + bench.frame_cycles() + 1);
-  Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
-                         bench.display().frame_in_progress(1)};
-  finish_frames(bench, bands, 1, sc.frames + 1);
+  Frame cut[NUM_EYES];
+  run_ignored_start(bench, bands, ignored_line, cut);
   bench.check(bench.mem().held_bursts() > 0, "no burst was held");
 
-  // Both frames against the band model
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    bands.check_frame(eye, 0, cut[eye], model.eye[eye]);
-    bands.check_frame(eye, 1, bench.display().frames(eye).at(0), bench.model_frame(1).eye[eye]);
-  }
-  bench.check_protocol();
-  bands.check_registers();
-  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
-  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  check_band_run(bench, bands, cut, 1);
 }
 
 // ===========================================================================
@@ -1946,7 +1949,6 @@ void test_waiting_late_band_vsync(Bench& bench, Scenario sc) {
   sc.frames = 2;
   BandCheck bands(bench, sc);
   start(bench, sc);
-  const uint32_t slices = (timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
   auto pulse = [&](uint32_t active_line) {
     return bench.first_vsync_cycle() +
            uint64_t(timing.first_active_line + active_line) * timing.line_cycles;
@@ -1955,14 +1957,7 @@ void test_waiting_late_band_vsync(Bench& bench, Scenario sc) {
   const uint64_t release = forced_vsync + 200;
 
   // Tiles first read by the band, held in memory
-  FrameResult model = bench.model_frame(0);
-  std::vector<uint64_t> held =
-      first_reads(band_tiles(bench.frame_config(0), model.eye[eye_held], eye_held), band);
-  if (held.empty()) bench.fail("band " + std::to_string(band) + " reads no new tile");
-  for (uint64_t tile : held) {
-    bench.mem().add_hold(AxiHoldRange{tile, model.eye[eye_held].tile_bytes, release});
-  }
-  bands.hold_band(eye_held, 0, band, release);
+  size_t held = hold_band_reads(bench, bands, eye_held, band, release);
 
   // Line 63 waits behind line 62, then the vsync
   run_to(bench, pulse(last_line - 1) + 30);
@@ -1970,15 +1965,10 @@ void test_waiting_late_band_vsync(Bench& bench, Scenario sc) {
   run_to(bench, forced_vsync);
   bench.check(streams_in_line(bench), "line 62 was not being sent at the vsync");
   FrameConfig first_config = bench.frame_config(0);
-  bench.display().expect_restart();
-  bench.display().force_vsync();
-  bench.step();
-  uint64_t restart = bench.cycle() - 1;
-  bench.schedule_poses(2, restart);
+  uint64_t restart = force_vsync_now(bench);
   std::printf("waiting late band: %zu tiles of band %u of eye %d held until cycle %llu, vsync at "
               "cycle %llu\n",
-              held.size(), band, eye_held, (unsigned long long)release,
-              (unsigned long long)restart);
+              held, band, eye_held, (unsigned long long)release, (unsigned long long)restart);
   run_to(bench, restart + 50);
   bench.display().set_hold(false);
 
@@ -1991,19 +1981,7 @@ void test_waiting_late_band_vsync(Bench& bench, Scenario sc) {
   bench.set_frame_poses(
       {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
 
-  // Frames against the band model
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    bands.check_frame(eye, 0, cut[eye], model.eye[eye]);
-    for (uint32_t frame = 1; frame < 3; ++frame) {
-      bands.check_frame(eye, frame, bench.display().frames(eye).at(frame - 1),
-                        bench.model_frame(frame).eye[eye]);
-    }
-  }
-  bench.check_protocol();
-  bands.check_registers();
-  expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
-  expect_reg(bench, BAT_LATCHES_OFFSET, 3 * slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  check_band_run(bench, bands, cut, 2);
 }
 
 }  // namespace
