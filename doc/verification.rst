@@ -223,9 +223,10 @@ unless stated.
        the vsync, so line 63, the last line of band 15, waits at the frame
        start and begins to be sent in the new frame while band 15 of eye 0 is
        incomplete (section 8.7)
-     - As top_waiting_line_vsync. The model sends lines 60 to 63 of frame 0
-       black on eye 0, line 63 abandons no band, and the two frames after the
-       vsync are exact. UNDERFLOW_LINES 4 on eye 0, ABANDONED_BANDS 0,
+     - As top_waiting_line_vsync. Frame 0 carries all 64 lines, the last
+       after the vsync. The model sends lines 60 to 63 of frame 0 black on
+       eye 0, line 63 abandons no band, and the two frames after the vsync
+       are exact. UNDERFLOW_LINES 4 on eye 0, ABANDONED_BANDS 0,
        TIMING_ERRORS 1, STALE_LATCHES 0
    * - top_waiting_line_vsync
      - 31
@@ -489,11 +490,10 @@ rows are those of the earlier design.
      - pass (lines 20 to 22 and 24 to 27 of frame 0 black on eye 0 and bands
        5 and 6 abandoned, as the band model gives)
      - 21.0 s
-   * - top_waiting_late_band_vsync, top_p4_waiting_late_band_vsync
-     - fail, known issue. Frame 0 is as the band model gives, but in the
-       frame after the vsync lines 60 to 63 of eye 0 are sent black without
-       counting in UNDERFLOW_LINES, and STALE_LATCHES reads 8
-     - not recorded
+   * - top_waiting_late_band_vsync
+     - pass (lines 60 to 63 of frame 0 black on eye 0, no band abandoned, as
+       the band model gives)
+     - 20.9 s
    * - top_model_check
      - pass
      - 0.3 s
@@ -525,10 +525,9 @@ rows are those of the earlier design.
      - pass
      - 107 s, 120 s, 200 s, 180 s, 170 s
    * - top_p4_ignored_last_line, top_p4_waiting_line_vsync,
-       top_p4_ignored_late_band
-     - pass, as top_ignored_last_line, top_waiting_line_vsync and
-       top_ignored_late_band
-     - 27.7 s, 33.4 s, 25.3 s
+       top_p4_ignored_late_band, top_p4_waiting_late_band_vsync
+     - pass, as the runs of ``top`` of the same names
+     - 27.7 s, 33.4 s, 25.3 s, 26.4 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run

@@ -1759,13 +1759,12 @@ void hold_two_starts(Bench& bench, uint32_t held_line) {
               held_line + 2);
 }
 
-// Whole frames until the display has seen the given vsyncs, with the engine
-// stopped at the last but one, and the band models detached before the last
-// frame start
-void finish_frames(Bench& bench, BandCheck& bands, uint32_t frames_wanted, uint32_t vsyncs) {
+// Frames until the display has sent the given vsyncs, with the engine stopped
+// at the last but one and the band models detached before the last frame
+// start
+void finish_frames(Bench& bench, BandCheck& bands, uint32_t vsyncs) {
   bool stopped = false;
-  while (bench.display().frames(0).size() < frames_wanted ||
-         bench.display().frames(1).size() < frames_wanted) {
+  while (bench.display().vsync_count() < vsyncs) {
     bench.service_poses();
     if (!stopped && bench.display().vsync_count() + 1 >= vsyncs) {
       bench.stop_engine();
@@ -1773,29 +1772,37 @@ void finish_frames(Bench& bench, BandCheck& bands, uint32_t frames_wanted, uint3
     }
     bench.step();
   }
-  while (bench.display().vsync_count() < vsyncs) bench.step();
   bands.detach();
   bench.steps(64);
   bands.check_agreement();
 }
 
-// Frame 0 as cut short and the whole frames after it against the band model,
-// then the protocol, the band model's registers and the latch counts
+// Frame 0, taken as received when the display did not count it whole, and
+// the frames after it against the band model, then the protocol, the band
+// model's registers and the latch counts
 void check_band_run(Bench& bench, BandCheck& bands, const Frame (&cut)[NUM_EYES],
-                    uint32_t whole_frames) {
+                    uint32_t frames_after) {
   const Scenario& sc = bench.scenario();
   const uint32_t slices = (sc.timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
   for (int eye = 0; eye < NUM_EYES; ++eye) {
-    bands.check_frame(eye, 0, cut[eye], bench.model_frame(0).eye[eye]);
-    for (uint32_t frame = 1; frame <= whole_frames; ++frame) {
-      bands.check_frame(eye, frame, bench.display().frames(eye).at(frame - 1),
-                        bench.model_frame(frame).eye[eye]);
+    const std::vector<Frame>& whole = bench.display().frames(eye);
+    bool cut_short = whole.size() == frames_after;
+    bench.check(whole.size() == frames_after + (cut_short ? 0 : 1),
+                "eye " + std::to_string(eye) + " received " + std::to_string(whole.size()) +
+                    " whole frames");
+    for (uint32_t frame = 0; frame <= frames_after; ++frame) {
+      size_t index = cut_short ? frame - 1 : frame;
+      if (cut_short && frame == 0) {
+        bands.check_frame(eye, 0, cut[eye], bench.model_frame(0).eye[eye]);
+      } else if (index < whole.size()) {
+        bands.check_frame(eye, frame, whole[index], bench.model_frame(frame).eye[eye]);
+      }
     }
   }
   bench.check_protocol();
   bands.check_registers();
   expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
-  expect_reg(bench, BAT_LATCHES_OFFSET, (whole_frames + 1) * slices, "LATCHES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, (frames_after + 1) * slices, "LATCHES");
   expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
 }
 
@@ -1818,7 +1825,7 @@ void run_ignored_start(Bench& bench, BandCheck& bands, uint32_t ignored_line,
   bench.display().expect_restart();
   run_to(bench, bench.first_vsync_cycle() + bench.frame_cycles() + 1);
   for (int eye = 0; eye < NUM_EYES; ++eye) cut[eye] = bench.display().frame_in_progress(eye);
-  finish_frames(bench, bands, 1, 3);
+  finish_frames(bench, bands, 3);
 }
 
 // Every tile that a band of frame 0 is the first to read held in memory until
@@ -1891,7 +1898,7 @@ void test_waiting_line_vsync(Bench& bench, Scenario sc) {
   run_to(bench, restart + uint64_t(timing.first_active_line) * timing.line_cycles);
   Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
                          bench.display().frame_in_progress(1)};
-  finish_frames(bench, bands, 2, 4);
+  finish_frames(bench, bands, 4);
   bench.set_frame_poses(
       {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
 
@@ -1976,7 +1983,7 @@ void test_waiting_late_band_vsync(Bench& bench, Scenario sc) {
   run_to(bench, restart + uint64_t(timing.first_active_line) * timing.line_cycles);
   Frame cut[NUM_EYES] = {bench.display().frame_in_progress(0),
                          bench.display().frame_in_progress(1)};
-  finish_frames(bench, bands, 2, 4);
+  finish_frames(bench, bands, 4);
   bench.check(bench.mem().held_bursts() > 0, "no burst was held");
   bench.set_frame_poses(
       {first_config.slice_pose, bench.frame_config(0).slice_pose, bench.frame_config(1).slice_pose});
