@@ -597,7 +597,9 @@ review of that RTL with a directed scratch bench.
      - rob_end_waiting_late_s10, rob_p1_end_waiting_late_s12,
        rob_p4_end_waiting_late_s13 (a late frame ends with its last line
        waiting, and the next frame must send no black line);
-       a_abandon_current_frame in bat_rob_chk
+       a_abandon_current_frame in bat_rob_chk; top_waiting_late_band_vsync
+       and top_p4_waiting_late_band_vsync with the expectation of the
+       reference model
    * - B18
      - An early vsync in the cycle in which the waiting line was taken sent
        that line and freed the buffer it read, so the new frame's first band
