@@ -32,7 +32,11 @@ and the microarchitecture before its RTL was written.
 
 Rows B1 to B5 come from a review of the third band buffer at four pixels per
 clock, made from the specification before its RTL was written, and rows B6
-to B9 from the same reviewer's reading of that RTL.
+to B9 from the same reviewer's reading of that RTL. Rows B10 to B15 come from
+a review of the band-buffer free and claim rule, made from the specification
+and the microarchitecture before its RTL was final, and row B16 was found by
+the reorder buffer's unit test of that rule. Rows B17 to B19 come from a
+review of that RTL with a directed scratch bench.
 
 .. list-table::
    :header-rows: 1
@@ -401,8 +405,13 @@ to B9 from the same reviewer's reading of that RTL.
      - Not changed. Eight tag banks would change the slot map, the set index
        and the texel-store sub-banks. The limit is listed in the README's
        known issues.
-     - Not measured. perf_p4_throughput runs without spread, and no run at
-       four pixels per clock has a chromatic spread
+     - perf_p4_both_spread8 (8-texel spread at scale 1.0, lines 0 and 4
+       black on both eyes, overfetch 1.115 and 1.116) and perf_p4_both_spread12_s12
+       (12-texel spread at scale 1.2, 208 and 209 underflow lines, 28 and 26
+       bands abandoned, overfetch 1.453 and 1.467, TAG_STALLS about 91,000
+       per eye), both known issues. At 12 texels the tag unit holds back a
+       group in about a third of the frame's rendering clocks, far more than
+       the lookup model's 3.9 pixels per clock implies
    * - F4
      - Counting a split group once gave half the STEP_STALLS of two pixels
        per clock for a frame whose pairs all split.
@@ -482,23 +491,33 @@ to B9 from the same reviewer's reading of that RTL.
        line is not its band's last, and the buffer stays held into the next
        frame.
      - minor
-     - Not fixed. Listed in the README's known issues.
-     - None (worked with a scratch bench)
+     - Every band of a frame ends at the next frame start, and the buffer of
+       an ended band is freed once no line of it waits or is read
+       (Interface Specification, section 8.5). ``bat_rob_chk`` asserts that
+       such a buffer is free within three cycles.
+     - rob_s1 to rob_p4_drop_last_s9 (each run ends a frame with one line
+       sent and one waiting, and the next frame must send no black line);
+       a_ended_buffer_freed in bat_rob_chk; top_waiting_line_vsync and
+       top_p4_waiting_line_vsync with the expectation of the reference model
    * - B7
      - An ignored last line start leaves its band's buffer held until the
        next abandonment or frame start, and claims in turn then cost two
        bands.
      - minor
-     - Not fixed. Listed in the README's known issues.
-     - top_ignored_last_line, top_p4_ignored_last_line (8 black lines per
-       eye, accepted as the specified outcome)
+     - The ignored start ends its band, the band's buffer is freed once its
+       waiting line has been read, and a claim takes the lowest free buffer.
+     - rob_drop_last_s7, rob_p1_drop_last_s8, rob_p4_drop_last_s9 and a
+       directed frame of every rob run (no black line), a_claim_lowest_free
+       in bat_rob_chk; top_ignored_last_line and top_p4_ignored_last_line
+       with the expectation of the reference model
    * - B8
      - The keep test of band b+2 lengthened the walker's path from the
        abandon input to its outputs to -102.3 ps at PIX_PER_CLK 4.
      - major
      - The reorder buffer sends a keep flag with the abandon pulse, and the
        walker takes that flag instead of testing band b+2 itself.
-     - ``make synth-unit UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 4"`` (50.1 ps)
+     - ``make synth-unit UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 4"`` (50.1 ps,
+       and 14.1 ps after WALK_IDLE came to follow a band to its last group)
    * - B9
      - Nothing checked that the walker runs on exactly when the reorder
        buffer keeps band b+2, and two of the new assertions could not fail.
@@ -507,3 +526,94 @@ to B9 from the same reviewer's reading of that RTL.
        and covers a kept band while the walker runs. The two assertions
        that could not fail were removed.
      - walk_p4_abandon, top_p4_abandon, top_p4_abandon_b10
+   * - B10
+     - The specification did not say when a waiting line starts, so the
+       completeness test of a waiting last line had two outcomes, and an
+       abandonment freed every buffer, including one that an earlier band's
+       line was still reading.
+     - major
+     - A line's tests are made when it begins to be sent, the early vsync
+       counts a start at its pulse, and an abandonment frees only the buffers
+       of bands b and b+1 (Interface Specification, sections 8.5 and 8.7).
+     - rob runs (a line of an abandoned band sent with data or read from a
+       freed buffer fails the bench), a_abandon_frees and
+       a_abandon_keeps_third in bat_rob_chk
+   * - B11
+     - An ignored last line start of an incomplete band caused no
+       abandonment, so the walker finished the late band, the next band came
+       late as well, and three bands were lost instead of two.
+     - minor
+     - Such a start abandons bands b and b+1 as a start that is taken does.
+     - rob runs (a directed frame with a late band and an ignored last line
+       start, and the bench checks every ignored last start for the
+       abandonment that band's state calls for); top_ignored_late_band and
+       top_p4_ignored_late_band with the expectation of the reference model
+   * - B12
+     - The outcome of the ignored-line example left out FRAME_START and the
+       line timing that gives two timing errors.
+     - minor
+     - The example states its line timing and names the status bits it sets.
+     - top_ignored_last_line, top_p4_ignored_last_line
+   * - B13
+     - The WALK_IDLE register description counted a stopped band until the
+       frame start, while the walker closes it at the stop.
+     - minor
+     - The register table states the walker's open-band rule and cites its
+       description.
+     - Every walk run (the bench counts WALK_IDLE on its own and compares it
+       on every cycle)
+   * - B14
+     - At a vsync that is not early the specification left open whether the
+       vsync counted a timing error or took the waiting slot, and claimed
+       that band 0 never waits for an old line.
+     - minor
+     - Only active lines have line starts, and band 0 does not wait only when
+       a buffer is left free.
+     - rob runs (a frame ending with one line sent and one waiting);
+       top_waiting_line_vsync (TIMING_ERRORS 2 with the vsync during a line)
+   * - B15
+     - Rows B6 and B7 and the expected results of the ignored-line runs still
+       gave the outcome of claims in turn.
+     - minor
+     - Rows B6 and B7 give the fix, and the runs take their expectation from
+       the reference model.
+     - top_ignored_last_line, top_p4_ignored_last_line
+   * - B16
+     - A line of the old frame still waiting at a frame start was sent with
+       the new frame's active width and buffer valid flag.
+     - minor
+     - A line keeps the width and buffer flag of its own line start.
+     - rob runs (the frame after a frame that ends with a waiting line has
+       another width)
+   * - B17
+     - The last line of an incomplete band of the old frame, still waiting at
+       a vsync that is not early, was tested against the new frame's
+       abandonment registers and abandoned the same band numbers of the new
+       frame, whose lines up to that band were then sent black.
+     - major
+     - A line's abandonment and abandoned-band tests use its own frame epoch,
+       and an old line abandons no band (Interface Specification, section
+       8.7).
+     - rob_end_waiting_late_s10, rob_p1_end_waiting_late_s12,
+       rob_p4_end_waiting_late_s13 (a late frame ends with its last line
+       waiting, and the next frame must send no black line);
+       a_abandon_current_frame in bat_rob_chk; top_waiting_late_band_vsync
+       and top_p4_waiting_late_band_vsync with the expectation of the
+       reference model
+   * - B18
+     - An early vsync in the cycle in which the waiting line was taken sent
+       that line and freed the buffer it read, so the new frame's first band
+       could be sent with stale pixels.
+     - major
+     - The early vsync blocks the take in its own cycle.
+     - rob_early_vsync_take_s11, rob_p1_early_vsync_take_s14,
+       rob_p4_early_vsync_take_s15 (the checker fails a run in which no early
+       vsync meets that cycle); a_no_take_at_early_vsync in bat_rob_chk
+   * - B19
+     - No check saw an abandonment from an old frame's line, the unit bench
+       never gave an early vsync while a line waited, and the keep-flag check
+       matched band b+2 in any frame epoch.
+     - minor
+     - ``bat_rob_chk`` asserts both cases above and compares the epoch in
+       the keep-flag check, and the rob bench has both modes.
+     - The six runs of rows B17 and B18

@@ -40,7 +40,10 @@ below, and all of them advance together on each clock.
        counter comparison with the reference model, cycle watchdog
    * - Reference model
      - ``dv/model/``
-     - Fixed-point functions, frame renderer, double-precision geometry
+     - Fixed-point functions, frame renderer, double-precision geometry,
+       and a band model that gives the lines sent black and the underflow,
+       abandonment and timing counters from the pulses and the last beats of
+       lines seen at the ports
 
 1.1 Checks Made on Every Run
 ----------------------------
@@ -52,7 +55,8 @@ and the run ends with a FAIL line and a non-zero exit code.
 * A line does not carry exactly ACTIVE_WIDTH / PIX_PER_CLK beats with
   ``tlast`` on the last beat, ``tuser`` is missing from the first beat of a
   frame or appears elsewhere, or a line starts less than three cycles after
-  its line-start pulse.
+  its line-start pulse. A line of a frame that a vsync has cut short may
+  start after that vsync.
 * A stream beat changes or disappears before it is taken.
 * A burst crosses 4 KB, is not INCR of 64-byte beats or is misaligned, the AR
   payload changes while it waits, or ARCACHE, ARPROT, ARLOCK or ARQOS differ
@@ -170,7 +174,9 @@ unless stated.
        ABANDONED_BANDS 0, 0, 0 and 2, UNDERFLOW0 is set from line 20 and
        BAND_ABANDON from line 23, ``irq`` follows, and UNDERFLOW1 stays clear.
        FRAME_BYTES of frame 0 at least the tiles of the bands sent and at
-       most 1.25 times all tiles, no other error counted, W1C of both bits
+       most 1.25 times all tiles, no other error counted, W1C of both bits.
+       The band model, told of the hold, agrees at its three rendering times
+       and gives the same black lines and counts
    * - top_early_vsync_pending
      - 28
      - As top_first_proof with one pose. Both streams stop taking beats at
@@ -185,17 +191,56 @@ unless stated.
        TIMING_ERROR set
    * - top_ignored_last_line
      - 30
-     - As top_first_proof over 2 frames. Both streams stop taking beats from
-       cycle 10 of active line 21 of frame 0 until 100 cycles after the pulse
-       of line 23, so line 22 pends and the start of line 23, the last line
-       of band 5, is ignored (section 8.6). Band 5's buffer is then held
-       until the next frame start
-     - Frame 0 carries 63 lines and LINES_SENT is 63 per eye. Each received
-       line, counted past the missing line 23, is exact or black, and the
-       black lines equal UNDERFLOW_LINES. The specification does not fix
-       how many lines of frame 0 go black. Frame 1 is bit-exact, and
-       UNDERFLOW_LINES and ABANDONED_BANDS do not change over it.
-       TIMING_ERRORS 2, LATCHES 16, STALE_LATCHES 0, TIMING_ERROR set
+     - As top_first_proof over 2 frames, with the band model. Both streams
+       stop taking beats from cycle 30 of active line 21 of frame 0 until
+       100 cycles after the pulse of line 23, so line 22 waits and the start
+       of line 23, the last line of band 5, is ignored (section 8.6)
+     - The lines of both frames in the order the band model sends them,
+       black where it sends black and bit-exact elsewhere, so frame 0
+       carries 63 lines without line 23. The model agrees at its three
+       rendering times and gives no black line. UNDERFLOW_LINES,
+       ABANDONED_BANDS, LINES_SENT, TIMING_ERRORS and FRAME_RESTARTS per the
+       model (0, 0, 127, 2 and 0), the underflow, abandon and timing status
+       bits per the model (TIMING_ERROR only), ``irq`` following them, W1C
+       of all, LATCHES 16, STALE_LATCHES 0
+   * - top_ignored_late_band
+     - 32
+     - As top_ignored_last_line, with reordering across IDs. Every tile that
+       band 5 of eye 0 is the first band to read is held in memory until 200
+       cycles after the pulse of line 23, and the band model is told of the
+       hold, so band 5 of eye 0 is incomplete when the start of its last line
+       is ignored (section 8.6)
+     - As top_ignored_last_line. The model sends lines 20 to 22 and 24 to 27
+       of frame 0 black on eye 0, abandons bands 5 and 6 there at the
+       ignored start, and sends eye 1 without a black line. At least one
+       burst was held
+   * - top_waiting_late_band_vsync
+     - 33
+     - As top_waiting_line_vsync, with reordering across IDs. Every tile
+       that band 15 of eye 0 is the first band to read is held in memory
+       until 200 cycles after the vsync, and the band model is told of the
+       hold. The streams stop from cycle 30 of line 62 until 50 cycles after
+       the vsync, so line 63, the last line of band 15, waits at the frame
+       start and begins to be sent in the new frame while band 15 of eye 0 is
+       incomplete (section 8.7)
+     - As top_waiting_line_vsync. Frame 0 carries all 64 lines, the last
+       after the vsync. The model sends lines 60 to 63 of frame 0 black on
+       eye 0, line 63 abandons no band, and the two frames after the vsync
+       are exact. UNDERFLOW_LINES 4 on eye 0, ABANDONED_BANDS 0,
+       TIMING_ERRORS 1, STALE_LATCHES 0
+   * - top_waiting_line_vsync
+     - 31
+     - As top_first_proof with one pose and the band model. Both streams
+       stop taking beats from cycle 30 of active line 61 of frame 0, so line
+       62 waits and the start of line 63, the last line of band 15, is
+       ignored. A vsync is forced 100 cycles after the pulse of line 63,
+       which is not early because line 63 has started, and the streams
+       resume 50 cycles after it. Line 62 is sent in the new frame, and the
+       buffer of band 15 is freed once it has been read (section 8.7)
+     - As top_ignored_last_line, over frame 0 and the two frames after the
+       vsync. The model gives no black line, UNDERFLOW_LINES and
+       ABANDONED_BANDS 0, LINES_SENT 191, TIMING_ERRORS 2 (the vsync during
+       line 61 is not a line start), FRAME_RESTARTS 0, LATCHES 24
    * - top_format_srgb, top_format_10a2, top_format_16f
      - 6, 7, 8
      - As top_first_proof in RGBA8 sRGB, RGB10A2 and RGBA16F
@@ -289,12 +334,11 @@ listed below.
    * - top_p4_early_vsync_pending
      - 28
      - As top_early_vsync_pending, with 32 beats a line
-   * - top_p4_ignored_last_line
-     - 30
-     - As top_ignored_last_line. With three buffers, two remain for the
-       bands after band 5, yet frame 0 may still send black lines, because
-       section 8.5 does not say whether a band may take a freed buffer out
-       of turn
+   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync,
+       top_p4_ignored_late_band, top_p4_waiting_late_band_vsync
+     - 30, 31, 32, 33
+     - As the runs of ``top`` of the same names, with 32 beats a line and
+       three band buffers in the band model
    * - top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - 13, 16
      - The early vsync in the blanking of frame 1 of the runs of the same
@@ -383,7 +427,12 @@ shared, loaded machine. The rows of the runs of section 2.1 were measured by
 ``make test TESTS="<runs>"`` with the runs named in the row. The abandonment,
 pending line start and ignored last line runs, ``top_p4_first_proof``,
 ``top_p4_reset`` and the early vsync runs of ``top_p4`` were measured on the
-design with three band buffers at PIX_PER_CLK 4.
+design with three band buffers at PIX_PER_CLK 4. The ignored-line and
+waiting-line rows were measured on the design that claims the lowest free
+buffer and frees the buffer of an ended band (Interface Specification,
+section 8.5). On that design the abandonment runs and every early vsync run
+of ``top``, ``top_p4`` and ``top_p1`` passed again, and the times in their
+rows are those of the earlier design.
 
 .. list-table::
    :header-rows: 1
@@ -434,10 +483,17 @@ design with three band buffers at PIX_PER_CLK 4.
    * - top_early_vsync_pending
      - pass
      - 59 s
-   * - top_ignored_last_line
-     - pass (frame 0 sends lines 28 to 35 black on both eyes and abandons
-       bands 7 and 8, frame 1 exact)
-     - 36 s
+   * - top_ignored_last_line, top_waiting_line_vsync
+     - pass (no black line, as the band model gives)
+     - 17.1 s, 31.2 s
+   * - top_ignored_late_band
+     - pass (lines 20 to 22 and 24 to 27 of frame 0 black on eye 0 and bands
+       5 and 6 abandoned, as the band model gives)
+     - 21.0 s
+   * - top_waiting_late_band_vsync
+     - pass (lines 60 to 63 of frame 0 black on eye 0, no band abandoned, as
+       the band model gives)
+     - 20.9 s
    * - top_model_check
      - pass
      - 0.3 s
@@ -468,10 +524,10 @@ design with three band buffers at PIX_PER_CLK 4.
        top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - pass
      - 107 s, 120 s, 200 s, 180 s, 170 s
-   * - top_p4_ignored_last_line
-     - pass (frame 0 sends lines 32 to 39 black on both eyes and abandons
-       bands 8 and 9, frame 1 exact)
-     - 41 s
+   * - top_p4_ignored_last_line, top_p4_waiting_line_vsync,
+       top_p4_ignored_late_band, top_p4_waiting_late_band_vsync
+     - pass, as the runs of ``top`` of the same names
+     - 27.7 s, 33.4 s, 25.3 s, 26.4 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
@@ -555,6 +611,14 @@ and runs, and fails on a point that was never hit unless
      - An early vsync arrives while a line of a band is being sent
    * - ``bat_rob_cov.c_early_vsync_line_pending``
      - An early vsync arrives with a line start queued
+   * - ``bat_rob_cov.c_early_vsync_at_take``
+     - An early vsync arrives in the cycle in which the queued line start
+       would be taken
+   * - ``bat_rob_cov.c_ignored_last_abandon``
+     - An ignored start of a band's last line abandons the band, which is
+       still incomplete
+   * - ``bat_rob_cov.c_ended_buffer_freed``
+     - The buffer of an ended band is freed once no line reads it
    * - ``bat_unpack_cov.c_half_negative``, ``c_half_infinite``,
        ``c_half_not_a_number``
      - An RGBA16F fill beat holds a negative value, an infinity or a NaN

@@ -14,6 +14,11 @@ module bat_rob_chk
     input logic rst_n,
 
     input logic [XPOS_W-1:0] active_width,
+    input logic              enable,
+
+    input logic              seq_rob_frame_start,
+    input logic              seq_rob_line_start,
+    input logic [LINE_W-1:0] seq_rob_line,
 
     input logic                            filter_rob_write_valid,
     input bat_rob_write_t [PAIR_LANES-1:0] filter_rob_write,
@@ -44,6 +49,9 @@ module bat_rob_chk
     input logic [    BUFFERS-1:0][BAND_W-1:0] buf_band_q,
     input logic [    BUFFERS-1:0]             buf_epoch_q,
     input logic [    BUFFERS-1:0]             buf_free_deferred_q,
+    input logic                               pending_valid_q,
+    input logic [     LINE_W-1:0]             pending_line_q,
+    input logic                               pending_epoch_q,
     input logic                               gen_read,
     input logic                               write_owned,
     input logic                               ram_wr_en,
@@ -152,8 +160,37 @@ module bat_rob_chk
   // ===========================================================================
   // Band ownership
   // ===========================================================================
+  // Frame parity and the latest line start of the frame, taken or ignored
+  logic              frame_epoch_q;
+  logic              line_seen_q;
+  logic [LINE_W-1:0] line_latest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_epoch_q <= 1'b0;
+      line_seen_q   <= 1'b0;
+      line_latest_q <= '0;
+    end else if (seq_rob_frame_start) begin
+      frame_epoch_q <= !frame_epoch_q;
+      line_seen_q   <= 1'b0;
+    end else if (seq_rob_line_start && enable) begin
+      line_seen_q   <= 1'b1;
+      line_latest_q <= seq_rob_line;
+    end
+  end
+
   a_claim_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
+
+  // The walker sees a free buffer whenever any buffer is free
+  logic [BUFFERS-1:0] free_now;
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_free_now
+    assign free_now[index] = (buf_state_q[index] == BUF_FREE);
+  end
+
+  a_free_flag_any :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_walk_buf_free == (free_now != '0));
 
   a_read_one_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) gen_active_q && !gen_black_q |-> $onehot(
@@ -168,6 +205,13 @@ module bat_rob_chk
     a_claim_takes_free :
     assert property (@(posedge clk) disable iff (!rst_n)
       buf_claim[index] |-> buf_state_q[index] == BUF_FREE);
+
+    // A claim takes the lowest free buffer
+    if (index > 0) begin : g_lower
+      a_claim_lowest_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        buf_claim[index] |-> free_now[index-1:0] == '0);
+    end
 
     // A write lands only in the buffer its own band has claimed
     a_write_owner :
@@ -188,7 +232,7 @@ module bat_rob_chk
     // Abandonment of b and b+1 frees their buffers and keeps that of b+2
     a_abandon_frees :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rob_walk_abandon && buf_state_q[index] != BUF_FREE
+      rob_walk_abandon && buf_state_q[index] != BUF_FREE && buf_epoch_q[index] == frame_epoch_q
         && (buf_band_q[index] == rob_walk_abandon_band
             || buf_band_q[index] == rob_walk_abandon_band + BAND_W'(1))
       |=> buf_state_q[index] == BUF_FREE || buf_free_deferred_q[index]);
@@ -217,6 +261,7 @@ module bat_rob_chk
 
     for (genvar index = 0; index < BUFFERS; index++) begin : g_held
       assign third_held[index] = (buf_state_q[index] != BUF_FREE)
+          && (buf_epoch_q[index] == frame_epoch_q)
           && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
     end
 
@@ -226,6 +271,74 @@ module bat_rob_chk
   end else begin : g_no_keep_flag
     a_keep_flag_low :
     assert property (@(posedge clk) disable iff (!rst_n) !rob_walk_abandon_keep);
+  end
+
+  // ===========================================================================
+  // Ended bands
+  // ===========================================================================
+  // A band has ended once the start of its last line has arrived, taken or
+  // ignored, or its frame is over. A buffer of an ended band that no waiting
+  // or current line reads must be free within three cycles.
+  localparam int ENDED_WAIT = 3;
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_ended
+    logic [LINE_W-1:0] last_line;
+    logic              ended;
+    logic              needed;
+    logic [       2:0] unneeded_cycles_q;
+
+    assign last_line = LINE_W'({buf_band_q[index], 2'(BAND_LINES - 1)});
+    assign ended = (buf_epoch_q[index] != frame_epoch_q)
+        || (line_seen_q && (line_latest_q >= last_line));
+    assign needed = (gen_active_q && !gen_black_q && gen_buf_q[index])
+        || (pending_valid_q && (pending_line_q[BAND_W+1:2] == buf_band_q[index])
+            && (pending_epoch_q == buf_epoch_q[index]));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unneeded_cycles_q <= '0;
+      end else if ((buf_state_q[index] != BUF_FREE) && ended && !needed) begin
+        unneeded_cycles_q <= unneeded_cycles_q + 3'(unneeded_cycles_q != 3'(ENDED_WAIT + 1));
+      end else begin
+        unneeded_cycles_q <= '0;
+      end
+    end
+
+    a_ended_buffer_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) unneeded_cycles_q <= 3'(ENDED_WAIT));
+  end
+
+  // ===========================================================================
+  // Lines across a frame start
+  // ===========================================================================
+  // A waiting line of the old frame, taken after a frame start, abandons no
+  // band of the new frame
+  a_abandon_current_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending_valid_q && !gen_active_q && pending_epoch_q != frame_epoch_q |=> !rob_walk_abandon);
+
+  // An early vsync drops the waiting line, also in the cycle it would be taken
+  a_no_take_at_early_vsync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_early_vsync && !gen_active_q |=> !gen_active_q);
+
+  // Early vsyncs in the cycle a waiting line would be taken, counted for the
+  // test that needs them
+  longint unsigned vsync_take_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_rob_early_vsync && pending_valid_q && !gen_active_q) begin
+      vsync_take_count <= vsync_take_count + 1;
+    end
+  end
+
+  final begin
+    if ($test$plusargs("need_vsync_take") && vsync_take_count == 0) begin
+      $error("bat_rob_chk: no early vsync came in the cycle a waiting line would be taken");
+    end else if ($test$plusargs("need_vsync_take")) begin
+      $display("bat_rob_chk: %0d early vsyncs in the cycle a waiting line would be taken",
+               vsync_take_count);
+    end
   end
 
   // ===========================================================================
@@ -276,9 +389,11 @@ module bat_rob_chk
   // ===========================================================================
   // Every pixel of a band is written exactly once between the claim of its
   // buffer and its completion. Tracking starts with the first claim after
-  // reset.
+  // reset. The width is the one at the claim, since a late last write of an
+  // old frame can meet the new frame's width in the frame-start cycle.
   logic [BUFFERS-1:0] tracked_q;
-  bit                 written    [BUFFERS][BAND_LINES][MAX_WIDTH];
+  bit                 written    [BUFFERS] [BAND_LINES][MAX_WIDTH];
+  int                 claim_width[BUFFERS];
   int                 write_buf;
   int                 write_line;
   int                 pixel_x;
@@ -293,6 +408,7 @@ module bat_rob_chk
       for (int index = 0; index < BUFFERS; index++) begin
         if (buf_claim[index]) begin
           tracked_q[index] <= 1'b1;
+          claim_width[index] = int'(active_width);
           for (int line = 0; line < BAND_LINES; line++) begin
             for (int x = 0; x < MAX_WIDTH; x++) begin
               written[index][line][x] = 1'b0;
@@ -331,7 +447,7 @@ module bat_rob_chk
           missing = 0;
           for (int line = 0; line < BAND_LINES; line++) begin
             for (int x = 0; x < MAX_WIDTH; x++) begin
-              if (x < int'(active_width) && !written[index][line][x]) begin
+              if (x < claim_width[index] && !written[index][line][x]) begin
                 missing = missing + 1;
               end
             end
@@ -362,6 +478,10 @@ bind bat_rob bat_rob_chk #(
     .clk                    (clk),
     .rst_n                  (rst_n),
     .active_width           (frame_cfg.active_width),
+    .enable                 (frame_cfg.enable),
+    .seq_rob_frame_start    (seq_rob_frame_start),
+    .seq_rob_line_start     (seq_rob_line_start),
+    .seq_rob_line           (seq_rob_line),
     .filter_rob_write_valid (filter_rob_write_valid),
     .filter_rob_write       (filter_rob_write),
     .walk_rob_band_start    (walk_rob_band_start),
@@ -387,6 +507,9 @@ bind bat_rob bat_rob_chk #(
     .buf_band_q             (buf_band_q),
     .buf_epoch_q            (buf_epoch_q),
     .buf_free_deferred_q    (buf_free_deferred_q),
+    .pending_valid_q        (pending_valid_q),
+    .pending_line_q         (pending_line_q),
+    .pending_epoch_q        (pending_epoch_q),
     .gen_read               (gen_read),
     .write_owned            (write_owned),
     .ram_wr_en              (ram_wr_en),

@@ -113,7 +113,24 @@ struct FrameSetup {
   bool burst;                 // three line starts in a row on one line
   int hold_band;              // band whose last write waits past its last line, or -1
   bool drop_last;             // the dropped start of a burst is a last line never sent
+  int burst_line;             // line whose start opens the burst
+  bool end_waiting;           // the next vsync comes while the burst's lines wait
+  bool expect_clean;          // no black line and no abandonment in this frame
+  bool end_waiting_last;      // the next vsync comes while the last line waits
+  bool vsync_take;            // the early vsync comes about when a waiting line is taken
 };
+
+// Full display rate, every band rendered at once, no timing fault
+void calm(FrameSetup& setup) {
+  setup.short_period_pct = 0;
+  setup.ready_pct = 100;
+  setup.render_pct = 100;
+  setup.render_delay = 0;
+  setup.enable = true;
+  setup.buffer = true;
+  setup.early_after = -1;
+  setup.burst = false;
+}
 
 struct LaneWrite {
   uint32_t pix_valid;
@@ -146,6 +163,7 @@ struct LineRecord {
   uint64_t pulse;
   bool buffer;
   uint32_t width;
+  bool optional = false;  // waiting at an early vsync, sent only if taken first
 };
 
 class RobTest {
@@ -162,6 +180,8 @@ class RobTest {
   int run(int frames);
   void args(int argc, char** argv) { context_->commandArgs(argc, argv); }
   bool drop_last_ = false;  // bursts leave a band's last line unsent
+  bool end_waiting_last_late_ = false;  // late frames end with their last line waiting
+  bool early_vsync_at_take_ = false;    // early vsyncs meet a waiting line
 
  private:
   static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
@@ -287,6 +307,10 @@ class RobTest {
     if (!render_active_ && band_start_allowed && render_band_ < bands_ &&
         top_->rob_walk_buf_free && rand(100) < 50) {
       claim_check(render_band_);
+      must_free_[key(render_frame_, render_band_)] = kNever;
+      if (abandoned_.count(key(render_frame_, render_band_))) {
+        release_by(key(render_frame_, render_band_), cycle_);
+      }
       render_current_ = render_band_;
       ++render_band_;
       render_active_ = true;
@@ -382,6 +406,90 @@ class RobTest {
 
   void release_band(uint32_t band) { held_.erase(band); }
 
+  // A band holds its buffer at most until its last line has left the stream,
+  // its abandonment, or, once it has ended (last line start ignored, frame
+  // over), until no line of it waits or is sent. The design must report a
+  // free buffer a few cycles after fewer bands than buffers are held that way.
+  void release_by(uint64_t band_key, uint64_t when) {
+    auto entry = must_free_.find(band_key);
+    if (entry != must_free_.end() && entry->second > when) entry->second = when;
+  }
+
+  bool band_has_line(uint64_t band_key) const {
+    for (const LineRecord& record : lines_) {
+      if (key(record.frame, record.line / kBandLines) == band_key) return true;
+    }
+    return false;
+  }
+
+  void end_band(uint64_t band_key) { ended_.insert(band_key); }
+
+  // A line that waited at an early vsync and has sent no beat by the next
+  // frame's lines was dropped. Called at least a frame lead after the vsync.
+  void drop_untaken() {
+    if (lines_.size() == 1 && lines_.front().optional && beats_in_line_ == 0) {
+      lines_.pop_front();
+      ++vsync_lines_dropped_;
+    }
+  }
+
+  // An ignored start of a band's last line abandons the band when it is not
+  // complete at that start. A band completes two cycles after its last write,
+  // so a start within three cycles of that write is not judged.
+  void expect_ignored_abandon(uint32_t band) {
+    uint64_t band_key = key(frame_, band);
+    if (!setup_.buffer || abandoned_.count(band_key)) return;
+    auto done = complete_at_.find(band_key);
+    bool complete = done != complete_at_.end() && done->second + 3 < cycle_;
+    if (done != complete_at_.end() && !complete) return;
+    ignored_checks_.push_back({band_key, cycle_ + 3, !complete});
+  }
+
+  void ignored_check() {
+    while (!ignored_checks_.empty() && ignored_checks_.front().due <= cycle_) {
+      const IgnoredCheck& check = ignored_checks_.front();
+      bool abandoned = abandoned_.count(check.band_key) != 0;
+      if (abandoned != check.abandon) {
+        char text[120];
+        std::snprintf(text, sizeof(text), "ignored last line start of %s band %u %s",
+                      check.abandon ? "incomplete" : "complete", uint32_t(check.band_key & 0xFFFF),
+                      abandoned ? "abandoned it" : "did not abandon it");
+        fail(text);
+      }
+      ++(check.abandon ? ignored_abandons_ : ignored_kept_);
+      ignored_checks_.pop_front();
+    }
+  }
+
+  void free_check() {
+    for (auto band = ended_.begin(); band != ended_.end();) {
+      if (!band_has_line(*band) && must_free_.count(*band)) {
+        release_by(*band, cycle_);
+        ++ended_frees_;
+        band = ended_.erase(band);
+      } else {
+        ++band;
+      }
+    }
+    uint32_t held = 0;
+    for (auto band = must_free_.begin(); band != must_free_.end();) {
+      if (band->second != kNever && band->second + kFreeSlack <= cycle_) {
+        band = must_free_.erase(band);
+      } else {
+        ++held;
+        ++band;
+      }
+    }
+    if (held < kBuffers) {
+      ++free_checks_;
+      if (!top_->rob_walk_buf_free) {
+        char text[120];
+        std::snprintf(text, sizeof(text), "no free buffer reported while %u bands may hold one", held);
+        fail(text);
+      }
+    }
+  }
+
   // ===========================================================================
   // Stream sink and scoreboard
   // ===========================================================================
@@ -440,6 +548,26 @@ class RobTest {
   std::map<uint32_t, uint64_t> complete_at_;
   std::map<uint32_t, uint64_t> claimed_;
   std::set<uint32_t> held_;  // bands of the frame holding a buffer
+  std::map<uint64_t, uint64_t> must_free_;  // band, cycle by which its buffer is free
+  std::set<uint64_t> ended_;                // ended bands with a line still to send
+  uint64_t free_checks_ = 0;
+  uint64_t ended_frees_ = 0;
+  uint64_t clean_frames_ = 0;
+  uint64_t end_waiting_frames_ = 0;
+  uint64_t end_waiting_last_frames_ = 0;
+  uint64_t vsync_lines_sent_ = 0;
+  uint64_t vsync_lines_dropped_ = 0;
+  struct IgnoredCheck {
+    uint64_t band_key;
+    uint64_t due;
+    bool abandon;
+  };
+  std::deque<IgnoredCheck> ignored_checks_;
+  uint64_t ignored_abandons_ = 0;
+  uint64_t ignored_kept_ = 0;
+  std::map<uint32_t, uint32_t> black_in_frame_;
+  std::vector<uint32_t> clean_pending_;  // frames to check at the next drained frame end
+  static constexpr uint64_t kFreeSlack = 4;
   std::set<uint64_t> kept_;  // bands that kept their buffer through an abandonment
   Write late_{};
   bool late_valid_ = false;
@@ -489,6 +617,8 @@ void RobTest::sink_sample() {
     ++abandons_;
     abandoned_.insert(key(frame_, top_->rob_walk_abandon_band));
     abandoned_.insert(key(frame_, top_->rob_walk_abandon_band + 1));
+    release_by(key(frame_, top_->rob_walk_abandon_band), cycle_);
+    release_by(key(frame_, top_->rob_walk_abandon_band + 1), cycle_);
     if (render_enabled_ && render_frame_ == frame_) {
       uint32_t band = top_->rob_walk_abandon_band;
       release_band(band);
@@ -515,6 +645,10 @@ void RobTest::sink_sample() {
     fail("beat with no line started");
     return;
   }
+  if (lines_.front().optional) {
+    lines_.front().optional = false;
+    ++vsync_lines_sent_;
+  }
   const LineRecord& record = lines_.front();
   if (beats_in_line_ == 0) line_first_beat_ = cycle_;
   bool expect_user = (record.line == 0) && beats_in_line_ == 0;
@@ -530,6 +664,9 @@ void RobTest::sink_sample() {
     bool black = true;
     for (uint32_t value : beat_pixels_) black = black && value == 0;
     check_line(record, black, line_first_beat_);
+    if (record.line % kBandLines == kBandLines - 1) {
+      release_by(key(record.frame, record.line / kBandLines), cycle_);
+    }
     lines_.pop_front();
     beat_pixels_.clear();
     beats_in_line_ = 0;
@@ -552,6 +689,7 @@ void RobTest::check_line(const LineRecord& record, bool black, uint64_t first_be
   }
   if (black) {
     ++black_lines_;
+    ++black_in_frame_[record.frame];
     ++expect_underflows_;
     // A band complete well before the line start must be sent
     if (complete != kNever && complete + 2 < record.pulse && !abandoned) {
@@ -559,7 +697,9 @@ void RobTest::check_line(const LineRecord& record, bool black, uint64_t first_be
                     record.line, band, (unsigned long long)complete, (unsigned long long)record.pulse);
       fail(text);
     }
-    if ((record.line % kBandLines) == kBandLines - 1 && complete == kNever) {
+    // A line of the old frame taken after the frame start abandons nothing
+    if ((record.line % kBandLines) == kBandLines - 1 && complete == kNever &&
+        record.frame == frame_) {
       bool covered = abandoned_.count(key(record.frame, band)) != 0;
       if (!covered) {
         std::snprintf(text, sizeof(text), "band %u incomplete at its last line but not abandoned", band);
@@ -601,6 +741,8 @@ void RobTest::cycle(bool band_start_allowed) {
   top_->vid_tready = chance(setup_.ready_pct) ? 1 : 0;
   top_->eval();
   sink_sample();
+  free_check();
+  ignored_check();
   step();
   clear_pulses();
 }
@@ -623,6 +765,10 @@ void RobTest::do_reset() {
   beats_in_line_ = 0;
   delay_.clear();
   held_.clear();
+  must_free_.clear();
+  ended_.clear();
+  ignored_checks_.clear();
+  clean_pending_.clear();
   late_valid_ = false;
   render_active_ = false;
   render_enabled_ = false;
@@ -667,6 +813,17 @@ void RobTest::end_frame_checks() {
                   expect_lines_sent_);
     fail(text);
   }
+  for (uint32_t clean : clean_pending_) {
+    ++clean_frames_;
+    uint32_t frame_abandons = 0;
+    for (uint64_t pulse : abandon_pulses_) frame_abandons += (pulse >> 16) == clean;
+    if (black_in_frame_[clean] != 0 || frame_abandons != 0) {
+      std::snprintf(text, sizeof(text), "frame %u with no late band sent %u black lines and %u "
+                    "abandonments", clean, black_in_frame_[clean], frame_abandons);
+      fail(text);
+    }
+  }
+  clean_pending_.clear();
   seen_underflows_ = expect_underflows_ = 0;
   seen_timing_errors_ = expect_timing_errors_ = 0;
   seen_band_abandoned_ = 0;
@@ -690,6 +847,9 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
   if (render_active_ || !delay_.empty()) render_stop();
   claimed_.clear();
   held_.clear();
+  for (const auto& band : must_free_) {
+    if (band.second == kNever) end_band(band.first);
+  }
   late_valid_ = false;
   cfg_pending_ = true;
   render_enabled_ = false;
@@ -703,6 +863,10 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
 
   // Lead-in before the first active line
   uint32_t lead = 200 + rand(400);
+  if (setup.expect_clean) {
+    lead += 8 * beats;
+    clean_pending_.push_back(frame_);
+  }
   for (uint32_t i = 0; i < lead; ++i) cycle();
 
   uint32_t reset_line = reset_inside ? rand(setup.height) : ~0u;
@@ -712,6 +876,8 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
       do_reset();
       return;
     }
+
+    drop_untaken();
 
     // Line start, with the line-start-during-a-line rule
     bool busy = !lines_.empty();
@@ -730,25 +896,50 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     }
     cycle();
 
-    // Three starts in a row: the third finds the pending slot full
-    if (setup.burst && setup.enable && line == 1 && !busy && beats > 4) {
+    // Three starts in a row: the third finds the pending slot full. A burst
+    // that drops a band's last line moves on past it, since the display
+    // never repeats a line, and any other burst drops an inner line that
+    // starts again in its own period.
+    if (setup.burst && setup.enable && int(line) == setup.burst_line && !busy && beats > 4) {
       top_->seq_rob_line_start = 1;
       top_->seq_rob_line = line + 1;
       cycle();
       top_->seq_rob_line_start = 1;
       top_->seq_rob_line = line + 2;
-      if ((line + 2) % kBandLines == kBandLines - 1) release_band((line + 2) / kBandLines);
+      if (setup.drop_last) {
+        uint32_t band = (line + 2) / kBandLines;
+        release_band(band);
+        end_band(key(frame_, band));
+        expect_ignored_abandon(band);
+      }
       cycle();
       lines_.push_back({line + 1, frame_, cycle_ - 2, setup.buffer, width_});
       expect_timing_errors_ += 2;
       ++dropped_lines_;
       ++line;
       if (setup.drop_last) {
-        // The dropped line is band 0's last and gets no second start, so its
-        // buffer is never freed by a sent line
         ++line;
         ++dropped_last_;
       }
+      if (setup.end_waiting) {
+        // The next vsync finds one line sent and one waiting
+        ++end_waiting_frames_;
+        return;
+      }
+    }
+
+    // Two starts in a row on the frame's last two lines, and the vsync while
+    // the last one waits
+    if (setup.end_waiting_last && setup.enable && line + 2 == last_line && !busy && beats > 4) {
+      top_->seq_rob_line_start = 1;
+      top_->seq_rob_line = line + 1;
+      lines_.push_back({line + 1, frame_, cycle_, setup.buffer, width_});
+      release_band((line + 1) / kBandLines);
+      ++expect_timing_errors_;
+      cycle();
+      ++end_waiting_frames_;
+      ++end_waiting_last_frames_;
+      return;
     }
 
     // Line period, shortened now and then so the next start lands in a line
@@ -763,7 +954,33 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     }
   }
 
-  // Early vsync only with no line waiting behind the one being sent
+  // Early vsync, with no line waiting behind the one being sent, or, in the
+  // vsync-take mode, with a line waiting and the vsync placed around the
+  // cycle in which that line would be taken
+  if (early && setup.vsync_take && setup.enable && beats > 4) {
+    drop_untaken();
+    while (!lines_.empty()) cycle();
+    for (uint32_t line = last_line; line < last_line + 2; ++line) {
+      if (line % kBandLines == kBandLines - 1) release_band(line / kBandLines);
+    }
+    top_->seq_rob_line_start = 1;
+    top_->seq_rob_line = last_line;
+    lines_.push_back({last_line, frame_, cycle_, setup.buffer, width_});
+    cycle();
+    top_->seq_rob_line_start = 1;
+    top_->seq_rob_line = last_line + 1;
+    LineRecord waiting{last_line + 1, frame_, cycle_, setup.buffer, width_};
+    waiting.optional = true;
+    lines_.push_back(waiting);
+    ++expect_timing_errors_;
+    cycle();
+    // Most delays lie within a cycle of the take, which comes one line of
+    // beats after the second start
+    uint32_t delay = chance(60) ? beats - 1 + rand(2) : beats - 6 + rand(14);
+    for (uint32_t i = 0; i < delay; ++i) cycle();
+    early_pending_ = true;
+    return;
+  }
   if (early) {
     for (int i = 0; i < 3 || lines_.size() > 1; ++i) cycle();
     early_pending_ = true;
@@ -772,6 +989,7 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
 
   // Drain the frame
   uint64_t start = cycle_;
+  drop_untaken();
   while (!lines_.empty()) {
     cycle();
     if (cycle_ - start > 400000) {
@@ -793,22 +1011,20 @@ int RobTest::run(int frames) {
   do_reset();
   resets_ = 0;
 
+  bool clean_next = false;
   for (int frame = 0; frame < frames; ++frame) {
     FrameSetup setup{};
     setup.width = 16 * (1 + rand(6));
     setup.height = 4 * (2 + rand(5));
     uint32_t beats = setup.width / kPix;
     setup.line_period = beats + 4 + rand(beats);
-    setup.short_period_pct = 0;
-    setup.ready_pct = 100;
-    setup.render_pct = 100;
-    setup.render_delay = 0;
-    setup.enable = true;
-    setup.buffer = true;
-    setup.early_after = -1;
-    setup.burst = false;
+    calm(setup);
     setup.hold_band = -1;
     setup.drop_last = false;
+    setup.end_waiting = false;
+    setup.expect_clean = false;
+    setup.end_waiting_last = false;
+    setup.vsync_take = false;
 
     // Directed frames first, then random mixes
     switch (frame) {
@@ -823,6 +1039,30 @@ int RobTest::run(int frames) {
       case 8: setup.burst = true; break;
       case 9: setup.early_after = 1; break;
       case 10: setup.early_after = int(setup.height / 2); setup.ready_pct = 10; break;  // line stalled
+      case 13:
+      case 14:
+      case 15:
+        // An ignored last line start, then a vsync behind a waiting line
+        // that is not its band's last, then a frame after it. Every band
+        // renders in time, so no line of these frames may be black.
+        // The two frames across the vsync differ in width
+        setup.height = 24;
+        setup.width = frame == 14 ? 32 : 64;
+        setup.line_period = 2 * setup.width / kPix + 16;
+        setup.burst = frame != 15;
+        setup.drop_last = frame != 15;
+        setup.end_waiting = frame == 14;
+        setup.expect_clean = true;
+        break;
+      case 16:
+        // An ignored last line start of a band that is still rendering
+        setup.height = 16;
+        setup.width = 64;
+        setup.line_period = 64 / kPix + 8;
+        setup.burst = true;
+        setup.drop_last = true;
+        setup.render_delay = 1000 + setup.line_period * 8;
+        break;
       case 11:
       case 12:
         // With three buffers band b+2 holds one when b and b+1 are abandoned
@@ -843,11 +1083,36 @@ int RobTest::run(int frames) {
         setup.burst = chance(10);
         break;
     }
-    bool reset_inside = frame >= 10 && chance(8);
-    if (drop_last_ && setup.burst) {
+    // The late frame that ends with its last line waiting, then a frame
+    // whose bands are all in time
+    bool late_end = end_waiting_last_late_ && frame > 16 && !clean_next && chance(25);
+    if (late_end) {
+      setup.enable = true;
+      setup.buffer = true;
+      setup.burst = false;
+      setup.early_after = -1;
+      setup.render_pct = 100;
+      setup.render_delay = 1000 + setup.line_period * 8;
+      setup.end_waiting_last = true;
+    } else if (clean_next) {
+      calm(setup);
+      setup.expect_clean = true;
+    }
+    if (early_vsync_at_take_ && frame > 16 && !late_end && !clean_next && chance(30)) {
+      setup.enable = true;
+      setup.ready_pct = 100;
+      setup.early_after = int(1 + rand(setup.height - 3));
+      setup.vsync_take = true;
+      setup.burst = false;
+    }
+    bool reset_inside = frame >= 10 && chance(8) && (frame < 13 || frame > 16) && !late_end &&
+                        !clean_next;
+    clean_next = late_end;
+    if (drop_last_ && setup.burst && frame > 16) {
       setup.drop_last = true;
       if (chance(50)) setup.height = 8;
     }
+    setup.burst_line = setup.end_waiting ? int(setup.height) - 3 : setup.drop_last ? 1 : 0;
     run_frame(setup, reset_inside);
     if (errors_ > 10) break;
   }
@@ -870,6 +1135,30 @@ int RobTest::run(int frames) {
   if (drop_last_) {
     std::printf("rob: %llu last lines of a band left unsent\n", (unsigned long long)dropped_last_);
     if (dropped_last_ == 0) fail("no last line left unsent");
+  }
+  if (end_waiting_last_late_) {
+    std::printf("rob: %llu late frames ended with their last line waiting\n",
+                (unsigned long long)end_waiting_last_frames_);
+    if (end_waiting_last_frames_ == 0) fail("no late frame ended with its last line waiting");
+  }
+  if (early_vsync_at_take_) {
+    std::printf("rob: lines waiting at an early vsync: %llu sent, %llu dropped\n",
+                (unsigned long long)vsync_lines_sent_, (unsigned long long)vsync_lines_dropped_);
+    if (vsync_lines_sent_ == 0 || vsync_lines_dropped_ == 0) {
+      fail("no line waiting at an early vsync was both sent and dropped");
+    }
+  }
+  std::printf("rob: free flag checked on %llu cycles, %llu buffers of ended bands freed, %llu "
+              "frames ended with lines waiting, %llu frames checked for no black line\n",
+              (unsigned long long)free_checks_, (unsigned long long)ended_frees_,
+              (unsigned long long)end_waiting_frames_, (unsigned long long)clean_frames_);
+  std::printf("rob: %llu ignored last line starts of an incomplete band abandoned it, %llu of a "
+              "complete band did not\n",
+              (unsigned long long)ignored_abandons_, (unsigned long long)ignored_kept_);
+  if (free_checks_ == 0 || ended_frees_ == 0 || end_waiting_frames_ == 0 || clean_frames_ < 2 ||
+      ignored_abandons_ == 0 || ignored_kept_ == 0) {
+    fail("the release of an ended band, a frame with no black line or an ignored last line start "
+         "was never checked");
   }
   if (kBuffers == 2 && (deep_claims_ != 0 || kept_abandons_ != 0)) {
     fail("band b+2 held a buffer with two buffers");
@@ -896,6 +1185,10 @@ int main(int argc, char** argv) {
   test->args(argc, argv);
   arg = Verilated::commandArgsPlusMatch("drop_last");
   test->drop_last_ = arg && *arg;
+  arg = Verilated::commandArgsPlusMatch("end_waiting_last_late");
+  test->end_waiting_last_late_ = arg && *arg;
+  arg = Verilated::commandArgsPlusMatch("early_vsync_at_take");
+  test->early_vsync_at_take_ = arg && *arg;
   int result = test->run(frames);
   std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
   return result;
