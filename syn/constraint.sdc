@@ -18,12 +18,31 @@ set_clock_uncertainty 50 [get_clocks clk]
 # =============================================================================
 # Port delays
 # =============================================================================
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+# The port delays are taken from the clock as it reaches the unit's flops,
+# because the neighbouring unit that drives or reads a port sits on the same
+# clock tree. Each delay is referenced to the clock pin of one flop of the
+# unit, so once the clock is propagated it starts from that pin's insertion
+# delay at the corner being timed, and from the clock edge while the clock is
+# ideal. A fixed latency on a virtual clock would carry the slow-corner value
+# into the fast corner, where output hold would then need delay cells.
+proc port_reference_pin {} {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if { [string match "DFF*" [get_property $cell ref_name]] } {
+      lappend names [get_full_name $pin]
+    }
+  }
+  return [lindex [lsort $names] 0]
+}
 
-set_input_delay  -max [expr {$clk_period * $in_max_pct}]  -clock clk $data_inputs
-set_input_delay  -min [expr {$clk_period * $in_min_pct}]  -clock clk $data_inputs
-set_output_delay -max [expr {$clk_period * $out_max_pct}] -clock clk [all_outputs]
-set_output_delay -min [expr {$clk_period * $out_min_pct}] -clock clk [all_outputs]
+set data_inputs   [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+set reference_pin [get_pins [port_reference_pin]]
+
+set_input_delay  -max [expr {$clk_period * $in_max_pct}]  -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay  -min [expr {$clk_period * $in_min_pct}]  -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max [expr {$clk_period * $out_max_pct}] -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min [expr {$clk_period * $out_min_pct}] -clock clk -reference_pin $reference_pin [all_outputs]
 
 # =============================================================================
 # Reset
