@@ -70,6 +70,16 @@ foreach corner $::env(CORNERS) {
 }
 
 # =============================================================================
+# Clock latency per corner
+# =============================================================================
+# The port delays start from the clock at one flop of the unit, so the
+# latency in the port reports above must lie in this range.
+foreach corner $::env(CORNERS) {
+  puts "bat_latency $corner"
+  report_clock_latency -scenes $corner -digits 1
+}
+
+# =============================================================================
 # Routing
 # =============================================================================
 # A signal net with more than one pin and no wire is unrouted.
