@@ -148,15 +148,19 @@ ORFS      = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
 # database step of the flow takes longer than synthesis on the large units.
 SYNTH_NETLIST = $(PNR_WORK)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
+# SYNTH_KEEP=<NAND2 equivalents> keeps the modules above that size in make
+# synth and make synth-unit (empty for a flat netlist)
+SYNTH_KEEP ?=
+
 synth:
 	mkdir -p $(PNR_WORK)/bat_top
-	$(call ORFS,bat_top,bat_top) $(call SYNTH_NETLIST,bat_top)
+	$(call ORFS,bat_top,bat_top) BAT_SYNTH_KEEP=$(SYNTH_KEEP) $(call SYNTH_NETLIST,bat_top)
 	set -o pipefail; BAT_UNIT=bat_top PNR_WORK=$(PNR_WORK) sta -no_init -exit syn/sta_unit.tcl \
 	  | tee $(PNR_WORK)/bat_top/sta_setup.log
 
 synth-unit:
 	mkdir -p $(PNR_WORK)/$(UNIT)
-	$(call ORFS,$(UNIT),$(UNIT)) $(call SYNTH_NETLIST,$(UNIT))
+	$(call ORFS,$(UNIT),$(UNIT)) BAT_SYNTH_KEEP=$(SYNTH_KEEP) $(call SYNTH_NETLIST,$(UNIT))
 	set -o pipefail; BAT_UNIT=$(UNIT) PNR_WORK=$(PNR_WORK) sta -no_init -exit syn/sta_unit.tcl \
 	  | tee $(PNR_WORK)/$(UNIT)/sta_setup.log
 

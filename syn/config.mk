@@ -25,6 +25,19 @@ export SYNTH_ARGS         = -noabc
 export VERILOG_TOP_PARAMS = $(BAT_PARAMS)
 
 # =============================================================================
+# Hierarchical synthesis
+# =============================================================================
+# BAT_SYNTH_KEEP, a size in NAND2 equivalents, keeps every module above that
+# size as a module of its own. ABC then maps one module at a time, and a
+# module that two instances share with the same parameters is mapped once.
+BAT_SYNTH_KEEP ?=
+
+ifneq ($(strip $(BAT_SYNTH_KEEP)),)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = $(BAT_SYNTH_KEEP)
+endif
+
+# =============================================================================
 # Corners and libraries
 # =============================================================================
 export CORNER       = WC
