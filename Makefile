@@ -198,7 +198,8 @@ gate-sim:
 gate-reset:
 	mkdir -p build/gate_$(UNIT)
 	iverilog -g2012 -o build/gate_$(UNIT)/reset.vvp rtl/bat_pkg.sv \
-	  dv/gate/$(UNIT)_reset_tb.sv $(GATE_NETLIST) $$(cat dv/macros/macros.f) \
+	  dv/gate/bat_gate_reset_check.sv dv/gate/$(UNIT)_reset_tb.sv $(GATE_NETLIST) \
+	  $$(cat dv/macros/macros.f) \
 	  $(ASAP7_MODELS)/asap7sc7p5t_*_RVT_*.v $(ASAP7_MODELS)/empty.v \
 	  > build/gate_$(UNIT)/reset_build.log 2>&1 \
 	  || { cat build/gate_$(UNIT)/reset_build.log >&2; exit 1; }

@@ -8,11 +8,9 @@ module bat_rob_reset_tb;
   import bat_pkg::*;
 
   localparam int PIX_PER_CLK = 2;
-  localparam int RESET_CYCLES = 4;
-  localparam int CHECK_CYCLES = 32;
 
-  logic                                     clk = 1'b0;
-  logic                                     rst_n = 1'b0;
+  logic                                     clk;
+  logic                                     rst_n;
   bat_frame_cfg_t                           frame_cfg = '0;
   bat_eye_buf_t                             eye_buf = '0;
   bat_rob_write_t                           filter_rob_write = '0;
@@ -31,9 +29,6 @@ module bat_rob_reset_tb;
   logic                                     rob_regs_band_abandoned;
   logic                                     rob_regs_line_sent;
   logic           [                   10:0] flags;
-  int                                       errors = 0;
-
-  always #1.111 clk = ~clk;
 
   bat_rob u_dut (
       .clk                    (clk),
@@ -80,20 +75,13 @@ module bat_rob_reset_tb;
     rob_regs_line_sent
   };
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CHECK_CYCLES) begin
-      @(negedge clk);
-      if ($isunknown(flags)) begin
-        errors++;
-        $display(
-            "FAIL %0t: unknown flag bits %b of {buf_free abandon keep tvalid tuser tlast first_beat timing_error underflow_line band_abandoned line_sent}",
-            $time, flags);
-      end
-    end
-    if (errors == 0) $display("PASS bat_rob flags known for %0d cycles after reset", CHECK_CYCLES);
-    $finish;
-  end
+  bat_gate_reset_check #(
+      .WIDTH(11),
+      .UNIT ("bat_rob")
+  ) u_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flags(flags)
+  );
 
 endmodule

@@ -7,11 +7,8 @@
 module bat_seq_reset_tb;
   import bat_pkg::*;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int CHECK_CYCLES = 32;
-
-  logic                         clk = 1'b0;
-  logic                         rst_n = 1'b0;
+  logic                         clk;
+  logic                         rst_n;
   bat_frame_cfg_t               regs_frame_cfg = '0;
   logic                         seq_regs_latch;
   logic                         seq_regs_timing_error;
@@ -26,9 +23,6 @@ module bat_seq_reset_tb;
   logic           [ LINE_W-1:0] seq_line;
   logic                         seq_line_first;
   logic           [        7:0] flags;
-  int                           errors = 0;
-
-  always #1.111 clk = ~clk;
 
   bat_seq u_dut (
       .clk                        (clk),
@@ -65,20 +59,13 @@ module bat_seq_reset_tb;
     seq_line_first
   };
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (CHECK_CYCLES) begin
-      @(negedge clk);
-      if ($isunknown(flags)) begin
-        errors++;
-        $display(
-            "FAIL %0t: unknown flag bits %b of {latch timing_error latch_cycles_valid homography_start frame_start early_vsync line_start line_first}",
-            $time, flags);
-      end
-    end
-    if (errors == 0) $display("PASS bat_seq flags known for %0d cycles after reset", CHECK_CYCLES);
-    $finish;
-  end
+  bat_gate_reset_check #(
+      .WIDTH(8),
+      .UNIT ("bat_seq")
+  ) u_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flags(flags)
+  );
 
 endmodule
