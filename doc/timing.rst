@@ -22,9 +22,11 @@ The script loads the slow-corner (SS) RVT cell libraries and the Liberty file
 of every RAM macro listed in ``syn/config.mk``, links the netlist and applies
 ``syn/constraint.sdc``. That constraint sets a 2,222 ps clock (450 MHz) with
 50 ps of uncertainty, and an input and an output delay of 30 percent of the
-period on every data port. The reset port is a false path. The script also
-runs ``check_setup`` for unconstrained endpoints, missing clocks and
-combinational loops.
+period on every data port. The port delays are taken from the clock at one
+flop of the unit (section 6.1), which is the clock edge itself while the clock
+is ideal, so the figures of this section do not depend on that reference. The
+reset port is a false path. The script also runs ``check_setup`` for
+unconstrained endpoints, missing clocks and combinational loops.
 
 The figures come before placement. Clocks are ideal, nets carry no wire load
 and no timing repair has been done. Slack is expected to shrink once wires
@@ -464,6 +466,57 @@ between units with logic on both sides of the boundary meets timing at the
 top level only if each side fits its budget, and no such path has been timed
 as a whole.
 
+5.3 Hierarchical Synthesis
+--------------------------
+
+``make synth SYNTH_KEEP=<size>`` and ``make synth-unit UNIT=<unit>
+SYNTH_KEEP=<size>`` run the flow's hierarchical synthesis. They set
+``SYNTH_HIERARCHICAL`` and give the size, in NAND2 equivalents, as
+``SYNTH_MINIMUM_KEEP_SIZE``, so every module above that size stays a module of
+its own and ABC maps one module at a time. Without ``SYNTH_KEEP`` the netlist
+is flat, as in the rest of this document.
+
+The option was checked on ``bat_seq``, which holds two multipliers, with
+``make synth-unit UNIT=bat_seq SYNTH_KEEP=1000 PNR_WORK=/tmp/synth_keep
+NUM_CORES=2`` at commit 343f592. The synthesis log shows the keep step and
+then three separate ABC runs, one for each multiplier
+(``bat_mul$bat_seq.u_first_mul`` and ``bat_mul$bat_seq.u_step_mul``) and one
+for ``bat_seq``, and the netlist holds those three modules. The table below
+compares it with the flat netlist. The flat slack is that of section 3, and
+the synthesis step of the ``bat_seq`` layout run of section 6.5 gave the flat
+cell count, area and time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Modules
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack (ps)
+     - Synthesis time
+   * - Flat
+     - 1
+     - 8,906
+     - 1,207.3
+     - 254.4
+     - 33 s
+   * - ``SYNTH_KEEP=1000``
+     - 3
+     - 9,756
+     - 1,298.4
+     - 437.9
+     - 35 s
+
+The frontend gives every instance a module of its own, named after the
+instance's path, even where the parameters are the same. ``bat_homography``
+read by ``read_slang`` with the flow's options, followed by ``hierarchy``,
+gives four multiplier modules for its four lanes
+(``bat_mul$bat_homography.g_lane[0].u_mul`` to ``g_lane[3].u_mul``). Kept
+hierarchy therefore splits the ABC work into modules, but a unit that both
+eyes instantiate with the same parameters is still mapped twice, once for each
+eye. ``bat_eye`` and ``bat_top`` have not been run with the option.
+
 6. Layout
 =========
 
@@ -474,14 +527,37 @@ as a whole.
 default size, with the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
 synthesis. The flow reads the SS libraries for the WC corner and the FF
 libraries for the BC corner, and the one SDC applies the maximum and minimum
-port delays at both corners. After the flow, ``syn/sta_corners.tcl`` loads the
-final database with its extracted parasitics and lists the worst setup and
-hold slack of each corner, the external delays of one timed input and one
-timed output at each corner and check, and every signal net with more than
-one pin and no wire. ``syn/check_pnr.py`` then reads that list, the router's
-DRC report and the flow's metrics. It fails on a missing report, a line it
-cannot parse, an unrouted net, a router DRC violation, negative setup or hold
-slack at either corner, or a port delay that differs from the SDC.
+port delays at both corners.
+
+The port delays are referenced to the clock pin of one flop of the unit with
+``-reference_pin``. The SDC picks the first flop by instance name whose cell
+is a DFF, so no per-unit value is kept. While the clock is ideal that pin
+sees the clock edge itself. Once the clock tree is built and the clock is
+propagated, every port delay starts from the clock arrival at that pin at the
+corner being timed, which is the insertion delay of the unit's own tree. A
+neighbouring unit on the same clock launches and captures the paths of a port
+at about that time, so this is the timing that the unit will see inside
+``bat_eye``. The earlier runs of section 6.2 took the port delays from the
+clock port. The insertion delay was then missing on the port side, and hold
+repair at clock tree synthesis filled the input paths with buffers. A virtual
+clock with a fixed latency was not used, because its one value would be the
+slow-corner insertion delay at the fast corner too, where the tree has 55
+to 62 percent of that delay (section 6.6), and the output hold checks at BC
+would then need delay cells. The budgets are unchanged (30 percent of the period at most and 5
+percent at least on every data port).
+
+After the flow, ``syn/sta_corners.tcl`` loads the final database with its
+extracted parasitics and lists the worst setup and hold slack of each corner,
+the external delays of one timed input and one timed output at each corner
+and check with the clock latency that each delay starts from, the range of
+clock latency over the unit's flops and macros at each corner, and every
+signal net with more than one pin and no wire. ``syn/check_pnr.py`` then
+reads that list, the router's DRC report, the final SDC and the flow's
+metrics. It fails on a missing report, a line it cannot parse, an unrouted
+net, a router DRC violation, negative setup or hold slack at either corner, a
+port delay that differs from the SDC, a port delay in the final SDC without a
+reference pin, or a port delay whose start is not a propagated clock latency
+inside that corner's range.
 
 The floorplan and repair settings of ``syn/config.mk`` that matter for the
 layout are listed in the table below. The halo, the aspect ratio and the hold
@@ -517,14 +593,16 @@ macros) and ``bat_seq`` (a small unit of logic only) were chosen.
 6.2 Runs
 --------
 
-Each run was made on a clone of the repository at the commit given below,
-outside the work tree, in a shell limited to 12 GB of virtual memory. The
-machine was shared with other jobs and ran at a load average of 20 to 35 on
-its 8 cores, so the run times are long. The RTL of ``bat_rob`` and ``bat_seq``
-is the same at every commit in the table, and their synthesized netlists are
-the same in both runs of a unit. The ``bat_rob`` runs predate the third band
-buffer and the registered band-store write of section 3, and the unit has
-not been laid out since. The second ``bat_rob`` run took its
+The runs of this section and the next two took the port delays from the
+clock port, before the reference of section 6.1. Section 6.5 gives the runs
+with that reference. Each run was made on a clone of the repository at the
+commit given below, outside the work tree, in a shell limited to 12 GB of
+virtual memory. The machine was shared with other jobs and ran at a load
+average of 20 to 35 on its 8 cores, so the run times are long. The RTL of
+``bat_rob`` and ``bat_seq`` is the same at every commit in the table, and
+their synthesized netlists are the same in both runs of a unit. The
+``bat_rob`` runs predate the third band buffer and the registered band-store
+write of section 3. The second ``bat_rob`` run took its
 synthesis and floorplan up to tap-cell insertion from a run of the flow to
 that step with the same settings given on the command line, and ``make pnr``
 continued from there.
@@ -693,6 +771,122 @@ it would lengthen the same chains. The detailed routing of this run grew to
 9.7 GB within its first pass and was stopped after 44 minutes, when the
 machine had no free memory left.
 
+6.5 Runs with the Port Reference
+--------------------------------
+
+The runs below were made with the port reference of section 6.1, each by
+``make pnr UNIT=<unit> PNR_WORK=/tmp/pnr_<unit> NUM_CORES=4`` on a clone of the
+repository at the commit given, outside the work tree, in a shell limited to
+14 GB of virtual memory. One layout ran at a time, on a machine shared with
+other jobs at a load average of about 13 to 18. Every unit was run at its
+default size, with no ``BAT_PARAMS``. The ``bat_seq`` run was checked again
+by ``make pnr-check UNIT=bat_seq PNR_WORK=/tmp/pnr_bat_seq`` at commit
+c8c6b5c, whose check also reads back the clock latency of the port delays.
+
+The table below gives the figures. Run time is the wall time of ``make pnr``,
+and peak memory the largest peak in the flow's stage logs, which is that of
+detailed routing in every run. Instances are counted after filling, and hold
+buffers are those inserted at clock tree synthesis and after global routing.
+The slack, the latencies and the unrouted nets come from ``make pnr-check``.
+The reference latency is the clock arrival at the reference pin for the
+maximum delays, and the flop latency is the range over the unit's flops and
+macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_seq``
+     - ``bat_rob``
+   * - Commit
+     - deae793
+     - c8c6b5c
+   * - Cells from synthesis
+     - 8,906
+     - 3,830
+   * - Instances
+     - 11,656
+     - 25,122
+   * - Instance area (um\ :sup:`2`)
+     - 1,396.4
+     - 41,898.6 (40,643.7 in macros)
+   * - Utilisation
+     - 46.6 percent
+     - 40.8 percent
+   * - Macros
+     - None
+     - 12 fakeram7_2048x39
+   * - Hold buffers
+     - 1,716 (1,711 and 5)
+     - 1,283 (1,120 and 163)
+   * - WC setup slack (ps)
+     - 56.4
+     - 794.5
+   * - WC hold slack (ps)
+     - 53.1
+     - 66.1
+   * - BC setup slack (ps)
+     - 829.3
+     - 1,157.4
+   * - BC hold slack (ps)
+     - 14.2
+     - 6.9
+   * - Port reference pin
+     - ``beat_line_q[0]``
+     - ``abandon_second_q``
+   * - Reference latency, WC and BC (ps)
+     - 138.6 and 76.9
+     - 338.6 and 211.0
+   * - Flop latency, WC (ps)
+     - 115.1 to 142.5
+     - 278.6 to 384.7
+   * - Flop latency, BC (ps)
+     - 63.3 to 80.4
+     - 180.0 to 246.3
+   * - Router DRC violations
+     - 0 (1,598, 79, 31, 2, 2 and 0 after the six passes)
+     - 0 (952, 46, 21, 5, 5 and 0 after the six passes)
+   * - Unrouted nets
+     - 0 of 11,374
+     - 0 of 6,648
+   * - Run time
+     - 27 min, 18 of them in detailed routing
+     - 83 min, 56 of them in detailed routing
+   * - Peak memory
+     - 4.0 GB
+     - 12.5 GB
+   * - ``make pnr``
+     - Pass
+     - Pass
+
+6.6 Findings
+------------
+
+In both units the reference latency lies inside the flop latency range at
+each corner, and at BC it is 55 percent (``bat_seq``) and 62 percent
+(``bat_rob``) of its WC value. A fixed latency at the WC value would have
+added that difference to every output hold check at BC.
+
+``bat_rob`` now passes ``make pnr`` on the current RTL. Hold repair inserted
+1,283 buffers against 4,446 in its second run of section 6.3, and its worst
+WC setup slack is 794.5 ps against 0.1 ps after global routing then. The
+remaining hold buffers sit on the paths from the band-store write
+register to the data pins of the macros and on the entries of the output
+FIFO, which are the endpoints that the repair log names. Detailed routing held
+12.5 GB, against 9.7 GB in the first pass of the earlier run. That is close
+to the 14 GB limit of the shell, and the machine had 2 to 5 GB available
+while it ran.
+
+``bat_seq`` passes with less WC setup slack than before (56.4 ps against
+178.0 ps), because its input paths no longer gain the insertion delay of the
+capturing flops. After global routing its worst path ran from the input
+``regs_frame_cfg[207]`` through 27 cells into
+``u_first_mul.pp_low_low_s1[30]`` with 10.2 ps of slack, and the routed worst
+path ends at the same register. Its hold buffers at clock tree synthesis hardly
+changed (1,711 against 1,783). The endpoints that the repair log names are the
+pair and product registers of the two multipliers, which are register to
+register paths that the port reference does not touch.
+
 7. Netlist Checks
 =================
 
@@ -701,8 +895,9 @@ pnr`` or ``make synth-unit`` build. Most figures below used the ``bat_rob``
 netlist of the earlier layout build named in section 6.3 and the ``bat_seq``
 netlist of ``make synth-unit UNIT=bat_seq PNR_WORK=/tmp/pnr_synth`` on the
 current RTL, which gave the same 8,906 cells and 254.4 ps of slack as section
-3. The last two rows used the ``bat_seq`` netlist of the layout runs of
-section 6.2.
+3. The next two rows used the ``bat_seq`` netlist of the layout runs of
+section 6.2, and the rows after them the netlists of the layout runs of
+section 6.5 with the testbenches of commit c8c6b5c.
 
 ``make gate-sim UNIT=<unit>`` rebuilds the netlist's cells from their Liberty
 functions and flattens them into the unit with yosys, because Verilator cannot
@@ -716,9 +911,13 @@ the top must keep the unit's default sizes.
 ``make gate-reset UNIT=<unit>`` builds the netlist in Icarus with the ASAP7
 cell models (the ``RVT`` Verilog files of the platform and ``empty.v``) and
 the macro models. Every flop starts at X. The testbench
-``dv/gate/<unit>_reset_tb.sv`` holds reset for four cycles with every input
-at zero, and then checks that the unit's valid, ready and flag outputs are
-known on each of the 32 cycles after release.
+``dv/gate/<unit>_reset_tb.sv`` ties the unit's inputs to zero and connects its
+valid, ready and flag outputs to ``dv/gate/bat_gate_reset_check.sv``, which
+holds reset for four cycles and then checks that those outputs are known on
+each of the 32 cycles after release. ``bat_recip`` has no such outputs and its
+data flops are not reset, so its testbench sends one known operand on every
+cycle from release and checks the result on the 32 cycles after the first
+operand has passed the 15-cycle pipeline.
 
 The table below gives the results.
 
@@ -758,6 +957,24 @@ The table below gives the results.
      - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
        reference model
      - ``make gate-sim UNIT=bat_seq PNR_WORK=/tmp/pnr_s17b``
+   * - ``top_first_proof`` with the ``bat_seq`` netlist of the layout run of
+       section 6.5
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_seq PNR_WORK=/tmp/pnr_bat_seq``
+   * - ``bat_seq`` netlist of the layout run of section 6.5 from X through
+       reset
+     - Pass, every flag known on all 32 cycles
+     - ``make gate-reset UNIT=bat_seq PNR_WORK=/tmp/pnr_bat_seq``
+   * - ``top_first_proof`` with the ``bat_rob`` netlist of the layout run of
+       section 6.5 in both eyes
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_rob PNR_WORK=/tmp/pnr_bat_rob``
+   * - ``bat_rob`` netlist of the layout run of section 6.5 from X through
+       reset
+     - Pass, every flag known on all 32 cycles
+     - ``make gate-reset UNIT=bat_rob PNR_WORK=/tmp/pnr_bat_rob``
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
@@ -797,10 +1014,8 @@ what was not measured.
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
-   * - ``bat_rob``
-     - Has not passed ``make pnr``. The best run reached global routing with
-       0.1 ps of WC setup slack and was stopped in detailed routing (section
-       6)
-   * - Every unit other than ``bat_seq`` and ``bat_rob``
+   * - ``bat_regs``, ``bat_homography``, ``bat_recip``, ``bat_vxform``,
+       ``bat_mesh``, ``bat_walk``, ``bat_tag``, ``bat_texstore``,
+       ``bat_filter`` and ``bat_axi_rd``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing
