@@ -19,6 +19,8 @@ NETWORK_LINE = re.compile(r"^\s*(-?\d+\.\d)\s+(-?\d+\.\d)\s+clock network delay 
 LATENCY_MARK = re.compile(r"bat_latency (\w+)$")
 LATENCY_LINE = re.compile(r"^\s*(-?\d+\.\d)\s+(-?\d+\.\d) latency$")
 REFERENCE_PIN = re.compile(r"-reference_pin \[get_pins \{([^}]*)\}\]")
+DATA_PORT_LINE = re.compile(r"bat_data_port (input|output) (\S+)$")
+SDC_DELAY = re.compile(r"^set_(input|output)_delay (-?\d+(?:\.\d+)?) .*-(min|max) .*\[get_ports \{([^}]*)\}\]$")
 
 
 def read_text(path, failures):
@@ -59,11 +61,12 @@ def sdc_delays(path, failures):
     }
 
 
-def reference_pin(path, failures):
+def final_sdc(path, failures):
     text = read_text(path, failures)
     if text is None:
-        return None
+        return None, {}
     pins = set()
+    delays = {}
     for line in text.splitlines():
         if line.startswith(("set_input_delay", "set_output_delay")):
             match = REFERENCE_PIN.search(line)
@@ -71,10 +74,30 @@ def reference_pin(path, failures):
                 failures.append(f"{path}: port delay without a reference pin: {line}")
                 continue
             pins.add(match.group(1))
+            match = SDC_DELAY.match(line)
+            if not match:
+                failures.append(f"{path}: unparsed line: {line}")
+                continue
+            kind, value, delay, ports = match.groups()
+            for port in ports.split():
+                delays[(kind, delay, port)] = float(value)
     if len(pins) != 1:
         failures.append(f"{path}: {len(pins)} port reference pins, expected one")
-        return None
-    return pins.pop()
+        return None, delays
+    return pins.pop(), delays
+
+
+def check_port_delays(ports, delays, expected, failures):
+    if not ports:
+        failures.append("no data ports listed by the corner report")
+    for kind, port in ports:
+        for delay in ("max", "min"):
+            value = delays.get((kind, delay, port))
+            target = expected.get((kind, delay))
+            if value is None:
+                failures.append(f"final SDC: no {delay} delay on {kind} {port}")
+            elif target is None or abs(value - target) > 0.1:
+                failures.append(f"final SDC: {delay} delay of {kind} {port} is {value}, SDC gives {target}")
 
 
 # =============================================================================
@@ -83,8 +106,9 @@ def reference_pin(path, failures):
 def check_corners(path, corners, expected, failures):
     text = read_text(path, failures)
     if text is None:
-        return {}, {}, {}
+        return {}, {}, {}, []
     slacks = {}
+    ports = []
     nets = None
     section = None
     network = None
@@ -112,6 +136,10 @@ def check_corners(path, corners, expected, failures):
             match = LATENCY_MARK.match(line)
             if match:
                 latency_corner = match.group(1)
+                continue
+            match = DATA_PORT_LINE.match(line)
+            if match:
+                ports.append(match.groups())
                 continue
             match = NETS_LINE.match(line)
             if match:
@@ -184,7 +212,7 @@ def check_corners(path, corners, expected, failures):
     elif nets[1] != 0 or unrouted:
         shown = " ".join(unrouted[:10]) + (" ..." if len(unrouted) > 10 else "")
         failures.append(f"{nets[1]} of {nets[0]} nets unrouted: {shown}")
-    return slacks, latencies, references
+    return slacks, latencies, references, ports
 
 
 def main():
@@ -215,9 +243,10 @@ def main():
     # Timing per corner
     expected = sdc_delays(args.sdc, failures)
     results = os.path.join(args.work, "results/asap7", args.unit, "base")
-    pin = reference_pin(os.path.join(results, "6_final.sdc"), failures)
-    slacks, latencies, references = check_corners(os.path.join(logs, "sta_corners.log"), corners,
-                                                  expected, failures)
+    pin, delays = final_sdc(os.path.join(results, "6_final.sdc"), failures)
+    slacks, latencies, references, ports = check_corners(os.path.join(logs, "sta_corners.log"),
+                                                         corners, expected, failures)
+    check_port_delays(ports, delays, expected, failures)
 
     print(f"unit {args.unit}")
     for key in finish_keys:
@@ -227,6 +256,7 @@ def main():
         if value:
             print(f"  {corner} {check:<5} worst slack {value[0]:>8.1f} ps at {value[1]}")
     print(f"  port reference pin {pin}")
+    print(f"  data ports checked against the final SDC {len(ports)}")
     for corner, (low, high) in sorted(latencies.items()):
         print(f"  {corner} flop clock latency {low:.1f} to {high:.1f} ps")
     for (corner, delay, kind), (value, mode) in sorted(references.items()):

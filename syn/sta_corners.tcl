@@ -56,6 +56,14 @@ set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_p
 set timed_input  [first_timed_port $data_inputs from]
 set timed_output [first_timed_port [all_outputs] to]
 
+# Every data port, for the delay check against the final SDC
+foreach port $data_inputs {
+  puts "bat_data_port input [get_full_name $port]"
+}
+foreach port [all_outputs] {
+  puts "bat_data_port output [get_full_name $port]"
+}
+
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     puts "bat_port $corner $delay input $timed_input"
