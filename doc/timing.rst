@@ -550,14 +550,15 @@ After the flow, ``syn/sta_corners.tcl`` loads the final database with its
 extracted parasitics and lists the worst setup and hold slack of each corner,
 the external delays of one timed input and one timed output at each corner
 and check with the clock latency that each delay starts from, the range of
-clock latency over the unit's flops and macros at each corner, and every
-signal net with more than one pin and no wire. ``syn/check_pnr.py`` then
+clock latency over the unit's flops and macros at each corner, every data
+port, and every signal net with more than one pin and no wire. ``syn/check_pnr.py`` then
 reads that list, the router's DRC report, the final SDC and the flow's
 metrics. It fails on a missing report, a line it cannot parse, an unrouted
 net, a router DRC violation, negative setup or hold slack at either corner, a
-port delay that differs from the SDC, a port delay in the final SDC without a
-reference pin, or a port delay whose start is not a propagated clock latency
-inside that corner's range.
+data port without its minimum or maximum delay in the final SDC, a port delay
+in the final SDC or in the reports that differs from the SDC, a port delay
+without a reference pin, or a port delay whose start is not a propagated
+clock latency inside that corner's range.
 
 The floorplan and repair settings of ``syn/config.mk`` that matter for the
 layout are listed in the table below. The halo, the aspect ratio and the hold
@@ -779,9 +780,10 @@ The runs below were made with the port reference of section 6.1, each by
 repository at the commit given, outside the work tree, in a shell limited to
 14 GB of virtual memory. One layout ran at a time, on a machine shared with
 other jobs at a load average of about 13 to 18. Every unit was run at its
-default size, with no ``BAT_PARAMS``. The ``bat_seq`` run was checked again
-by ``make pnr-check UNIT=bat_seq PNR_WORK=/tmp/pnr_bat_seq`` at commit
-c8c6b5c, whose check also reads back the clock latency of the port delays.
+default size, with no ``BAT_PARAMS``. Every run was checked again by ``make
+pnr-check UNIT=<unit> PNR_WORK=/tmp/pnr_<unit>`` at commit 04b55a9, whose
+check also reads back the clock latency of the port delays and the delays of
+every data port, and passed.
 
 The table below gives the figures. Run time is the wall time of ``make pnr``,
 and peak memory the largest peak in the flow's stage logs, which is that of
@@ -798,73 +800,98 @@ macros.
    * - Figure
      - ``bat_seq``
      - ``bat_rob``
+     - ``bat_recip``
    * - Commit
      - deae793
+     - c8c6b5c
      - c8c6b5c
    * - Cells from synthesis
      - 8,906
      - 3,830
+     - 15,806
    * - Instances
      - 11,656
      - 25,122
+     - 17,321
    * - Instance area (um\ :sup:`2`)
      - 1,396.4
      - 41,898.6 (40,643.7 in macros)
+     - 2,121.2
    * - Utilisation
      - 46.6 percent
      - 40.8 percent
+     - 42.3 percent
    * - Macros
      - None
      - 12 fakeram7_2048x39
+     - None
    * - Hold buffers
      - 1,716 (1,711 and 5)
      - 1,283 (1,120 and 163)
+     - 1,361 (1,352 and 9)
    * - WC setup slack (ps)
      - 56.4
      - 794.5
+     - 528.5
    * - WC hold slack (ps)
      - 53.1
      - 66.1
+     - 83.3
    * - BC setup slack (ps)
      - 829.3
      - 1,157.4
+     - 1,160.8
    * - BC hold slack (ps)
      - 14.2
      - 6.9
+     - 15.8
    * - Port reference pin
      - ``beat_line_q[0]``
      - ``abandon_second_q``
+     - ``e1_s5[0]``
+   * - Data ports with both delays in the final SDC
+     - 359
+     - 558
+     - 55
    * - Reference latency, WC and BC (ps)
      - 138.6 and 76.9
      - 338.6 and 211.0
+     - 146.8 and 85.3
    * - Flop latency, WC (ps)
      - 115.1 to 142.5
      - 278.6 to 384.7
+     - 134.7 to 156.9
    * - Flop latency, BC (ps)
      - 63.3 to 80.4
      - 180.0 to 246.3
+     - 77.8 to 94.3
    * - Router DRC violations
      - 0 (1,598, 79, 31, 2, 2 and 0 after the six passes)
      - 0 (952, 46, 21, 5, 5 and 0 after the six passes)
+     - 0 (2,745, 178, 110, 8 and 0 after the five passes)
    * - Unrouted nets
      - 0 of 11,374
      - 0 of 6,648
+     - 0 of 16,554
    * - Run time
      - 27 min, 18 of them in detailed routing
      - 83 min, 56 of them in detailed routing
+     - 40 min, 21 of them in detailed routing
    * - Peak memory
      - 4.0 GB
      - 12.5 GB
+     - 5.5 GB
    * - ``make pnr``
+     - Pass
      - Pass
      - Pass
 
 6.6 Findings
 ------------
 
-In both units the reference latency lies inside the flop latency range at
-each corner, and at BC it is 55 percent (``bat_seq``) and 62 percent
-(``bat_rob``) of its WC value. A fixed latency at the WC value would have
+In every unit the reference latency lies inside the flop latency range at
+each corner, and at BC it is 55 percent (``bat_seq``), 58 percent
+(``bat_recip``) and 62 percent (``bat_rob``) of its WC value. A fixed latency at the WC value would have
 added that difference to every output hold check at BC.
 
 ``bat_rob`` now passes ``make pnr`` on the current RTL. Hold repair inserted
@@ -886,6 +913,9 @@ path ends at the same register. Its hold buffers at clock tree synthesis hardly
 changed (1,711 against 1,783). The endpoints that the repair log names are the
 pair and product registers of the two multipliers, which are register to
 register paths that the port reference does not touch.
+
+``bat_recip`` passed on its first run. The endpoints that its hold repair
+log names are again multiplier registers.
 
 7. Netlist Checks
 =================
@@ -975,6 +1005,17 @@ The table below gives the results.
        reset
      - Pass, every flag known on all 32 cycles
      - ``make gate-reset UNIT=bat_rob PNR_WORK=/tmp/pnr_bat_rob``
+   * - ``top_first_proof`` with the ``bat_recip`` netlist of the layout run
+       of section 6.5 in the vertex transform
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_recip PNR_WORK=/tmp/pnr_bat_recip``
+   * - ``bat_recip`` netlist of the layout run of section 6.5 from X through
+       reset, with one operand on every cycle from release
+     - Pass, the result known on the 32 cycles after the pipeline filled (and
+       unknown on the 15 cycles before, in a copy of the testbench that
+       checks from release)
+     - ``make gate-reset UNIT=bat_recip PNR_WORK=/tmp/pnr_bat_recip``
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
@@ -1014,8 +1055,8 @@ what was not measured.
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
-   * - ``bat_regs``, ``bat_homography``, ``bat_recip``, ``bat_vxform``,
-       ``bat_mesh``, ``bat_walk``, ``bat_tag``, ``bat_texstore``,
-       ``bat_filter`` and ``bat_axi_rd``
+   * - ``bat_regs``, ``bat_homography``, ``bat_vxform``, ``bat_mesh``,
+       ``bat_walk``, ``bat_tag``, ``bat_texstore``, ``bat_filter`` and
+       ``bat_axi_rd``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing
