@@ -917,6 +917,18 @@ register paths that the port reference does not touch.
 ``bat_recip`` passed on its first run. The endpoints that its hold repair
 log names are again multiplier registers.
 
+``bat_mesh`` stopped in macro placement on its first run, ``make pnr
+UNIT=bat_mesh PNR_WORK=/tmp/pnr_bat_mesh NUM_CORES=4`` at commit 04b55a9,
+with MPL-0065 (the movable cells do not fit in the macro placement area). Its
+56 macros (fakeram7_64x28, 14.63 um by 6.0 um) take 4,915.7 um\ :sup:`2`, but
+with the halo of section 6.1 (6 um on each side and 2 um above and below) each
+needs 266 um\ :sup:`2`, 14,913 um\ :sup:`2` in all, against a core of
+15,074.9 um\ :sup:`2` at 40 percent utilisation. That halo was chosen for the
+tall band-store macros of ``bat_rob``. A second run needs a halo that suits
+both units, or a halo per unit in ``syn/config.mk``, and was not made because
+it could not finish in the time that was left. The larger units were not
+started for the same reason.
+
 7. Netlist Checks
 =================
 
@@ -1016,6 +1028,16 @@ The table below gives the results.
        unknown on the 15 cycles before, in a copy of the testbench that
        checks from release)
      - ``make gate-reset UNIT=bat_recip PNR_WORK=/tmp/pnr_bat_recip``
+   * - ``bat_mesh`` netlist of its layout run of section 6.6, which stopped
+       after synthesis, from X through reset
+     - Fail. ``mesh_walk_rd_vertex_valid`` (4 bits) is unknown on all 32
+       cycles, and the other flags are known
+     - ``make gate-reset UNIT=bat_mesh PNR_WORK=/tmp/pnr_bat_mesh``
+
+``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
+in the cycle after a read, and from its hold register, which is not reset,
+in the other cycles. Until the walker's first read it is therefore unknown.
+Whether the walker can use it before its first read was not analysed.
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
@@ -1055,8 +1077,10 @@ what was not measured.
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
-   * - ``bat_regs``, ``bat_homography``, ``bat_vxform``, ``bat_mesh``,
-       ``bat_walk``, ``bat_tag``, ``bat_texstore``, ``bat_filter`` and
-       ``bat_axi_rd``
+   * - ``bat_mesh``
+     - Has not passed ``make pnr``. Its one run stopped in macro placement,
+       because the macro halo leaves no room in the core (section 6.6)
+   * - ``bat_regs``, ``bat_homography``, ``bat_vxform``, ``bat_walk``,
+       ``bat_tag``, ``bat_texstore``, ``bat_filter`` and ``bat_axi_rd``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing
