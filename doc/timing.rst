@@ -1028,6 +1028,11 @@ The table below gives the results.
        unknown on the 15 cycles before, in a copy of the testbench that
        checks from release)
      - ``make gate-reset UNIT=bat_recip PNR_WORK=/tmp/pnr_bat_recip``
+   * - ``top_first_proof`` with the ``bat_mesh`` netlist of its layout run of
+       section 6.6, which stopped after synthesis, in both eyes
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_mesh PNR_WORK=/tmp/pnr_bat_mesh``
    * - ``bat_mesh`` netlist of its layout run of section 6.6, which stopped
        after synthesis, from X through reset
      - Fail. ``mesh_walk_rd_vertex_valid`` (4 bits) is unknown on all 32
@@ -1037,7 +1042,9 @@ The table below gives the results.
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
 in the cycle after a read, and from its hold register, which is not reset,
 in the other cycles. Until the walker's first read it is therefore unknown.
-Whether the walker can use it before its first read was not analysed.
+Whether the walker can use it before its first read was not analysed. The
+top-level run with this netlist, which starts its flops at random values
+rather than X, passes.
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
