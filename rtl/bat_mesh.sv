@@ -491,7 +491,14 @@ module bat_mesh
 
   always_ff @(posedge clk) begin
     if (read_q) begin
-      hold_vertex_q       <= read_vertex;
+      hold_vertex_q <= read_vertex;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_vertex_valid_q <= '0;
+    end else if (read_q) begin
       hold_vertex_valid_q <= read_vertex_valid;
     end
   end
