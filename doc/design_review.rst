@@ -265,7 +265,7 @@ to B9 from the same reviewer's reading of that RTL.
      - The stamp holds the band sequence only, so lines last used in one
        band tie and the rotation decides. The band-and-place stamp measured
        1.070 on perf_overfetch_s8 against 1.054 for the band-only stamp.
-     - perf_overfetch_s8, tag_small_chroma
+     - perf_overfetch_s8, tag_small_chroma, tag_small_stamp_tie
    * - T2
      - A 3-bit band sequence makes a dead line last used 8 bands ago rank as
        the youngest, which matters at small widths and across frames of one
@@ -274,8 +274,8 @@ to B9 from the same reviewer's reading of that RTL.
      - The sequence is 5 bits, so the rank wraps after 32 bands. A line can
        still look new after 32 bands, which costs at most one refetch and is
        stated in the microarchitecture.
-     - not covered, no run keeps a line unused for 32 bands and checks its
-       rank
+     - tag_small_stamp_wrap (lines unused for 31 and 32 bands, every miss
+       checked against the stated order)
    * - T3
      - A lookup read from the RAM while another waits in stage 1 can hold a
        stale row after the row buffer moves to another set, and its

@@ -81,9 +81,9 @@ above one, infinities, NaN and subnormals.
 =======
 
 Every run uses the test binary ``top`` (``dv/top/top/test.f``) and the seed
-given in ``dv/tests.list``, except the runs of section 2.1. Small panels are
-128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices, 16-pixel cells
-unless stated.
+given in ``dv/tests.list``, except the runs of sections 2.1 and 2.2. Small
+panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
+16-pixel cells unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -300,6 +300,48 @@ listed below.
      - The early vsync in the blanking of frame 1 of the runs of the same
        name on the build ``top``, with the fills of bands 0 and 1 in flight.
        No check depends on PIX_PER_CLK
+
+2.2 Tag Unit Victim Order
+-------------------------
+
+Two directed runs of the tag unit bench check the victim order of the
+Interface Specification, section 10.1, on the 256-line build ``tag_small``.
+Every tile read sits in tile class 3 and in set 4 or 5 of that build. A visit
+reads one tile in each channel for two pairs and then one pair on a class 0
+tile, so the request that the unit keeps between visits holds no line of the
+tested bank. Each visit waits until every earlier request but that one has
+left and every fill has returned, and then for 16 more cycles. The bench
+computes the bank's misses from the rule of the specification (free invalid
+ways first, then the largest age (sequence - last use) mod 32, then the first
+way at or after the one following the bank's last allocation) and compares
+every miss of the bank, tile, set and way, in order. A run also fails when
+its script gives the same misses under a rule it is meant to tell apart.
+The runs are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Script
+     - Told apart from
+   * - tag_small_stamp_wrap
+     - 23
+     - Set 4 is filled in band 0. Line 0 is not read again and lines 1 to 7
+       are last read in bands 25 to 31, so in band 32 line 0 ranks newest and
+       line 1 is replaced. In set 5 line 0 is last read in band 40, line 1 in
+       band 41 and the others in band 71, so in band 72 line 1 (31 bands) is
+       replaced before line 0 (32 bands). 24 misses in the bank
+     - Age as the plain band distance
+   * - tag_small_stamp_tie
+     - 24
+     - Three to five lines of set 4 share their last band, and misses take
+       them in rotation from the way after the last allocation, across way 7
+       and after allocations in set 5. Two tiles miss in one request. In the
+       last band every line ties, and a request that hits the way after the
+       last allocation and misses in its other channels passes over that way.
+       34 misses in the bank
+     - Rotation kept per set, and ties taken from way 0
 
 3. Counters
 ===========

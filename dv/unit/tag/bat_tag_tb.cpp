@@ -38,6 +38,15 @@ static_assert(kPixPerClk == 1 || kPixPerClk == 2 || kPixPerClk == 4, "PIX_PER_CL
 constexpr int kPairLanes = kPixPerClk > 2 ? 2 : 1;
 constexpr bool kOnePixel = kPixPerClk == 1;
 
+// Cache size of the build, given by -DBAT_CACHE_LINES
+#ifndef BAT_CACHE_LINES
+#define BAT_CACHE_LINES 8192
+#endif
+constexpr int kCacheLines = BAT_CACHE_LINES;
+constexpr int kBankSlots = kCacheLines / kBanks;
+constexpr int kTagWays = 8;
+constexpr int kStampBands = 32;
+
 constexpr int kCoordW = 24;
 constexpr int kChanCoordW = 58;  // v, u, fade, invalid
 constexpr int kPixCoordW = kChannels * kChanCoordW;
@@ -158,6 +167,8 @@ struct Settings {
   bool same_set = false;  // misses of one set of the 256-line cache in a row
   bool chroma_rows = false;  // channels trail each other by whole bands in one set
   bool group_drain = false;  // a new tile group waits for the unit to drain
+  int drain_quiet = 0;  // cycles the drained state must last before the group
+  bool victim_script = false;  // directed bands of the victim order scripts
   double partial_rate = 0.01;  // groups with a lane short of pixels, four per clock
   double max_wait_share = 0.0;  // throughput limit, 0 for none
   double one_lane_split_rate = 0.0;  // directed groups, four per clock
@@ -256,6 +267,205 @@ uint64_t chroma_expected_misses(int bands, bool by_age) {
     }
   }
   return misses;
+}
+
+// =============================================================================
+// Victim order scripts
+// =============================================================================
+// Every visit reads one tile per channel for kVisitPairs pairs and then one
+// pair on a class 0 tile. The request that the unit keeps between visits then
+// holds no reference in bank 3, and a visit waits until the unit has drained,
+// so each lookup of bank 3 sees every line of the set free but those of its
+// own visit.
+constexpr int kVisitPairs = 2;
+constexpr int kScriptBank = 3;
+const ChromaTile kSeparatorTile = {4, 4};
+
+struct Visit {
+  int tile[kChannels] = {};
+};
+
+using VisitBand = std::vector<Visit>;
+
+Visit visit_of(int tile) { return Visit{{tile, tile, tile}}; }
+
+// Tiles 0 to 23 are the chroma tiles of set 4 in the 256-line build, and
+// tiles 24 to 47 lie four texel columns to the right, in set 5
+ChromaTile script_tile(int index) {
+  ChromaTile tile = chroma_tile(index % 24);
+  tile.tx += uint32_t(4 * (index / 24));
+  return tile;
+}
+
+// Set of a tile as the cache replacement rule of the specification gives it
+int spec_set(const ChromaTile& tile) {
+  int sets = kCacheLines / 32;
+  int bits = 0;
+  while ((1 << bits) < sets) ++bits;
+  uint32_t reversed = 0;
+  for (int bit = 0; bit < bits; ++bit) {
+    if ((tile.ty >> bit) & 1) reversed |= 1u << (bits - 1 - bit);
+  }
+  return int(((tile.tx / 4) % uint32_t(sets)) ^ reversed);
+}
+
+// Stamp wrap. Line 0 of set 4 is last used in band 0 and lines 1 to 7 in
+// bands 25 to 31, so in band 32 line 0 looks new and line 1 goes first.
+// In set 5 line 0 is last used in band 40, line 1 in band 41 and the others
+// in band 71, so in band 72 line 1 (31 bands) goes before line 0 (32 bands).
+std::vector<VisitBand> stamp_wrap_script() {
+  std::vector<VisitBand> bands;
+  VisitBand fill;
+  for (int tile = 0; tile < kTagWays; ++tile) fill.push_back(visit_of(tile));
+  bands.push_back(fill);
+  for (int band = 1; band < 32; ++band) {
+    VisitBand reads;
+    for (int tile = 1; tile < kTagWays; ++tile) {
+      if (band <= 24 + tile) reads.push_back(visit_of(tile));
+    }
+    bands.push_back(reads);
+  }
+  bands.push_back({visit_of(8)});
+  bands.push_back({visit_of(9)});
+  for (int band = 34; band < 38; ++band) bands.push_back({visit_of(8)});
+  bands.push_back({visit_of(10), visit_of(0)});
+  bands.push_back({visit_of(11)});
+
+  VisitBand fill_next;
+  for (int tile = 24; tile < 24 + kTagWays; ++tile) fill_next.push_back(visit_of(tile));
+  bands.push_back(fill_next);
+  bands.push_back({visit_of(25)});
+  for (int band = 42; band < 72; ++band) {
+    VisitBand reads;
+    for (int tile = 26; tile < 24 + kTagWays; ++tile) reads.push_back(visit_of(tile));
+    bands.push_back(reads);
+  }
+  bands.push_back({visit_of(32)});
+  bands.push_back({visit_of(33)});
+  bands.push_back({visit_of(34), visit_of(35)});
+  return bands;
+}
+
+// Ties within a band. Several lines of set 4 share their last band, and the
+// rotation after the bank's last allocation chooses among them, wrapping past
+// way 7 and continuing from an allocation in set 5. In the last band every
+// line ties, and a visit with a hit in channel 0 on the way after the last
+// allocation and a miss in the others must pass over the line it holds.
+std::vector<VisitBand> stamp_tie_script() {
+  std::vector<VisitBand> bands;
+  VisitBand fill;
+  for (int tile = 0; tile < kTagWays; ++tile) fill.push_back(visit_of(tile));
+  bands.push_back(fill);
+  bands.push_back({visit_of(1), visit_of(3), visit_of(4)});
+  bands.push_back({visit_of(8), visit_of(9), visit_of(10)});
+  bands.push_back({visit_of(8), visit_of(9), visit_of(11), visit_of(12)});
+  bands.push_back({visit_of(13), visit_of(3), visit_of(14), visit_of(15)});
+  bands.push_back({visit_of(16), visit_of(17), visit_of(24), visit_of(25), visit_of(26)});
+  bands.push_back({visit_of(18), visit_of(19), visit_of(20)});
+  bands.push_back({Visit{{21, 22, 22}}, visit_of(27), visit_of(23)});
+  bands.push_back({visit_of(0), visit_of(1), visit_of(2), visit_of(4)});
+  bands.push_back({visit_of(2), visit_of(23), visit_of(4), visit_of(20), visit_of(21),
+                   visit_of(22), visit_of(0), visit_of(1), Visit{{20, 5, 5}}, visit_of(6)});
+  return bands;
+}
+
+std::vector<VisitBand> victim_script(const std::string& test) {
+  return test == "stamp_wrap" ? stamp_wrap_script() : stamp_tie_script();
+}
+
+uint64_t victim_script_pairs(const std::vector<VisitBand>& script) {
+  uint64_t pairs = 0;
+  for (const VisitBand& band : script) pairs += band.size() * (kVisitPairs + 1);
+  return pairs;
+}
+
+// Ranks that the scripts must tell apart from the stated order
+enum class TieRule { kBank, kSet, kWayZero };
+
+struct VictimRule {
+  bool wrap_ages = true;
+  TieRule tie = TieRule::kBank;
+};
+
+struct ScriptMiss {
+  int tile = 0;
+  int set = 0;
+  int way = 0;
+  int band = 0;
+  bool operator==(const ScriptMiss& other) const {
+    return tile == other.tile && set == other.set && way == other.way;
+  }
+};
+
+// Misses of bank 3 under the victim order of the specification: free invalid
+// ways first, then the free way whose last use is the most bands ago, modulo
+// 32, and among equals the first way at or after the one following the
+// bank's last allocation. Lines of the running visit hold references or
+// fills and are not free. An empty list means the script cannot run.
+std::vector<ScriptMiss> victim_script_misses(const std::vector<VisitBand>& script,
+                                             const VictimRule& rule) {
+  struct Way {
+    bool valid = false;
+    int tile = -1;
+    int last_use = 0;
+  };
+  std::map<int, std::array<Way, kTagWays>> sets;
+  std::map<int, int> set_rotate;
+  int bank_rotate = 0;
+  std::vector<ScriptMiss> misses;
+  for (int band = 0; band < int(script.size()); ++band) {
+    for (const Visit& visit : script[size_t(band)]) {
+      std::set<std::pair<int, int>> taken;
+      std::set<int> looked;
+      for (int tile : visit.tile) {
+        if (looked.count(tile)) continue;
+        looked.insert(tile);
+        ChromaTile where = script_tile(tile);
+        if (int((where.tx + 2 * where.ty) % kBanks) != kScriptBank) return {};
+        int set = spec_set(where);
+        auto& ways = sets[set];
+        int hit = -1;
+        for (int way = 0; way < kTagWays; ++way) {
+          if (ways[size_t(way)].valid && ways[size_t(way)].tile == tile) hit = way;
+        }
+        if (hit < 0) {
+          int start = rule.tie == TieRule::kBank  ? bank_rotate
+                      : rule.tie == TieRule::kSet ? set_rotate[set]
+                                                  : 0;
+          int best_rank = -1;
+          for (int step = 0; step < kTagWays; ++step) {
+            int way = (start + step) % kTagWays;
+            if (taken.count({set, way})) continue;
+            const Way& line = ways[size_t(way)];
+            int age = band - line.last_use;
+            if (rule.wrap_ages) age %= kStampBands;
+            int rank = line.valid ? age : 1 << 20;
+            if (rank > best_rank) {
+              hit = way;
+              best_rank = rank;
+            }
+          }
+          if (hit < 0) return {};
+          misses.push_back({tile, set, hit, band});
+          ways[size_t(hit)].valid = true;
+          ways[size_t(hit)].tile = tile;
+          bank_rotate = (hit + 1) % kTagWays;
+          set_rotate[set] = bank_rotate;
+        }
+        ways[size_t(hit)].last_use = band;
+        taken.insert({set, hit});
+      }
+    }
+  }
+  return misses;
+}
+
+std::string script_miss_text(const ScriptMiss& miss) {
+  ChromaTile where = script_tile(miss.tile);
+  char text[96];
+  std::snprintf(text, sizeof text, "tile (%u, %u) to set %d way %d", where.tx, where.ty, miss.set,
+                miss.way);
+  return text;
 }
 
 // =============================================================================
@@ -448,7 +658,9 @@ struct Mapping {
 
 class Walker {
  public:
-  explicit Walker(const Settings& settings) : settings_(settings) {}
+  explicit Walker(const Settings& settings) : settings_(settings) {
+    if (settings_.victim_script) script_ = victim_script(settings_.test);
+  }
 
   void start_frame(const Buffer& buffer) {
     buffer_ = buffer;
@@ -529,6 +741,40 @@ class Walker {
     close_band();
   }
 
+  // Pairs on one tile per channel, texels 1 to 2 of the tile
+  Pair tile_pair(const int (&tiles)[kChannels], uint32_t index) {
+    Pair pair;
+    pair.band = band_;
+    pair.line = (index / 8) % 4;
+    pair.xpair = index;
+    pair.pix_valid = 3;
+    for (int pix = 0; pix < 2; ++pix) {
+      for (int chan = 0; chan < kChannels; ++chan) {
+        ChromaTile tile = tiles[chan] < 0 ? kSeparatorTile : script_tile(tiles[chan]);
+        ChanCoord& coord = pair.pix[pix][chan];
+        coord.u = int32_t(std::floor((4.0 * tile.tx + 1.2 + 0.3 * pix) * 256.0));
+        coord.v = int32_t(std::floor((4.0 * tile.ty + 1.2) * 256.0));
+        coord.fade = uint32_t(between(0, 256));
+      }
+    }
+    return pair;
+  }
+
+  void fill_script_band() {
+    static const int kSeparator[kChannels] = {-1, -1, -1};
+    uint32_t index = 0;
+    for (const Visit& visit : script_[band_]) {
+      for (int step = 0; step <= kVisitPairs; ++step) {
+        Group single;
+        single[0] = tile_pair(step < kVisitPairs ? visit.tile : kSeparator, index);
+        single[0].drain_before = step == 0;
+        pending_.push_back(single);
+        index += 1;
+      }
+    }
+    close_band();
+  }
+
   // Flags of the band's first and last group go on every lane
   void close_band() {
     for (Pair& pair : pending_.back()) pair.last_of_band = true;
@@ -542,6 +788,10 @@ class Walker {
   void fill_band() {
     if (settings_.chroma_rows) {
       fill_chroma_band();
+      return;
+    }
+    if (settings_.victim_script) {
+      fill_script_band();
       return;
     }
     int blocks = settings_.width / 16;
@@ -666,6 +916,7 @@ class Walker {
   uint32_t band_ = 0;
   bool first_ = true;
   std::deque<Group> pending_;
+  std::vector<VisitBand> script_;
   std::vector<bool> block_invalid_;
   double scatter_u_[kChannels] = {};
   double scatter_v_[kChannels] = {};
@@ -783,6 +1034,22 @@ int main(int argc, char** argv) {
     settings.error_rate = 0.0;
     settings.abandon_rate = 0.0;
     settings.invalid_rate = 0.0;
+  } else if (test == "stamp_wrap" || test == "stamp_tie") {
+    // Directed bands in one bank, every visit after the unit has drained
+    settings.victim_script = true;
+    settings.group_drain = true;
+    settings.drain_quiet = 16;
+    settings.large_buffer = true;
+    settings.bands = int(victim_script(test).size());
+    settings.pairs = victim_script_pairs(victim_script(test));
+    settings.buffer_change_rate = 0.0;
+    settings.error_rate = 0.0;
+    settings.abandon_rate = 0.0;
+    settings.invalid_rate = 0.0;
+    if (kCacheLines != 256) {
+      std::printf("FAIL test %s needs the 256-line build\n", test.c_str());
+      return 1;
+    }
   } else if (test == "window") {
     // Scattered footprints make many misses, and a slow read holds the
     // frontier back
@@ -802,6 +1069,13 @@ int main(int argc, char** argv) {
   std::map<uint32_t, SlotState> slots;
   std::map<TileKey, std::set<uint32_t>> valid_tiles;
   std::set<int64_t> seen_seq;
+  struct SeenMiss {
+    TileKey tile;
+    int set = 0;
+    int way = 0;
+    int bank = 0;
+  };
+  std::vector<SeenMiss> script_seen;
   uint32_t lane_slot[kPairLanes][kLanes] = {};
   bool lane_open[kPairLanes][kLanes] = {};
 
@@ -883,6 +1157,7 @@ int main(int argc, char** argv) {
   start_frame();
 
   const uint64_t watchdog = 40000;
+  int drained_cycles = 0;
   uint64_t drain_start = 0;
 
   while (true) {
@@ -921,8 +1196,10 @@ int main(int argc, char** argv) {
     // A tile group waits until the previous one has left and its fills are
     // back. The unit keeps the request of the group's last pair until the next
     // pair closes its runs, so that one stays.
+    bool drained = expected.size() <= 1 && memory.empty();
+    drained_cycles = drained ? drained_cycles + 1 : 0;
     bool group_hold = settings.group_drain && have_pair && group[0].drain_before &&
-                      (expected.size() > 1 || !memory.empty());
+                      (!drained || drained_cycles <= settings.drain_quiet);
     top->walk_tag_valid = have_pair && !group_hold;
     if (have_pair) to_port(top->walk_tag_pair, group_bits(group));
 
@@ -1181,6 +1458,11 @@ int main(int argc, char** argv) {
       seen_seq.insert(unwrapped);
       if (unwrapped > max_seq) max_seq = unwrapped;
 
+      if (owner && int((key.tx + 2 * key.ty) % kBanks) == kScriptBank) {
+        int local = int(slot) % kBankSlots;
+        script_seen.push_back({key, local / kTagWays, local % kTagWays, int(slot) / kBankSlots});
+      }
+
       SlotState& state = slots[slot];
       if (state.pending) fail("second miss for a slot with a fill in flight");
       if (state.refs > 0) fail("line with references replaced");
@@ -1290,6 +1572,46 @@ int main(int argc, char** argv) {
     if (misses_seen != expected_misses) {
       fail("chroma misses " + std::to_string(misses_seen) + ", expected " +
            std::to_string(expected_misses));
+    }
+  }
+
+  if (settings.victim_script) {
+    std::vector<VisitBand> script = victim_script(settings.test);
+    auto misses_under = [&](bool wrap_ages, TieRule tie) {
+      return victim_script_misses(script, VictimRule{wrap_ages, tie});
+    };
+    std::vector<ScriptMiss> stated = misses_under(true, TieRule::kBank);
+    std::vector<ScriptMiss> unwrapped = misses_under(false, TieRule::kBank);
+    std::vector<ScriptMiss> set_rotation = misses_under(true, TieRule::kSet);
+    std::vector<ScriptMiss> way_zero = misses_under(true, TieRule::kWayZero);
+    std::printf("tag %s: %zu misses in bank %d, %zu expected\n", settings.test.c_str(),
+                script_seen.size(), kScriptBank, stated.size());
+    if (stated.empty()) fail("victim script does not run under the stated order");
+    if (settings.test == "stamp_wrap" && unwrapped == stated) {
+      fail("script does not tell modulo ages from plain ages");
+    }
+    if (settings.test == "stamp_tie" && (set_rotation == stated || way_zero == stated)) {
+      fail("script does not tell the bank rotation from other tie rules");
+    }
+    for (size_t index = 0; index < std::max(stated.size(), script_seen.size()); ++index) {
+      if (index >= stated.size()) {
+        fail("unexpected miss of " + tile_name(script_seen[index].tile));
+        continue;
+      }
+      const ScriptMiss& want = stated[index];
+      if (index >= script_seen.size()) {
+        fail("band " + std::to_string(want.band) + ": missing miss of " + script_miss_text(want));
+        continue;
+      }
+      const SeenMiss& seen = script_seen[index];
+      ChromaTile where = script_tile(want.tile);
+      TileKey want_key{0, where.tx, where.ty};
+      if (!(seen.tile == want_key) || seen.set != want.set || seen.way != want.way ||
+          seen.bank != kScriptBank) {
+        fail("band " + std::to_string(want.band) + ": expected " + script_miss_text(want) +
+             ", seen " + tile_name(seen.tile) + " to bank " + std::to_string(seen.bank) +
+             " set " + std::to_string(seen.set) + " way " + std::to_string(seen.way));
+      }
     }
   }
 

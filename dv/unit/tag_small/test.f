@@ -20,3 +20,4 @@ dv/unit/tag/bat_tag_tb.cpp
 dv/model/bat_model.cpp
 -GCACHE_LINES=256
 -GREQ_DEPTH=256
+-CFLAGS -DBAT_CACHE_LINES=256
