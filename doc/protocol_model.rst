@@ -26,16 +26,26 @@ of a slot with no reference, and a filter read of a pending slot or of a slot
 holding another tile are errors.
 
 The pipeline model (``model/bat_tag_pipe.m``) follows one tag bank clock by
-clock. Stage 1 reads the set from the tag and count RAM, and stage 2 compares,
-allocates and writes back. The RAM returns the old word when a write and a
-read of the same set meet in one cycle. In each cycle a new lookup may be
-queued, the filter may release the oldest reference held, and a fill may
-complete. Between two clocks a band may end. Valid and pending are reset
-flops and are seen at once. Each way keeps the bands since its last use,
-saturating at 1, and a miss takes a free invalid way first, then a free way
-of the largest age. The
-only stalls are the ones the architecture states: a lookup waits when no way
-is free or when the count is at its maximum, and it then reads the set again.
+clock through the lookup and release pipelines of the Belfort-ATW
+Microarchitecture, sections 4.3 to 4.6. The use RAM (acquire counts and stamps),
+the release RAM and the release view RAM return the old word when a write and
+a read of one set meet in a cycle, and a word read in a cycle without a read
+enable is lost. The issue stage reads the use and view RAMs at the lookup's
+set, and again in every cycle in which stage 1 waits. Stage 1 takes the use
+word from the forward register in its first cycle after a write by the
+lookup ahead of it, forms each way's count as (acquire - release) modulo the
+counter range, chooses the hit or the victim in the order of section 4.1 and
+writes the whole use word back. The filter pops the oldest request once its
+line is filled and every bank has room for its releases, counting the push
+of that cycle. The releases arrive at the bank a cycle later, wait in the
+release queue, and R0 and R1 read, add and write the release word, with the
+word of the previous R1 forwarded. After reset the bank clears its RAMs
+before it takes a job. Jobs, fills with or without an error, band ends and
+the valid clear of a frame that takes a new buffer occur between two clocks,
+which is the same as at the clock edge before. The only stalls are the ones
+the microarchitecture states: a lookup waits for room in the result queue, for
+room in its count on a hit, and for a free way, room in the miss queue and
+an open miss window on a miss, and it then reads the set again.
 
 2. Sizes
 ========
@@ -59,22 +69,49 @@ The table below gives the sizes used in both models.
      - lookups in one stream
    * - Request queue
      - 3 entries
-     - 3 references held
+     - 2 requests, one lookup each
    * - Fills in flight
      - 2
      - any pending line
    * - Largest reference count
      - 2
-     - 3
+     - 3 (2-bit counters), 1 or 2 references per lookup
+   * - Release queue
+     - not modelled
+     - 2 entries
    * - Lookup queue at the bank
      - none, one lookup at a time
-     - 2 entries
-   * - Bands since last use
+     - 1 job of one lookup
+   * - Band sequence
      - not modelled
-     - 0 or 1
+     - 1 bit, or none
 
-Ways, tiles and trackers are declared as scalarsets, so rumur reduces states
-that differ only by a permutation of them.
+Ways, tiles and trackers are declared as scalarsets in the message model, so
+rumur reduces states that differ only by a permutation of them. In the
+pipeline model only the tiles are, because the rotation orders the ways.
+
+The pipeline model runs in the three configurations below, because the three
+together ran past five minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - References per lookup
+     - Band sequence
+     - Release lanes in a second set
+   * - tag_pipe
+     - 1 or 2
+     - none, every line has age 0
+     - no
+   * - tag_pipe_ages
+     - 1
+     - 1 bit
+     - no
+   * - tag_pipe_sets
+     - 1
+     - none
+     - yes
 
 3. Decisions
 ============
@@ -95,19 +132,32 @@ models.
    queued for it and is replaced once its count is zero.
 4. A lookup that waits keeps the references already taken by the earlier
    lanes of its pair.
-5. The filter releases references in request order. In the pipeline model the
-   oldest reference held is released first. The bank registers releases for a
-   cycle before they reach the counts, which the model covers as a release
-   made one cycle later.
-6. In the pipeline model the count update is one of three variants, chosen by
-   the constant VARIANT. Variant 0 is the architecture as written, where the
-   lookup write-back and the filter release each write the count they read.
-   Variant 1 merges both into one count write per cycle, but stage 2 still
-   uses the set as read in stage 1. Variant 2 merges the writes and bypasses
-   the stage 1 read, so stage 2 works on the current counts and tags.
-7. Only variant 2, the built one, takes its victim by age and can end a
-   band. Variants 0 and 1 take the first free way, as before, so that their
-   counterexamples stay those of the count update.
+5. The filter releases references in request order. In the pipeline model a
+   request holds the references of its one lookup and releases them when it
+   is popped.
+6. With one set every release queue entry is applied in one R0 cycle, so the
+   queue never fills. Run tag_pipe_sets therefore lets a pop carry lanes in a
+   second set, whose lines are outside the model, before or after the lanes
+   of the modelled set, or only lanes in the second set (a request of
+   another set). Each takes an R0 cycle and breaks the R1 forward, and the
+   queue fills.
+7. Counters are only added, subtracted and compared, so after each clock the
+   model moves every copy of a way's counters down by its release count, and
+   stamps are held relative to the band sequence. Tags and stamps of invalid
+   lines that no request holds, and RAM read words that no stage will use,
+   are made undefined. These steps merge states that behave alike, and a
+   read of an undefined value is an error.
+8. The stated release time is checked as follows. When a release queue entry
+   is pushed, the R0 cycles still ahead of its lanes in the set are counted
+   (one per set of every entry ahead, and one more when its own lanes in
+   the second set come first). From the decision cycle three cycles after
+   the push plus that number, stage 1 must see every release of the line.
+   For a pop in cycle t and an empty queue that is cycle t + 5, the time of
+   the Interface Specification, section 10.1.
+9. The constant VARIANT applies one deliberate fault at a time, only to show
+   that the checks fire: 1 drops the use word forward, 2 drops the R1
+   forward, 3 lets the filter pop without release queue room, and 4 keeps a
+   waiting lookup on the words of its issue cycle.
 
 4. Not Modelled
 ===============
@@ -118,22 +168,34 @@ The models leave out the parts below.
   one tile per lane, which the split guarantees.
 * The message model allocates any free way, which covers every choice the
   victim order can make. The stamp's wrap after 32 bands is not modelled.
+* In the pipeline model, ages together with two references per lookup, and
+  either of them together with release lanes in a second set, because the
+  combined runs take more than five minutes. The band sequence has one bit,
+  so ages are 0 or 1.
+* The job queue holds one job of one lookup, so the issue of a later lookup
+  of the same job, the result queue's partial result and a lookup without
+  references are not modelled, and the request queue holds two requests.
+* Lookups in a second set, so the set compare of the use word forward and
+  of the row buffer always matches, and the tag RAM's row buffer.
+* The RAM clearing after reset takes one cycle for the one set.
 * The tag RAM's row buffer. With one set the buffer always matches the
   lookup's set, so the model would not reach its write-back. The buffer is
   checked by the tag bank proof (``a_watch_tag``) at two sets and by the
   stage-1 tag check of ``bat_tag_bank_chk`` in every tag run.
-* More than one set or bank, lanes of different channels sharing one lookup,
-  and the fixed order between banks when misses are numbered in one cycle.
+* More than one bank, lanes of different channels sharing one lookup, and the
+  fixed order between banks when misses are numbered in one cycle.
 * The absolute miss number and its wrap, which are replaced by the window
   check of decision 1.
 * Data values. A read is checked against the tile that its request expects.
-* The pipeline model has no mapper and no request queue. Its lookups arrive
-  as a stream and each one takes a reference until it is released.
+* The pipeline model has no mapper and no miss numbering. The filter pops a
+  request once its own line is filled, which allows earlier pops than the
+  frontier does.
 
 5. Invariants
 =============
 
-The models check the invariants below in every reachable state.
+The models check the invariants below in every reachable state. A check
+marked "in the clock rule" is made in every cycle in which its event occurs.
 
 .. list-table::
    :header-rows: 1
@@ -143,38 +205,55 @@ The models check the invariants below in every reachable state.
      - Pipeline model
    * - A referenced line is never replaced
      - yes
-     - yes
+     - yes, the miss's victim holds no reference and no fill, and every
+       request's line keeps its tile until the filter reads it
    * - An open run keeps its line with a nonzero count
      - yes
      - not modelled
    * - Every count equals the references held by open runs and queued
        releases, so no reference leaks and none is lost
      - yes
-     - yes
+     - yes, (acquire - release) of the RAMs equals the references of the
+       requests and of the releases not yet written, and the view RAM holds
+       the release RAM's words
+   * - A count stays within its limit, and stage 1 never sees fewer
+       references than a line holds
+     - not modelled
+     - yes, in the clock rule
+   * - Stage 1 sees the use RAM's acquire counts and stamps
+     - not modelled
+     - yes, in the clock rule
+   * - Stage 1 sees every release of a line from the stated time on
+     - not modelled
+     - yes, in the clock rule (decision 8)
+   * - A release never finds the release queue full
+     - not modelled
+     - yes, in the clock rule
    * - A pending line has exactly one miss in flight, and every fill returns
        once into its own slot
      - yes
      - not modelled
    * - The filter reads only filled lines holding the expected tile
      - yes, in the pop rule
-     - not modelled
+     - yes, in the clock rule
    * - A queued stamp never runs ahead of the miss counter
      - yes
      - not modelled
-   * - A miss takes a free invalid way, else the free way of the largest age
-     - not modelled
-     - yes, in the clock rule
-   * - A miss waits only while no way of its set is free
+   * - A miss waits only while no way of its set is free, and a hit only
+       while its count is full, counting releases seen since the stated time
      - not modelled
      - yes, in the clock rule
    * - No deadlock
      - yes, with and without stops
-     - not applicable, the clock rule is always enabled
+     - by the two wait checks above, as the clock rule is always enabled
 
 The deadlock check of rumur only reports a state in which no rule can fire.
 A mid-band stop can fire in almost every state, so the message model is also
 run with stops disabled (constant STOPS), where a wait that can never end is
-reported.
+reported. In the pipeline model every wait is on an input (room in a queue,
+a fill, the filter's pop) or on a release on its way, which the wait checks
+bound. The liveness property of rumur was tried on a reduced pipeline model
+and its check had not finished after two minutes, so it is not used.
 
 6. Results
 ==========
@@ -182,7 +261,9 @@ reported.
 The results below were produced by ``make model``.
 
 Each run is listed with the states rumur explored and its time on one
-machine of 8 cores. A run that does not finish within 300 seconds fails.
+machine of 8 cores, with three threads for a run expected to pass and one
+thread for a run expected to end on a counterexample. A run that does not
+finish within 300 seconds fails.
 
 .. list-table::
    :header-rows: 1
@@ -196,48 +277,67 @@ machine of 8 cores. A run that does not finish within 300 seconds fails.
      - Message model, mid-band stops enabled
      - no error
      - 2,826,308
-     - 136 s
+     - 63 s
    * - cache_msg_nostop
      - Message model, stops disabled
      - no error, no deadlock
      - 1,057,778
-     - 29 s
-   * - tag_pipe_v0
-     - Pipeline model, variant 0
-     - counterexample: a release and a lookup write one count in the same
-       cycle
-     - 289
-     - below 1 s
+     - 21 s
+   * - tag_pipe
+     - Pipeline model, 1 or 2 references per lookup
+     - no error
+     - 451,531
+     - 33 s
+   * - tag_pipe_ages
+     - Pipeline model, 1-bit band sequence
+     - no error
+     - 600,673
+     - 49 s
+   * - tag_pipe_sets
+     - Pipeline model, release lanes in a second set
+     - no error
+     - 296,517
+     - 55 s
    * - tag_pipe_v1
-     - Pipeline model, variant 1
-     - counterexample: stage 2 allocated a way that is referenced or pending
-     - about 500
+     - Fault 1, no use word forward
+     - counterexample: stage 1 sees an acquire count or stamp that is not
+       the use RAM's
+     - 56
      - below 1 s
    * - tag_pipe_v2
-     - Pipeline model, variant 2, with line ages and the victim order
-     - no error
-     - 1,276,400
-     - 61 s
+     - Fault 2, no R1 forward
+     - counterexample: reference counts match the references held
+     - 11,656
+     - 1 s
+   * - tag_pipe_v3
+     - Fault 3, pop without release queue room, lanes in a second set
+     - counterexample: a release arrived at a full release queue
+     - 12,419
+     - 1 s
+   * - tag_pipe_v4
+     - Fault 4, no read again while waiting
+     - counterexample: stage 1 sees an acquire count or stamp that is not
+       the use RAM's
+     - 192
+     - below 1 s
 
-``make model`` passes when the two message runs and variant 2 find no error
-and variants 0 and 1 end on the counterexample listed. The runs of variants
-0 and 1 show that the model detects both hazards of section 7.
+``make model`` passes when the two message runs and the three pipeline runs
+find no error and each fault run ends on the counterexample listed.
 
 7. Findings
 ===========
 
-The pipeline model as written (variant 0) fails. A lookup in stage 2 and a
-release from the filter can write the count of one line in the same cycle,
-and each writes the value it read, so one of the two updates is lost.
+The pipeline as specified passes in all three configurations. Stage 1 never
+takes a referenced or pending line, no count passes 3 or drops below zero,
+and stage 1 sees every release from the stated time on, including the cycle
+added for each set ahead in the release queue. The faults show what each
+forward path and the pop's room check prevent. Without the use word forward
+a lookup that follows one to the same set reads the acquire count before the
+write of the lookup ahead. Without the R1 forward two releases of one set in
+consecutive cycles lose the first. A pop without room overflows the release
+queue once an entry takes two R0 cycles.
 
-With one merged count write (variant 1) the model still fails. A lookup in
-stage 2 uses the set as read in stage 1, one cycle earlier. The allocation
-or count increment of the lookup ahead of it, and a release in between, are
-not seen. Two back-to-back misses can then allocate the same way, and a
-later release can free a line that is still referenced.
-
-Variant 2 passes. The tag unit must therefore update each count once per
-cycle with the sum of its lookup increment and its release decrement, and
-stage 2 must see the write-back of the previous lookup and the releases
-made since its read, either by a bypass or by holding a lookup that follows
-one to the same set.
+An earlier form of the model checked the bank with per-line count flops and
+one count write per cycle. It found the counterexamples of rows P1 and P2 of
+the design review, which the count RAMs keep fixed by construction, because
+the acquire and release counts each have one writer.

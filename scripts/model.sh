@@ -6,6 +6,7 @@ set -uo pipefail
 
 WORK=build/model
 LIMIT=${MODEL_TIMEOUT:-300}
+THREADS=${MODEL_THREADS:-3}
 mkdir -p "$WORK"
 
 if ! command -v rumur >/dev/null; then
@@ -15,12 +16,15 @@ fi
 
 failures=0
 
-# name, model file, constant edit, expected outcome (pass or the error text)
+# name, model file, constant edit, expected outcome (pass or the error text).
+# A run that expects a counterexample uses one thread, so that the search
+# order, and with it the first error found, is the same on every run.
 run_model() {
   local name=$1 source=$2 edit=$3 expected=$4
-  local model="$WORK/$name.m" log="$WORK/$name.log"
+  local model="$WORK/$name.m" log="$WORK/$name.log" threads=$THREADS
+  [ "$expected" = pass ] || threads=1
   sed "$edit" "$source" >"$model"
-  if ! rumur "$model" --output "$WORK/$name.c" >"$log" 2>&1 \
+  if ! rumur --threads "$threads" "$model" --output "$WORK/$name.c" >"$log" 2>&1 \
     || ! gcc -O2 -mcx16 -o "$WORK/$name" "$WORK/$name.c" -lpthread >>"$log" 2>&1; then
     echo "FAIL $name: model did not build, see $log"
     failures=$((failures + 1))
@@ -51,12 +55,23 @@ run_model() {
 run_model cache_msg model/bat_cache_msg.m 's/^  STOPS    : true;/  STOPS    : true;/' pass
 run_model cache_msg_nostop model/bat_cache_msg.m 's/^  STOPS    : true;/  STOPS    : false;/' pass
 
-# Pipeline model, count update variants
-run_model tag_pipe_v0 model/bat_tag_pipe.m 's/^  VARIANT : 0;/  VARIANT : 0;/' \
-  "a release and a lookup write one count in the same cycle"
-run_model tag_pipe_v1 model/bat_tag_pipe.m 's/^  VARIANT : 0;/  VARIANT : 1;/' \
-  "stage 2 allocated a way that is referenced or pending"
-run_model tag_pipe_v2 model/bat_tag_pipe.m 's/^  VARIANT : 0;/  VARIANT : 2;/' pass
+# Pipeline model: counts and the count limit, line ages, releases with lanes
+# in a second set
+ages='s/^  REFS_MAX : 2;/  REFS_MAX : 1;/;s/^  STAMP_M  : 1;/  STAMP_M  : 2;/'
+sets='s/^  REFS_MAX : 2;/  REFS_MAX : 1;/;s/^  OTHER    : false;/  OTHER    : true;/'
+run_model tag_pipe model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 0;/' pass
+run_model tag_pipe_ages model/bat_tag_pipe.m "$ages" pass
+run_model tag_pipe_sets model/bat_tag_pipe.m "$sets" pass
+
+# Deliberate faults, each of which the model must catch
+run_model tag_pipe_v1 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 1;/' \
+  "stage 1 sees an acquire count or stamp that is not the use RAM's"
+run_model tag_pipe_v2 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 2;/' \
+  'invariant "reference counts match the references held" failed'
+run_model tag_pipe_v3 model/bat_tag_pipe.m "$sets;s/^  VARIANT  : 0;/  VARIANT  : 3;/" \
+  "a release arrived at a full release queue"
+run_model tag_pipe_v4 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 4;/' \
+  "stage 1 sees an acquire count or stamp that is not the use RAM's"
 
 echo "model: $failures failed"
 [ $failures -eq 0 ]
