@@ -252,25 +252,25 @@ no group to the tag unit.
 
 The tag store is split into four banks by the tile class (tile x + 2 tile y)
 mod 4. Each bank owns CACHE_LINES / 4 slots in 8-way sets and checks one tag
-per clock. Line valid, fill pending, reference counts and the last-use stamp
-are flops, so a reset clears them at once. The mapper works one request ahead
-and writes a release into the request that ends a lane's run. Misses are
-numbered per eye when their way is allocated, and every request records the
-newest miss number at its creation. The fill path marks completed misses in a
-bitmap, and a frontier advances over them in order. The filter pops a request
-only once the frontier has passed its number.
+per clock. Line valid and fill pending are flops, one bit per line, so a
+reset clears them at once. Tags, reference counts and last-use stamps sit in
+RAMs with one word per set (section 4.3), which the bank clears after reset
+before it takes its first job. The mapper works one request ahead and writes
+a release into the request that ends a lane's run. Misses are numbered per
+eye when their way is allocated, and every request records the newest miss
+number at its creation. The fill path marks completed misses in a bitmap,
+and a frontier advances over them in order. The filter pops a request only
+once the frontier has passed its number.
 
 A bank queues the lookups of each request and reads a set's eight tags from
-one word of its tag RAM, deciding hit or miss in the next cycle. Each
-reference count is written once per cycle with the lookup's increment and
-every release's decrement merged, a rule that comes from a counterexample of
-the tag pipeline model. Releases are registered at the bank before they reach
-the counts, so a line becomes free one cycle after the filter's pop and never
-earlier, and a bank is idle only once its last release has been applied.
-A hit waits while its count plus the lookup's references, up to six with
-four pixels per clock, would exceed 63. At most 1,024 misses (fewer in caches below 1,024 lines) lie
-between the frontier and the newest miss, and a lookup that would allocate
-beyond that window waits.
+one word of its tag RAM, deciding hit or miss in the next cycle (section
+4.4). The reference count of a line is the difference of two 6-bit counters
+that wrap. The acquire count is written only by the lookups and the release
+count only by the bank's release pipeline (section 4.5), so no count has two
+writers. A hit waits while its count plus the lookup's references, up to six
+with four pixels per clock, would exceed 63. At most 1,024 misses (fewer in
+caches below 1,024 lines) lie between the frontier and the newest miss, and a
+lookup that would allocate beyond that window waits.
 
 The first group of a frame waits until the previous frame's lookups and miss
 addresses have left the banks. It then latches the buffer descriptor and,
@@ -303,16 +303,18 @@ are those with no reference and no fill pending, in the order below.
      - Among several ways of equal rank, the first at or after the way that
        follows the bank's last allocation
 
-The age order of the set's eight ways is compared when the lookup is issued
-and registered, with the stamp written by the lookup then leaving stage 1
-forwarded, so stage 1 only combines that order with the free ways. No other
-event writes a stamp, so the order stays exact while the lookup waits.
+The stamps of the set are read with its acquire counts, and stage 1 compares
+their ages and combines the order with the free ways. Only a lookup writes a
+stamp, and the word written by the lookup leaving stage 1 is forwarded to the
+next lookup of its set, so the order is exact and stays so while the lookup
+waits.
 
 A line read by the leading channel of the chromatic spread is read again by
 another channel in every band until the trailing channel has passed it, so
 its stamp stays young, and the lines whose last reader has passed are taken
 first. A referenced or pending way is never taken, so a miss waits only while
-every way of its set is referenced or pending, as before. The stamp cannot
+every way of its set is referenced, pending or released too recently to be
+seen by stage 1 (section 4.5). The stamp cannot
 tell apart two lines last used in the same band, and a line unused for 32
 bands looks new again. Both cost at most a refetch.
 
@@ -337,9 +339,242 @@ only when an allocation to another set finds the buffer not yet written, and
 that cycle writes the buffer. An allocation to the buffered set merges into
 the buffer, and it leaves the buffer marked unwritten even in a cycle that
 writes the earlier word. The RAM output is valid in the cycle after the read
-only, so stage 1 keeps a copy while its lookup waits. No lookup is read while
-another waits in stage 1. The port choice of a cycle depends on that cycle's
+only, so stage 1 keeps a copy while its lookup waits. No lookup is issued
+while another waits in stage 1. The port choice of a cycle depends on that cycle's
 hit and victim decision, the same path that already gated the lookup issue.
+
+4.3 Line State RAMs
+-------------------
+
+The state of a bank's lines is held as listed below. S is the number of sets
+per bank, CACHE_LINES / 32, and every RAM word holds the eight ways of one set,
+way w in bits w times the field width. Every RAM is read or written at most
+once per port per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Storage
+     - Word (bits)
+     - Written
+     - Read
+   * - Line valid, fill pending
+     - Flops, one bit per line
+     - None
+     - Stage 1, fills, frame start
+     - Stage 1, the set's eight bits
+   * - Tag
+     - Tag RAM, ``bat_ram_1rw``
+     - 8 x 22
+     - From the row buffer (section 4.2)
+     - Issue
+   * - Acquire count and stamp
+     - Use RAM, ``bat_ram_1r1w``
+     - 8 x (6 + 5)
+     - Stage 1, by a lookup that takes references
+     - Issue, and every cycle in which stage 1 waits
+   * - Release count
+     - Release RAM, ``bat_ram_1r1w``
+     - 8 x 6
+     - Release stage R1
+     - Release stage R0
+   * - Release count, lookup copy
+     - Release view RAM, ``bat_ram_1r1w``
+     - 8 x 6
+     - Release stage R1, the same word as the release RAM
+     - Issue, and every cycle in which stage 1 waits
+
+The RAMs built at 2,048 slots per bank (S = 256) are given below, per bank.
+At 256 slots per bank or fewer the three ``bat_ram_1r1w`` arrays are 4,096
+bits or less and are built from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Macros
+   * - Tag RAM
+     - 256 x 176
+     - As in section 8.1
+   * - Use RAM
+     - 256 x 88
+     - 4 x fakeregfile_128x64
+   * - Release RAM
+     - 256 x 48
+     - 2 x fakeregfile_128x64
+   * - Release view RAM
+     - 256 x 48
+     - 2 x fakeregfile_128x64
+
+A line holds (acquire - release) mod 64 references. Stage 1 computes this
+count from the release view copy, which receives every release RAM write in
+the same cycle and is read one or more cycles before stage 1 uses it. The
+copy may therefore lag the release RAM by a few cycles and is never ahead of
+it, so stage 1 sees a count at or above the true one. A line that has just
+been released can look referenced for a few more cycles, and a line with a
+reference never looks free. The stage 1 count never exceeds 63. It is at most
+the count checked by the last lookup that took references on the line, plus
+those references, because a later view of the release count is never
+smaller. The 6-bit difference therefore never wraps, and a line is free
+exactly when its acquire count equals its viewed release count and no fill
+is pending.
+
+4.4 Lookup Pipeline
+-------------------
+
+A lookup passes through two stages, issue and stage 1. The actions of each
+stage are listed below. A lookup that takes references is one with at least
+one reference that completes stage 1, whether it hits or allocates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Action
+   * - Issue
+     - Picks the first lookup of the job queue head not yet issued, and
+       issues it when stage 1 is empty or completes in this cycle and no row
+       buffer flush is due (section 4.2). The job is popped with its last
+       lookup.
+   * - Issue
+     - Reads the tag RAM at the lookup's set. Reads the use RAM and the
+       release view RAM at the lookup's set, or at the set of stage 1 while
+       the lookup in stage 1 waits.
+   * - Issue
+     - Registers into stage 1 the lookup, its set, the request's stamp, the
+       job's last-lookup flag and the use forward flag. The flag is set when
+       the lookup in stage 1 takes references in this cycle and its set
+       equals the issued set, and the word it writes is registered with the
+       flag.
+   * - Stage 1
+     - Takes the tag row from the row buffer when its set matches, else from
+       the RAM read of the issue cycle or the copy held since then.
+   * - Stage 1
+     - Takes the use word from the forward register when the forward flag is
+       set, else from the use RAM read of the previous cycle. The flag holds
+       for the first cycle in stage 1 only. Takes the release counts from the
+       release view RAM read of the previous cycle.
+   * - Stage 1
+     - For each way forms count = (acquire - release) mod 64, free = (acquire
+       = release) and not pending, hit = valid and tag equal, and the age
+       (request stamp - line stamp) mod 32. Chooses the hit way or the
+       victim by the order of section 4.1.
+   * - Stage 1
+     - Completes when the result queue has room at the job's last lookup and
+       the lookup is empty, or it hits within the count limit, or it
+       misses with a victim found, room in the miss queue and the miss window
+       open.
+   * - Stage 1
+     - On completion with references writes the whole use word at its set,
+       with acquire + references and the request's stamp in the chosen way.
+       An allocation also sets the way's valid and pending flags, writes the
+       row buffer and pushes the miss. The result slots are written for the
+       references.
+
+The conditions under which a stage waits are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Waits while
+   * - Job input
+     - The job queue is full, or the bank is clearing its RAMs (section 4.6)
+   * - Issue
+     - The job queue is empty, stage 1 holds a lookup that does not complete,
+       or a row buffer flush is due
+   * - Stage 1, any lookup
+     - It is the job's last lookup and the result queue is full
+   * - Stage 1, hit
+     - Count plus references exceeds 63
+   * - Stage 1, miss
+     - No free way, the miss queue is full or the miss window is closed
+
+While stage 1 waits nothing issues, so the use RAM and the release view RAM
+are read again at the set of stage 1 in every cycle. A release written in
+cycle t is seen by stage 1 in cycle t + 2. The acquire counts and stamps do
+not change while the lookup waits, since it is their only writer. The
+forward and bypass paths are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - When
+   * - Row buffer
+     - Stage 1 tag row
+     - The buffered set equals the set of stage 1 (section 4.2)
+   * - Use word written by stage 1 in cycle t
+     - Stage 1 of the lookup issued in cycle t
+     - Same set, first cycle in stage 1 only. The write has reached the RAM
+       by any later read.
+   * - Release word written by R1 in cycle t
+     - R1 in cycle t + 1
+     - Same set, since R0 read the RAM in cycle t
+   * - Release RAM writes
+     - Stage 1
+     - None. Stage 1 sees them through the view copy, up to two cycles late.
+
+4.5 Release Pipeline
+--------------------
+
+The request queue registers the releases of a popped request and hands them
+to each bank in the next cycle, up to 3 x PAIR_LANES per bank, each with a
+slot. A bank pushes them as one entry into its release queue when any of its
+lanes releases, and the queue holds four entries. The request queue offers
+the filter no request while any bank has no room, counting a push in the
+current cycle, so its valid stays up until the filter takes the request.
+The two stages of the release pipeline are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Action
+   * - R0
+     - Takes the lanes of the queue head not yet applied. The lowest of them
+       selects its set, and every remaining lane in that set joins it. The
+       increment of each way is the number of joining lanes that name it,
+       zero to 3 x PAIR_LANES. Reads the release RAM at the set, marks the
+       joining lanes applied, and pops the head when no lane remains.
+   * - R1
+     - Takes the release word from the previous R1 write when that was in
+       the previous cycle to the same set, else from the release RAM read of
+       the previous cycle. Adds each way's increment modulo 64 and writes the
+       word to the release RAM and the release view RAM at the set.
+
+Neither stage waits, so the pipeline applies one set per clock. A request
+whose releases to a bank lie in one set leaves that bank's queue in one
+clock, and one with releases in k sets takes k clocks, at most 3 x
+PAIR_LANES. The references of one tile share a slot and so a set, and tiles
+of one class that lie close together fall in different sets, so k is about
+the number of tiles whose runs end in the request. That is on average the
+number of lookups that the bank makes for a request, which is also at most
+one per clock. When the runs of one tile end in different requests more
+often than they start in different requests, the queue fills and the filter
+waits, and the sustained rate is then one request per k clocks. The bank
+checker counts the cycles in which a bank's queue has no room.
+
+The releases of a request taken by the filter in cycle t are in the bank's
+queue in cycle t + 1 and in R0 in cycle t + 2 when the queue was empty, and R1
+writes them in cycle t + 3. A lookup reads the view copy in cycle t + 4 and
+stage 1 can take the line as a victim in cycle t + 5. Every set applied ahead
+of them adds one cycle. A bank counts as idle only when its release queue and
+R1 are empty and no release arrives.
+
+4.6 Initialization
+------------------
+
+After reset the bank writes a zero word into the use RAM, the release RAM and
+the release view RAM at set 0, 1 and onward, one set per clock, for S clocks.
+It holds job_ready low and reports itself busy until the last set is written,
+so the unit's first pair waits. No lookup or release reaches the RAMs in that
+time. The tag RAM is not cleared, because a tag is compared only while its
+valid flag is set and every valid flag is cleared by the reset. Stamps of
+invalid ways do not enter the victim order.
 
 5. Reorder Buffer
 =================
@@ -656,8 +891,8 @@ of the macros, with the macros' own names and ports, sit in ``dv/macros``.
 Synthesis takes the macros as black boxes from their Liberty files.
 
 The arrays over 4,096 bits that these rules build in the default
-configuration are listed below. The texel store and the tag RAM have their
-own sections.
+configuration are listed below. The texel store and the tag bank RAMs have
+their own sections.
 
 .. list-table::
    :header-rows: 1
@@ -927,8 +1162,8 @@ lane times 3 plus channel). References to one tile are merged into one
 lookup, which is placed at the first of them, so a job has at most 6 lookups
 and the bank still checks one per clock. The tile compares of the merge are
 made in the mapper's last stage and registered with the request. A pop of
-the request queue releases up to 6 references per bank, and the bank merges
-them with the lookup's increment into one write per count.
+the request queue releases up to 6 references per bank, which the bank's
+release pipeline applies one set per clock (section 4.5).
 
 The request queue stores one entry per group. Band, line, flags and miss
 number are held once, and each pair lane adds its pix_valid, xpair, lane

@@ -212,9 +212,12 @@ first cycle after ``rst_n`` rises, is held with wait states and completes
 normally once the reset is released. Pulses on
 ``disp_vsync`` and ``disp_line_start`` during reset are ignored.
 
-After reset the cache state is cleared before the first lookup is accepted.
-The time base starts at zero in the first cycle after the synchronized reset
-is released.
+After reset each tag bank clears its line state, one set per cycle, in the
+first CACHE_LINES / 32 cycles after the synchronized reset is released (256
+cycles at the default 8,192 lines). The band walker's first pixels wait until
+then, and no lookup is accepted before the cache state is cleared. The time
+base starts at zero in the first cycle after the synchronized reset is
+released.
 
 5. Register Map
 ===============
@@ -1297,6 +1300,16 @@ A frame start replaces no line, and when the frame takes a new buffer every
 line of both eyes stops being valid and ranks first once its references and
 fill have cleared. The lines of an abandoned band keep their last use. A line
 whose fill completed with an error stops being valid at once.
+
+A request releases the references it holds when the filter takes it. Each
+bank queues the releases of up to four requests and applies them one set per
+cycle, merging the releases of a request that fall in one set. A line whose
+last reference is released by a request taken in cycle t can be replaced by
+a lookup that decides in cycle t + 5 or later, and each set still to be
+applied ahead of it in the bank's queue delays that by one cycle. Until
+then the line counts as referenced. While the release queue of any bank of
+an eye is full, that eye's tag unit offers the filter no request, so the
+filter takes requests no faster than the banks apply their releases.
 
 11. Errors and Mode Changes
 ===========================
