@@ -276,6 +276,7 @@ module bat_tag
   logic [MISS_W-1:0] newest;
   logic [MISS_W-1:0] frontier;
   bat_tag_release_t [TAG_BANKS-1:0] release_lanes;
+  logic [TAG_BANKS-1:0] release_ready;
   logic fill_valid_q;
   bat_fill_done_t fill_q;
 
@@ -334,6 +335,7 @@ module bat_tag
         .alloc_seq    (alloc_seq[bank]),
         .window_open  (window_open),
         .release_lanes(release_lanes[bank]),
+        .release_ready(release_ready[bank]),
         .fill_valid   (fill_valid_q && (fill_q.slot[LOCAL_W+:2] == 2'(bank))),
         .fill_slot    (fill_q.slot[LOCAL_W-1:0]),
         .fill_error   (fill_q.error),
@@ -461,6 +463,7 @@ module bat_tag
       .push_ready   (queue_ready),
       .push_request (request_push),
       .frontier     (frontier),
+      .release_room (release_ready == '1),
       .req_valid    (tag_filter_req_valid),
       .req_ready    (filter_tag_req_ready),
       .request      (tag_filter_req),

@@ -6,13 +6,14 @@ module bat_tag_bank
   import bat_pkg::*;
   import bat_tag_pkg::*;
 #(
-    parameter  int BANK         = 0,
-    parameter  int PAIR_LANES   = 1,
-    parameter  int SLOTS        = 2048,
-    parameter  int JOB_DEPTH    = 8,
-    parameter  int RESULT_DEPTH = 8,
-    parameter  int MISS_DEPTH   = 4,
-    localparam int LOCAL_W      = $clog2(SLOTS)
+    parameter  int BANK          = 0,
+    parameter  int PAIR_LANES    = 1,
+    parameter  int SLOTS         = 2048,
+    parameter  int JOB_DEPTH     = 8,
+    parameter  int RESULT_DEPTH  = 8,
+    parameter  int MISS_DEPTH    = 4,
+    parameter  int RELEASE_DEPTH = 4,
+    localparam int LOCAL_W       = $clog2(SLOTS)
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -29,6 +30,7 @@ module bat_tag_bank
     input  logic               [ MISS_W-1:0] alloc_seq,
     input  logic                             window_open,
     input  bat_tag_release_t                 release_lanes,
+    output logic                             release_ready,
     input  logic                             fill_valid,
     input  logic               [LOCAL_W-1:0] fill_slot,
     input  logic                             fill_error,
@@ -46,6 +48,7 @@ module bat_tag_bank
   localparam int RESULT_W = $bits(bat_tag_result_t);
   localparam int MISS_REC_W = $bits(bat_tag_bank_miss_t);
   localparam int TAG_ROW_W = WAYS * $bits(bat_tile_t);
+  localparam int USE_ROW_W = WAYS * $bits(bat_tag_use_t);
 
   if (SETS < 2 || SETS * WAYS != SLOTS || SET_W > TILE_W - 2) begin : g_bad_size
     $fatal(1, "bat_tag_bank: SLOTS must be whole sets of 16 to 4096 lines");
@@ -58,18 +61,33 @@ module bat_tag_bank
   typedef logic [STAMP_W-1:0] stamp_t;
 
   // ===========================================================================
-  // Line state
+  // Line flags
   // ===========================================================================
   logic [SLOTS-1:0] line_valid_q;
   logic [SLOTS-1:0] line_pending_q;
-  stamp_t [SLOTS-1:0] line_stamp_q;
-  count_t [SLOTS-1:0] line_count_q;
+
+  // ===========================================================================
+  // State RAM clearing after reset
+  // ===========================================================================
+  logic init_active_q;
+  logic [SET_W-1:0] init_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_set_q    <= '0;
+    end else if (init_active_q) begin
+      init_active_q <= (init_set_q != SET_W'(SETS - 1));
+      init_set_q    <= init_set_q + SET_W'(1);
+    end
+  end
 
   // ===========================================================================
   // Job queue
   // ===========================================================================
   logic job_head_valid;
   logic job_head_pop;
+  logic job_push_ready;
   bat_tag_job_t job_head;
   logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
@@ -80,13 +98,15 @@ module bat_tag_bank
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(job_valid),
-      .push_ready(job_ready),
+      .push_ready(job_push_ready),
       .push_data (job),
       .pop_valid (job_head_valid),
       .pop_ready (job_head_pop),
       .pop_data  (job_head),
       .count     (job_count)
   );
+
+  assign job_ready = job_push_ready && !init_active_q;
 
   // ===========================================================================
   // Stage 0: lookup issue
@@ -245,11 +265,81 @@ module bat_tag_bank
   end
 
   // ===========================================================================
+  // Use RAM and release counts
+  // ===========================================================================
+  // Both are read at issue and read again at the set of stage 1 while its
+  // lookup waits, so a waiting lookup sees new releases. Only stage 1 writes
+  // the use RAM, and its write in an issue cycle is forwarded to the lookup
+  // issued then.
+  logic state_read;
+  logic [SET_W-1:0] state_read_set;
+  logic use_write;
+  logic use_forward_q;
+  bat_tag_use_t [WAYS-1:0] use_ram_row;
+  bat_tag_use_t [WAYS-1:0] use_forward_row_q;
+  bat_tag_use_t [WAYS-1:0] use_row_s1;
+  bat_tag_use_t [WAYS-1:0] use_write_row;
+  count_t [WAYS-1:0] view_row_s1;
+  logic release_busy;
+
+  assign state_read = job_head_valid || valid_s1;
+  assign state_read_set = accept_s1 ? issue_set : set_s1;
+
+  bat_ram_1r1w #(
+      .DEPTH    (SETS),
+      .WIDTH    (USE_ROW_W),
+      .READ_HOLD(1'b0)
+  ) u_use_ram (
+      .clk    (clk),
+      .wr_en  (use_write || init_active_q),
+      .wr_addr(init_active_q ? init_set_q : set_s1),
+      .wr_mask(1'b1),
+      .wr_data(init_active_q ? '0 : use_write_row),
+      .rd_en  (state_read),
+      .rd_addr(state_read_set),
+      .rd_data(use_ram_row)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_forward_q <= 1'b0;
+    end else begin
+      use_forward_q <= issue && use_write && (set_s1 == issue_set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (use_write) begin
+      use_forward_row_q <= use_write_row;
+    end
+  end
+
+  assign use_row_s1 = use_forward_q ? use_forward_row_q : use_ram_row;
+
+  bat_tag_release #(
+      .PAIR_LANES   (PAIR_LANES),
+      .SLOTS        (SLOTS),
+      .RELEASE_DEPTH(RELEASE_DEPTH)
+  ) u_release (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .release_lanes(release_lanes),
+      .release_ready(release_ready),
+      .init_valid   (init_active_q),
+      .init_set     (init_set_q),
+      .view_read    (state_read),
+      .view_set     (state_read_set),
+      .view_row     (view_row_s1),
+      .busy         (release_busy)
+  );
+
+  // ===========================================================================
   // Stage 1: hit, victim and wait
   // ===========================================================================
   logic [WAYS-1:0] set_valid;
   logic [WAYS-1:0] set_pending;
   logic [WAYS-1:0][WAYS-1:0] older_s1;
+  stamp_t [WAYS-1:0] age_s1;
   logic [WAYS-1:0] aged_valid;
   logic [WAYS-1:0] invalid_free;
   logic [WAYS-1:0] oldest_free;
@@ -274,14 +364,20 @@ module bat_tag_bank
     for (int way = 0; way < WAYS; way++) begin
       set_valid[way]   = line_valid_q[{set_s1, WAY_W'(way)}];
       set_pending[way] = line_pending_q[{set_s1, WAY_W'(way)}];
-      set_count[way]   = line_count_q[{set_s1, WAY_W'(way)}];
+      set_count[way]   = use_row_s1[way].acquire - view_row_s1[way];
       hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);
-      free_vector[way] = (set_count[way] == '0) && !set_pending[way];
+      free_vector[way] = (use_row_s1[way].acquire == view_row_s1[way]) && !set_pending[way];
+      age_s1[way]      = stamp_s1 - use_row_s1[way].stamp;
     end
     invalid_free = free_vector & ~set_valid;
+    for (int way = 0; way < WAYS; way++) begin
+      for (int other = 0; other < WAYS; other++) begin
+        older_s1[way][other] = age_s1[way] > age_s1[other];
+      end
+    end
   end
 
-  // Oldest last use among the free valid ways, from the age order of stage 0
+  // Oldest last use among the free valid ways
   always_comb begin
     aged_valid = free_vector & set_valid;
     for (int way = 0; way < WAYS; way++) begin
@@ -431,90 +527,21 @@ module bat_tag_bank
   // ===========================================================================
   // Line state update
   // ===========================================================================
-  // Releases are registered before they reach the counts, which takes the
-  // request queue's pop logic off the count update. A line then becomes free
-  // one cycle later, never earlier.
-  logic [REFS-1:0] release_valid_q;
-  logic [REFS-1:0][SLOT_W-1:0] release_slot_q;
-  bat_tag_release_t release_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid_q <= '0;
-    end else begin
-      release_valid_q <= release_lanes.valid[REFS-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int index = 0; index < REFS; index++) begin
-      if (release_lanes.valid[index]) begin
-        release_slot_q[index] <= release_lanes.slot[index];
-      end
-    end
-  end
-
-  always_comb begin
-    release_q = '0;
-    release_q.valid[REFS-1:0] = release_valid_q;
-    release_q.slot[REFS-1:0] = release_slot_q;
-  end
-
-  assign idle = (job_count == '0) && !valid_s1 && (miss_count == '0) && (release_valid_q == '0);
-
-  // At most one lookup, a release per reference lane and one fill touch the lines in a
-  // cycle. Each touched count is written with the sum of every change to it,
-  // so writes to the same line carry the same value.
   logic lookup_take;
-  logic allocate;
   logic fill_invalidate;
-  logic [REFS-1:0][LOCAL_W-1:0] release_local;
-  count_t take_count;
-  count_t [REFS-1:0] release_count;
 
   assign lookup_take = done_s1 && lookup_s1.valid;
-  assign allocate = alloc;
+  assign use_write = lookup_take;
   assign fill_invalidate = fill_valid && fill_error;
 
-  function automatic count_t updated_count(logic [LOCAL_W-1:0] line, count_t current);
-    count_t value;
-    value = current;
-    if (lookup_take && local_slot_s1 == line) begin
-      value = value + COUNT_W'(refs);
-    end
-    for (int index = 0; index < REFS; index++) begin
-      if (release_q.valid[index] && release_q.slot[index][LOCAL_W-1:0] == line) begin
-        value = value - COUNT_W'(1);
-      end
-    end
-    return value;
-  endfunction
-
   always_comb begin
-    for (int index = 0; index < REFS; index++) begin
-      release_local[index] = release_q.slot[index][LOCAL_W-1:0];
-      release_count[index] =
-          updated_count(release_local[index], line_count_q[release_local[index]]);
-    end
-    take_count = updated_count(local_slot_s1, set_count[way_s1]);
+    use_write_row = use_row_s1;
+    use_write_row[way_s1].acquire = use_row_s1[way_s1].acquire + COUNT_W'(refs);
+    use_write_row[way_s1].stamp = stamp_s1;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int line = 0; line < SLOTS; line++) begin
-        line_count_q[line] <= '0;
-      end
-    end else begin
-      for (int index = 0; index < REFS; index++) begin
-        if (release_q.valid[index]) begin
-          line_count_q[release_local[index]] <= release_count[index];
-        end
-      end
-      if (lookup_take) begin
-        line_count_q[local_slot_s1] <= take_count;
-      end
-    end
-  end
+  assign idle = !init_active_q && (job_count == '0) && !valid_s1 && (miss_count == '0)
+      && !release_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,7 +553,7 @@ module bat_tag_bank
       if (fill_invalidate) begin
         line_valid_q[fill_slot] <= 1'b0;
       end
-      if (allocate) begin
+      if (alloc) begin
         line_valid_q[local_slot_s1] <= 1'b1;
       end
     end
@@ -539,48 +566,8 @@ module bat_tag_bank
       if (fill_valid) begin
         line_pending_q[fill_slot] <= 1'b0;
       end
-      if (allocate) begin
+      if (alloc) begin
         line_pending_q[local_slot_s1] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int line = 0; line < SLOTS; line++) begin
-        line_stamp_q[line] <= '0;
-      end
-    end else if (lookup_take) begin
-      line_stamp_q[local_slot_s1] <= stamp_s1;
-    end
-  end
-
-
-  // ===========================================================================
-  // Stage 0: age order of the issued set
-  // ===========================================================================
-  // The order is taken at issue to keep the stamp read and compare off the
-  // victim choice. Only a lookup in stage 1 writes stamps, so the stamp it
-  // writes in the issue cycle is forwarded, and the order then holds while
-  // the issued lookup waits.
-  stamp_t [WAYS-1:0] issue_age;
-
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      logic [LOCAL_W-1:0] line;
-      stamp_t last_use;
-      line = {issue_set, WAY_W'(way)};
-      last_use = (lookup_take && local_slot_s1 == line) ? stamp_s1 : line_stamp_q[line];
-      issue_age[way] = job_head.stamp - last_use;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      for (int way = 0; way < WAYS; way++) begin
-        for (int other = 0; other < WAYS; other++) begin
-          older_s1[way][other] <= issue_age[way] > issue_age[other];
-        end
       end
     end
   end

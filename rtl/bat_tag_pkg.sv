@@ -62,6 +62,12 @@ package bat_tag_pkg;
     logic [MISS_W-1:0] miss_seq;
   } bat_tag_bank_miss_t;
 
+  // Per-way word of the use RAM
+  typedef struct packed {
+    logic [COUNT_W-1:0] acquire;
+    logic [STAMP_W-1:0] stamp;
+  } bat_tag_use_t;
+
   // Release of one bank's lanes after a filter pop
   typedef struct packed {
     logic [LANE_REFS-1:0]             valid;

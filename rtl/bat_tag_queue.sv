@@ -19,6 +19,7 @@ module bat_tag_queue
     input  bat_request_t     [PAIR_LANES-1:0] push_request,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [    MISS_W-1:0] frontier,
+    input  logic                              release_room,
     output logic                              req_valid,
     input  logic                              req_ready,
     output bat_request_t     [PAIR_LANES-1:0] request,
@@ -113,7 +114,8 @@ module bat_tag_queue
   // ===========================================================================
   assign lead = frontier - head_entry.miss_seq;
   assign passed = !lead[MISS_W-1];
-  assign req_valid = head_valid && passed;
+  // A full release queue in a bank holds the pop
+  assign req_valid = head_valid && passed && release_room;
   assign pop = req_valid && req_ready;
   assign empty = (queue_count == '0);
 

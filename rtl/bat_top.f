@@ -21,6 +21,7 @@ rtl/bat_walk_fade.sv
 rtl/bat_walk_interp.sv
 rtl/bat_walk.sv
 rtl/bat_tag_map.sv
+rtl/bat_tag_release.sv
 rtl/bat_tag_bank.sv
 rtl/bat_tag_miss.sv
 rtl/bat_tag_frontier.sv

@@ -8,49 +8,70 @@ module bat_tag_bank_chk
 #(
     parameter  int SLOTS   = 2048,
     localparam int LOCAL_W = $clog2(SLOTS),
-    localparam int WAY_W   = $clog2(TAG_WAYS)
+    localparam int WAY_W   = $clog2(TAG_WAYS),
+    localparam int SET_W   = LOCAL_W - WAY_W,
+    localparam int STEP_W  = $clog2(LANE_REFS + 1)
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic                                                job_valid,
-    input logic                                                job_ready,
-    input logic                                                result_valid,
-    input logic                                                result_ready,
-    input bat_tag_result_t                                     result,
-    input logic                                                miss_valid,
-    input logic                                                miss_ready,
-    input bat_tag_bank_miss_t                                  miss,
-    input logic                                                valid_s1,
-    input logic               [     TAG_WAYS-1:0]              hit_vector,
-    input logic                                                hit,
-    input logic                                                alloc,
-    input logic                                                lookup_take,
-    input logic               [        WAY_W-1:0]              victim_way,
-    input logic               [      LOCAL_W-1:0]              local_slot_s1,
-    input logic               [              2:0]              refs,
-    input bat_tag_release_t                                    release_q,
-    input logic                                                fill_valid,
-    input logic               [      LOCAL_W-1:0]              fill_slot,
-    input logic               [        SLOTS-1:0]              line_valid_q,
-    input logic               [        SLOTS-1:0]              line_pending_q,
-    input logic               [        SLOTS-1:0][COUNT_W-1:0] line_count_q,
-    input logic               [        SLOTS-1:0][STAMP_W-1:0] line_stamp_q,
-    input logic               [      STAMP_W-1:0]              stamp_s1,
-    input bat_tag_lookup_t                                     lookup_s1,
-    input bat_tile_t          [     TAG_WAYS-1:0]              tag_row_s1,
-    input logic                                                issue,
-    input logic                                                row_write,
-    input logic                                                row_flush,
-    input logic                                                done_s1,
-    input logic                                                row_valid_q,
-    input logic                                                row_written_q,
-    input logic               [LOCAL_W-WAY_W-1:0]              row_set_q
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           job_valid,
+    input logic                                           job_ready,
+    input logic                                           result_valid,
+    input logic                                           result_ready,
+    input bat_tag_result_t                                result,
+    input logic                                           miss_valid,
+    input logic                                           miss_ready,
+    input bat_tag_bank_miss_t                             miss,
+    input logic                                           valid_s1,
+    input logic               [TAG_WAYS-1:0]              hit_vector,
+    input logic                                           hit,
+    input logic                                           alloc,
+    input logic                                           lookup_take,
+    input logic               [   WAY_W-1:0]              victim_way,
+    input logic                                           victim_found,
+    input logic                                           count_room,
+    input logic               [ LOCAL_W-1:0]              local_slot_s1,
+    input logic               [   SET_W-1:0]              set_s1,
+    input logic               [         2:0]              refs,
+    input bat_tag_release_t                               release_lanes,
+    input logic                                           release_ready,
+    input logic                                           fill_valid,
+    input logic               [ LOCAL_W-1:0]              fill_slot,
+    input logic               [   SLOTS-1:0]              line_valid_q,
+    input logic               [   SLOTS-1:0]              line_pending_q,
+    input logic               [ STAMP_W-1:0]              stamp_s1,
+    input bat_tag_lookup_t                                lookup_s1,
+    input bat_tile_t          [TAG_WAYS-1:0]              tag_row_s1,
+    input bat_tag_use_t       [TAG_WAYS-1:0]              use_row_s1,
+    input logic               [TAG_WAYS-1:0][COUNT_W-1:0] view_row_s1,
+    input logic               [   SET_W-1:0]              state_read_set,
+    input logic                                           init_active_q,
+    input logic                                           idle,
+    input logic                                           issue,
+    input logic                                           row_write,
+    input logic                                           row_flush,
+    input logic                                           done_s1,
+    input logic               [   SET_W-1:0]              row_set_q,
+    input logic                                           release_push_valid,
+    input logic                                           release_push_ready,
+    input logic                                           release_head_valid,
+    input logic                                           release_head_pop,
+    input logic                                           release_apply_valid,
+    input logic               [   SET_W-1:0]              release_apply_set,
+    input logic               [TAG_WAYS-1:0][ STEP_W-1:0] release_apply_step,
+    input logic               [TAG_WAYS-1:0][COUNT_W-1:0] release_apply_row
 );
+
+  localparam int SETS = SLOTS / TAG_WAYS;
+  localparam int HELD_W = COUNT_W + 2;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [HELD_W-1:0] held_t;
 
   // Properties read the ports directly, as the simulator does not always
   // refresh a checker's own nets before it samples them
-  function automatic logic [LOCAL_W-1:0] victim_of(logic [LOCAL_W-1:0] slot, logic [WAY_W-1:0] way);
-    return {slot[LOCAL_W-1:WAY_W], way};
+  function automatic logic [LOCAL_W-1:0] line_of(logic [SET_W-1:0] set, int way);
+    return {set, WAY_W'(way)};
   endfunction
 
   function automatic logic [2:0] drops_on(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
@@ -63,6 +84,79 @@ module bat_tag_bank_chk
     end
     return drops;
   endfunction
+
+  // ===========================================================================
+  // Reference model of the line state
+  // ===========================================================================
+  // Held counts drop when a release reaches the bank, which is the count the
+  // specification protects. Acquire counts and stamps are what the use RAM
+  // must hold, and applied counts what the release RAM must hold.
+  held_t shadow_held_q[SLOTS];
+  count_t shadow_acquire_q[SLOTS];
+  count_t shadow_arrived_q[SLOTS];
+  count_t shadow_applied_q[SLOTS];
+  logic [STAMP_W-1:0] shadow_stamp_q[SLOTS];
+  logic [SLOTS-1:0] shadow_used_q;
+  bat_tile_t shadow_tile_q[SLOTS];
+  int held_total_q;
+  logic refs_none;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int line = 0; line < SLOTS; line++) begin
+        shadow_held_q[line] <= '0;
+        shadow_acquire_q[line] <= '0;
+        shadow_arrived_q[line] <= '0;
+        shadow_applied_q[line] <= '0;
+      end
+      shadow_used_q <= '0;
+      held_total_q  <= 0;
+    end else begin
+      // Writes to one line carry the same value
+      for (int index = 0; index < LANE_REFS; index++) begin
+        if (release_lanes.valid[index]) begin
+          logic [LOCAL_W-1:0] slot;
+          slot = release_lanes.slot[index][LOCAL_W-1:0];
+          shadow_held_q[slot] <= shadow_held_q[slot] - HELD_W'(drops_on(
+              release_lanes, slot
+          )) + ((lookup_take && local_slot_s1 == slot) ? HELD_W'(refs) : '0);
+          shadow_arrived_q[slot] <= shadow_arrived_q[slot] + COUNT_W'(drops_on(
+              release_lanes, slot
+          ));
+        end
+      end
+      if (lookup_take) begin
+        shadow_held_q[local_slot_s1] <= shadow_held_q[local_slot_s1] + HELD_W'(refs)
+            - HELD_W'(drops_on(
+            release_lanes, local_slot_s1
+        ));
+        shadow_acquire_q[local_slot_s1] <= shadow_acquire_q[local_slot_s1] + COUNT_W'(refs);
+        shadow_stamp_q[local_slot_s1] <= stamp_s1;
+        shadow_used_q[local_slot_s1] <= 1'b1;
+      end
+      if (release_apply_valid) begin
+        for (int way = 0; way < TAG_WAYS; way++) begin
+          shadow_applied_q[line_of(release_apply_set, way)] <=
+              shadow_applied_q[line_of(release_apply_set, way)] + COUNT_W'(release_apply_step[way]);
+        end
+      end
+      held_total_q <= held_total_q + (lookup_take ? int'(refs) : 0) - $countones(
+          release_lanes.valid
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      shadow_tile_q[local_slot_s1] <= lookup_s1.tile;
+    end
+  end
+
+  // Read by the tag unit checker and the cover points
+  logic fill_slot_held;
+
+  assign refs_none = (held_total_q == 0);
+  assign fill_slot_held = (shadow_held_q[fill_slot] != '0);
 
   // ===========================================================================
   // Handshakes
@@ -83,6 +177,29 @@ module bat_tag_bank_chk
   ));
 
   // ===========================================================================
+  // State RAM clearing
+  // ===========================================================================
+  int init_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_cycles_q <= 0;
+    end else if (init_active_q) begin
+      init_cycles_q <= init_cycles_q + 1;
+    end
+  end
+
+  a_init_length :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active_q |-> init_cycles_q < SETS);
+
+  a_init_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_active_q |-> init_cycles_q == SETS);
+
+  a_init_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    init_active_q |-> !job_ready && !valid_s1 && release_lanes.valid == '0 && !idle);
+
+  // ===========================================================================
   // Lookups
   // ===========================================================================
   a_one_hit :
@@ -91,45 +208,79 @@ module bat_tag_bank_chk
   a_alloc_is_miss :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> lookup_take && !hit);
 
-  // A line with references or a fill in flight is never replaced
-  a_alloc_free_line :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> line_count_q[victim_of(
-      local_slot_s1, victim_way
-  )] == '0 && !line_pending_q[victim_of(
-      local_slot_s1, victim_way
-  )]);
-
-  a_take_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_take |-> ({1'b0, line_count_q[local_slot_s1]} + (COUNT_W + 1)'(refs))
-      <= (COUNT_W + 1)'(COUNT_MAX));
-
   a_take_refs :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> refs != '0);
 
+  // A line with references or a fill in flight is never replaced
+  a_alloc_free_line :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> shadow_held_q[line_of(
+      set_s1, int'(victim_way)
+  )] == '0 && !line_pending_q[line_of(
+      set_s1, int'(victim_way)
+  )]);
+
+  a_alloc_at_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> local_slot_s1 == line_of(
+      set_s1, int'(victim_way)
+  ));
+
+  a_take_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_take |-> (shadow_held_q[local_slot_s1] + HELD_W'(refs)) <= HELD_W'(COUNT_MAX));
+
+  // Stage 1 sees exact acquire counts and stamps, and release counts that may
+  // lag the releases received but never lead them
+  logic use_row_ok;
+  logic view_row_ok;
+
+  always_comb begin
+    use_row_ok  = 1'b1;
+    view_row_ok = 1'b1;
+    for (int way = 0; way < TAG_WAYS; way++) begin
+      logic [LOCAL_W-1:0] line;
+      count_t view_count;
+      line = line_of(set_s1, way);
+      if (use_row_s1[way].acquire != shadow_acquire_q[line]
+          || (shadow_used_q[line] && use_row_s1[way].stamp != shadow_stamp_q[line])) begin
+        use_row_ok = 1'b0;
+      end
+      view_count = shadow_acquire_q[line] - view_row_s1[way];
+      if (HELD_W'(view_count) < shadow_held_q[line]) begin
+        view_row_ok = 1'b0;
+      end
+    end
+  end
+
+  a_use_row_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> use_row_ok);
+
+  a_view_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> view_row_ok);
+
+  // A waiting lookup reads its own set again
+  a_stall_rereads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s1 && !done_s1 |-> state_read_set == set_s1);
+
   // Victim order: an invalid free way first, else a free way used longest ago
-  logic [TAG_WAYS-1:0] way_free;
-  logic [TAG_WAYS-1:0] way_invalid;
-  logic [TAG_WAYS-1:0][STAMP_W-1:0] way_age;
   logic victim_order_ok;
 
   always_comb begin
     logic [LOCAL_W-1:0] chosen;
-    chosen = victim_of(local_slot_s1, victim_way);
+    logic [STAMP_W-1:0] chosen_age;
+    chosen = line_of(set_s1, int'(victim_way));
+    chosen_age = stamp_s1 - shadow_stamp_q[chosen];
     victim_order_ok = 1'b1;
     for (int way = 0; way < TAG_WAYS; way++) begin
       logic [LOCAL_W-1:0] line;
-      line = victim_of(local_slot_s1, WAY_W'(way));
-      way_free[way] = (line_count_q[line] == '0) && !line_pending_q[line];
-      way_invalid[way] = !line_valid_q[line];
-      way_age[way] = stamp_s1 - line_stamp_q[line];
-    end
-    for (int way = 0; way < TAG_WAYS; way++) begin
-      if (way_free[way] && way_invalid[way] && line_valid_q[chosen]) begin
+      logic way_free;
+      line = line_of(set_s1, way);
+      way_free = (use_row_s1[way].acquire == view_row_s1[way]) && !line_pending_q[line];
+      if (way_free && line_valid_q[chosen] && !line_valid_q[line]) begin
         victim_order_ok = 1'b0;
       end
-      if (way_free[way] && !way_invalid[way] && line_valid_q[chosen]
-          && way_age[way] > (stamp_s1 - line_stamp_q[chosen])) begin
+      if (way_free && line_valid_q[chosen] && line_valid_q[line]
+          && STAMP_W'(stamp_s1 - shadow_stamp_q[line]) > chosen_age) begin
         victim_order_ok = 1'b0;
       end
     end
@@ -146,8 +297,6 @@ module bat_tag_bank_chk
   a_tag_port_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue && row_write));
 
-  // No lookup is read while another waits in stage 1, so a held row cannot
-  // miss a buffer write
   a_no_issue_in_stall :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !done_s1 |-> !issue);
 
@@ -155,20 +304,13 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) row_flush |-> row_write && !issue);
 
   // Every valid way seen in stage 1 holds the tile last allocated to it
-  bat_tile_t [SLOTS-1:0] shadow_tile_q;
   logic stage_tags_ok;
-
-  always_ff @(posedge clk) begin
-    if (alloc) begin
-      shadow_tile_q[local_slot_s1] <= lookup_s1.tile;
-    end
-  end
 
   always_comb begin
     stage_tags_ok = 1'b1;
     for (int way = 0; way < TAG_WAYS; way++) begin
       logic [LOCAL_W-1:0] line;
-      line = victim_of(local_slot_s1, WAY_W'(way));
+      line = line_of(set_s1, way);
       if (line_valid_q[line] && tag_row_s1[way] != shadow_tile_q[line]) begin
         stage_tags_ok = 1'b0;
       end
@@ -179,90 +321,93 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> stage_tags_ok);
 
   // ===========================================================================
-  // Releases and fills
+  // Releases
   // ===========================================================================
   for (genvar index = 0; index < LANE_REFS; index++) begin : g_release
-    a_release_held :
+    a_release_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_q.valid[index] |-> line_count_q[release_q.slot[index][LOCAL_W-1:0]] != '0);
+      release_lanes.valid[index] |-> shadow_held_q[release_lanes.slot[index][LOCAL_W-1:0]]
+        >= HELD_W'(drops_on(
+        release_lanes, release_lanes.slot[index][LOCAL_W-1:0]
+    )));
   end
 
-  a_releases_within_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (release_q.valid[2:0] == 3'b111 && release_q.slot[0] == release_q.slot[1]
-      && release_q.slot[1] == release_q.slot[2])
-      |-> line_count_q[release_q.slot[0][LOCAL_W-1:0]] >= COUNT_W'(3));
+  a_release_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) release_push_valid |-> release_push_ready);
 
-  // A lookup and a release meeting on one line both land in its count. The
-  // expected counts are formed at the clock edge and compared a cycle later.
-  logic take_last;
-  logic [LOCAL_W-1:0] take_slot_last;
-  logic [COUNT_W-1:0] take_count_expected;
-  logic [LANE_REFS-1:0] drop_last;
-  logic [LANE_REFS-1:0][LOCAL_W-1:0] drop_slot_last;
-  logic [LANE_REFS-1:0][COUNT_W-1:0] drop_count_expected;
+  // The release RAM word written by R1 is the sum of every release applied
+  logic apply_row_ok;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_last <= 1'b0;
-      drop_last <= '0;
-    end else begin
-      take_last <= lookup_take;
-      take_slot_last <= local_slot_s1;
-      take_count_expected <= line_count_q[local_slot_s1] + COUNT_W'(refs) - COUNT_W'(drops_on(
-          release_q, local_slot_s1
-      ));
-      for (int index = 0; index < LANE_REFS; index++) begin
-        logic [LOCAL_W-1:0] slot;
-        slot = release_q.slot[index][LOCAL_W-1:0];
-        drop_last[index] <= release_q.valid[index];
-        drop_slot_last[index] <= slot;
-        drop_count_expected[index] <= line_count_q[slot]
-            + ((lookup_take && local_slot_s1 == slot) ? COUNT_W'(refs) : '0)
-            - COUNT_W'(drops_on(
-            release_q, slot
-        ));
+  always_comb begin
+    apply_row_ok = 1'b1;
+    for (int way = 0; way < TAG_WAYS; way++) begin
+      if (release_apply_row[way] != shadow_applied_q[line_of(
+              release_apply_set, way
+          )] + COUNT_W'(release_apply_step[way])) begin
+        apply_row_ok = 1'b0;
       end
     end
   end
 
-  a_count_update :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    take_last |-> line_count_q[take_slot_last] == take_count_expected);
+  a_release_apply_row :
+  assert property (@(posedge clk) disable iff (!rst_n) release_apply_valid |-> apply_row_ok);
 
-  for (genvar index = 0; index < LANE_REFS; index++) begin : g_drop
-    a_release_update :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      drop_last[index] |-> line_count_q[drop_slot_last[index]] == drop_count_expected[index]);
+  // Progress: a queue head leaves after at most one cycle per lane
+  int head_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_cycles_q <= 0;
+    end else if (!release_head_valid || release_head_pop) begin
+      head_cycles_q <= 0;
+    end else begin
+      head_cycles_q <= head_cycles_q + 1;
+    end
   end
 
-  // Every fill completes a miss of its own line
+  a_release_head_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_head_valid |-> head_cycles_q < LANE_REFS);
+
+  // Once the bank is idle every release received has been applied. The scan
+  // runs once per idle period.
+  logic idle_last_q;
+  logic applied_all;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_last_q <= 1'b0;
+    end else begin
+      idle_last_q <= idle;
+    end
+  end
+
+  always_comb begin
+    applied_all = 1'b1;
+    if (idle && !idle_last_q) begin
+      for (int line = 0; line < SLOTS; line++) begin
+        if (shadow_applied_q[line] != shadow_arrived_q[line]) begin
+          applied_all = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_idle_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) idle && !idle_last_q |-> applied_all);
+
+  // ===========================================================================
+  // Fills
+  // ===========================================================================
   a_fill_pending :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> line_pending_q[fill_slot]);
 
   a_alloc_sets_state :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |=> line_valid_q[$past(
-      victim_of(local_slot_s1, victim_way)
+      local_slot_s1
   )] && line_pending_q[$past(
-      victim_of(local_slot_s1, victim_way)
+      local_slot_s1
   )]);
-
-  // ===========================================================================
-  // Properties shared with the formal proof
-  // ===========================================================================
-  a_alloc_at_victim :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> local_slot_s1 == victim_of(
-      local_slot_s1, victim_way
-  ));
-
-  for (genvar index = 0; index < LANE_REFS; index++) begin : g_release_room
-    a_release_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      release_q.valid[index] |-> line_count_q[release_q.slot[index][LOCAL_W-1:0]]
-        >= COUNT_W'(drops_on(
-        release_q, release_q.slot[index][LOCAL_W-1:0]
-    )));
-  end
 
   // A line is pending from its allocation until its fill
   logic pending_last;
@@ -283,14 +428,47 @@ module bat_tag_bank_chk
     pending_last |-> line_pending_q == pending_expected);
 
   // ===========================================================================
-  // Protocol model counterexamples met in this run
+  // Events met in this run
   // ===========================================================================
+  // A lag wait is a cycle in which stage 1 waits only because a release has
+  // not yet reached its view of the counts
+  logic lag_wait;
+
+  always_comb begin
+    lag_wait = 1'b0;
+    if (valid_s1 && !done_s1 && lookup_s1.valid) begin
+      if (hit && !count_room) begin
+        for (int way = 0; way < TAG_WAYS; way++) begin
+          if (hit_vector[way] && shadow_held_q[line_of(
+                  set_s1, way
+              )] + HELD_W'(refs) <= HELD_W'(COUNT_MAX)) begin
+            lag_wait = 1'b1;
+          end
+        end
+      end else if (!victim_found) begin
+        for (int way = 0; way < TAG_WAYS; way++) begin
+          if (shadow_held_q[line_of(
+                  set_s1, way
+              )] == '0 && !line_pending_q[line_of(
+                  set_s1, way
+              )]) begin
+            lag_wait = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   int unsigned take_with_release;
   int unsigned allocs_back_to_back;
   int unsigned row_flushes;
   int unsigned write_with_merge;
+  int unsigned release_full_cycles;
+  int unsigned release_sets;
+  int unsigned release_pushes;
+  int unsigned lag_waits;
   logic alloc_last;
-  logic [LOCAL_W-WAY_W-1:0] alloc_set_last;
+  logic [SET_W-1:0] alloc_set_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,20 +478,42 @@ module bat_tag_bank_chk
       row_flushes <= 0;
       write_with_merge <= 0;
     end else begin
-      if (lookup_take && drops_on(release_q, local_slot_s1) != '0) begin
+      if (lookup_take && drops_on(release_lanes, local_slot_s1) != '0) begin
         take_with_release <= take_with_release + 1;
       end
-      if (alloc && alloc_last && alloc_set_last == local_slot_s1[LOCAL_W-1:WAY_W]) begin
+      if (alloc && alloc_last && alloc_set_last == set_s1) begin
         allocs_back_to_back <= allocs_back_to_back + 1;
       end
       if (row_flush) begin
         row_flushes <= row_flushes + 1;
       end
-      if (row_write && alloc && row_set_q == local_slot_s1[LOCAL_W-1:WAY_W]) begin
+      if (row_write && alloc && row_set_q == set_s1) begin
         write_with_merge <= write_with_merge + 1;
       end
       alloc_last <= alloc;
-      alloc_set_last <= local_slot_s1[LOCAL_W-1:WAY_W];
+      alloc_set_last <= set_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_full_cycles <= 0;
+      release_sets <= 0;
+      release_pushes <= 0;
+      lag_waits <= 0;
+    end else begin
+      if (!release_ready) begin
+        release_full_cycles <= release_full_cycles + 1;
+      end
+      if (release_apply_valid) begin
+        release_sets <= release_sets + 1;
+      end
+      if (release_push_valid) begin
+        release_pushes <= release_pushes + 1;
+      end
+      if (lag_wait) begin
+        lag_waits <= lag_waits + 1;
+      end
     end
   end
 
@@ -323,8 +523,23 @@ module bat_tag_bank_chk
     $display(
         "%m: row buffer written ahead of an allocation %0d times, written and merged %0d times",
         row_flushes, write_with_merge);
+    $display("%m: %0d release pushes in %0d set writes, release queue full %0d cycles",
+             release_pushes, release_sets, release_full_cycles);
+    $display("%m: stage 1 waited %0d cycles for a release not yet seen", lag_waits);
   end
 
 endmodule
 
-bind bat_tag_bank bat_tag_bank_chk #(.SLOTS(SLOTS)) u_bat_tag_bank_chk (.*);
+bind bat_tag_bank bat_tag_bank_chk #(
+    .SLOTS(SLOTS)
+) u_bat_tag_bank_chk (
+    .release_push_valid (u_release.push_valid),
+    .release_push_ready (u_release.push_ready),
+    .release_head_valid (u_release.head_valid),
+    .release_head_pop   (u_release.head_pop),
+    .release_apply_valid(u_release.apply_valid_q),
+    .release_apply_set  (u_release.apply_set_q),
+    .release_apply_step (u_release.apply_step_q),
+    .release_apply_row  (u_release.apply_row),
+    .*
+);

@@ -11,20 +11,27 @@ module bat_tag_bank_cov
     localparam int WAY_W   = $clog2(TAG_WAYS),
     localparam int SET_W   = LOCAL_W - WAY_W
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        valid_s1,
-    input bat_tag_lookup_t                             lookup_s1,
-    input logic             [  SET_W-1:0]              set_s1,
-    input logic                                        hit,
-    input logic                                        alloc,
-    input logic                                        lookup_take,
-    input logic             [LOCAL_W-1:0]              local_slot_s1,
-    input bat_tag_release_t                            release_q,
-    input logic                                        fill_valid,
-    input logic             [LOCAL_W-1:0]              fill_slot,
-    input logic                                        fill_error,
-    input logic             [  SLOTS-1:0][COUNT_W-1:0] line_count_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           valid_s1,
+    input logic                           done_s1,
+    input bat_tag_lookup_t                lookup_s1,
+    input logic             [  SET_W-1:0] set_s1,
+    input logic                           hit,
+    input logic                           alloc,
+    input logic                           lookup_take,
+    input logic             [LOCAL_W-1:0] local_slot_s1,
+    input logic                           use_forward_q,
+    input bat_tag_release_t               release_lanes,
+    input logic                           release_ready,
+    input logic                           fill_valid,
+    input logic             [LOCAL_W-1:0] fill_slot,
+    input logic                           fill_error,
+    input logic                           fill_slot_held,
+    input logic                           release_head_valid,
+    input logic                           release_head_pop,
+    input logic                           release_forward,
+    input logic                           lag_wait
 );
 
   function automatic logic released(bat_tag_release_t lanes, logic [LOCAL_W-1:0] slot);
@@ -54,27 +61,46 @@ module bat_tag_bank_cov
     fill_valid && lookup_take && hit && (local_slot_s1 == fill_slot));
 
   // ===========================================================================
-  // Release against a lookup or an allocation on one line
+  // Releases against lookups
   // ===========================================================================
-  // Releases reach the counts from the bank's release register
   c_release_hit_one_line :
   cover property (@(posedge clk) disable iff (!rst_n) lookup_take && hit && released(
-      release_q, local_slot_s1
+      release_lanes, local_slot_s1
   ));
 
-  // A line is free only once its count reads zero, so the earliest allocation
-  // of a released line is in the cycle after the release register applies it
+  // Releases arrive a cycle after the pop, so the earliest allocation of a
+  // released line is four cycles after they arrive
   c_release_then_alloc_one_line :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && released(
-      $past(release_q), local_slot_s1
+      $past(release_lanes, 4), local_slot_s1
   ));
+
+  c_lag_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) lag_wait);
+
+  c_lag_wait_then_done :
+  cover property (@(posedge clk) disable iff (!rst_n) lag_wait ##1 done_s1);
+
+  // ===========================================================================
+  // Forwarding and the release queue
+  // ===========================================================================
+  c_use_forward_take :
+  cover property (@(posedge clk) disable iff (!rst_n) use_forward_q && lookup_take);
+
+  c_release_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) release_forward);
+
+  c_release_head_two_sets :
+  cover property (@(posedge clk) disable iff (!rst_n) release_head_valid && !release_head_pop);
+
+  c_release_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !release_ready);
 
   // ===========================================================================
   // Error fills
   // ===========================================================================
   c_error_fill_refs_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    fill_valid && fill_error && (line_count_q[fill_slot] != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) fill_valid && fill_error && fill_slot_held);
 
   c_error_fill_hit_one_line :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -82,4 +108,14 @@ module bat_tag_bank_cov
 
 endmodule
 
-bind bat_tag_bank bat_tag_bank_cov #(.SLOTS(SLOTS)) u_bat_tag_bank_cov (.*);
+bind bat_tag_bank bat_tag_bank_cov #(
+    .SLOTS(SLOTS)
+) u_bat_tag_bank_cov (
+    .fill_slot_held(u_bat_tag_bank_chk.fill_slot_held),
+    .release_head_valid(u_release.head_valid),
+    .release_head_pop(u_release.head_pop),
+    .release_forward   (u_release.apply_valid_q && u_release.last_valid_q
+        && u_release.last_set_q == u_release.apply_set_q),
+    .lag_wait(u_bat_tag_bank_chk.lag_wait),
+    .*
+);

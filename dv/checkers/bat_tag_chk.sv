@@ -11,24 +11,24 @@ module bat_tag_chk
     parameter  int PIX_PER_CLK = 2,
     localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        walk_tag_valid,
-    input logic                                        tag_walk_ready,
-    input bat_pair_t    [ PAIR_LANES-1:0]              walk_tag_pair,
-    input logic                                        tag_axi_miss_valid,
-    input logic                                        axi_tag_miss_ready,
-    input bat_miss_t                                   tag_axi_miss,
-    input logic                                        tag_filter_req_valid,
-    input logic                                        filter_tag_req_ready,
-    input bat_request_t [ PAIR_LANES-1:0]              tag_filter_req,
-    input logic                                        frame_accept,
-    input logic                                        drained,
-    input logic                                        unit_idle,
-    input logic         [     MISS_W-1:0]              newest,
-    input logic         [     MISS_W-1:0]              frontier,
-    input logic         [CACHE_LINES-1:0]              line_pending,
-    input logic         [CACHE_LINES-1:0][COUNT_W-1:0] line_count
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           walk_tag_valid,
+    input logic                           tag_walk_ready,
+    input bat_pair_t    [ PAIR_LANES-1:0] walk_tag_pair,
+    input logic                           tag_axi_miss_valid,
+    input logic                           axi_tag_miss_ready,
+    input bat_miss_t                      tag_axi_miss,
+    input logic                           tag_filter_req_valid,
+    input logic                           filter_tag_req_ready,
+    input bat_request_t [ PAIR_LANES-1:0] tag_filter_req,
+    input logic                           frame_accept,
+    input logic                           drained,
+    input logic                           unit_idle,
+    input logic         [     MISS_W-1:0] newest,
+    input logic         [     MISS_W-1:0] frontier,
+    input logic         [CACHE_LINES-1:0] line_pending,
+    input logic         [  TAG_BANKS-1:0] bank_refs_none
 );
 
   localparam int LINE_W = $clog2(CACHE_LINES);
@@ -93,8 +93,7 @@ module bat_tag_chk
     end
   endfunction
 
-  // The count scan walks every line, so it runs once per idle period, in its
-  // second cycle, which keeps the simulation fast
+  // The held references are checked once per idle period, in its second cycle
   logic [1:0] idle_run_q;
 
   always_ff @(posedge clk) begin
@@ -107,12 +106,7 @@ module bat_tag_chk
 
   always_ff @(posedge clk) begin
     if (unit_idle && idle_run_q == 2'd1) begin
-      counts_zero_q <= 1'b1;
-      for (int line = 0; line < CACHE_LINES; line++) begin
-        if (line_count[line] != '0) begin
-          counts_zero_q <= 1'b0;
-        end
-      end
+      counts_zero_q <= (bank_refs_none == '1);
     end
   end
 
@@ -236,10 +230,10 @@ bind bat_tag bat_tag_chk #(
       g_bank[1].u_bank.line_pending_q,
       g_bank[0].u_bank.line_pending_q
     }),
-    .line_count({
-      g_bank[3].u_bank.line_count_q,
-      g_bank[2].u_bank.line_count_q,
-      g_bank[1].u_bank.line_count_q,
-      g_bank[0].u_bank.line_count_q
+    .bank_refs_none({
+      g_bank[3].u_bank.u_bat_tag_bank_chk.refs_none,
+      g_bank[2].u_bank.u_bat_tag_bank_chk.refs_none,
+      g_bank[1].u_bank.u_bat_tag_bank_chk.refs_none,
+      g_bank[0].u_bank.u_bat_tag_bank_chk.refs_none
     })
 );
