@@ -2,6 +2,7 @@
 -f dv/macros/macros.f
 rtl/bat_tag_pkg.sv
 rtl/bat_tag_map.sv
+rtl/bat_tag_release.sv
 rtl/bat_tag_bank.sv
 rtl/bat_tag_frontier.sv
 rtl/bat_tag_miss.sv
