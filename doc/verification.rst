@@ -512,10 +512,22 @@ and runs, and fails on a point that was never hit unless
    * - ``bat_tag_bank_cov.c_fill_hit_one_line``
      - A lookup takes a reference on a pending line in the cycle of its fill
    * - ``bat_tag_bank_cov.c_release_hit_one_line``
-     - A lookup hits a line in the cycle a request releases it
+     - A lookup hits a line in the cycle a release of it reaches the bank
    * - ``bat_tag_bank_cov.c_release_then_alloc_one_line``
-     - A miss allocates the line whose last reference was released in the
-       cycle before, the earliest allocation of a released line
+     - A miss allocates a line three cycles after a release of it reached the
+       bank, the earliest allocation of a released line
+   * - ``bat_tag_bank_cov.c_lag_wait``, ``c_lag_wait_then_done``
+     - Stage 1 waits only because a release has not reached its view of the
+       counts, and completes in the next cycle
+   * - ``bat_tag_bank_cov.c_use_forward_take``
+     - A lookup takes references with the use word forwarded from the lookup
+       before it in the same set
+   * - ``bat_tag_bank_cov.c_release_forward``
+     - Two release pipeline writes to one set in consecutive cycles
+   * - ``bat_tag_bank_cov.c_release_head_two_sets``
+     - A request's releases to one bank span two or more sets
+   * - ``bat_tag_bank_cov.c_release_queue_full``
+     - A bank's release queue has no room and holds the request queue
    * - ``bat_tag_bank_cov.c_error_fill_refs_waiting``
      - An error fill reaches a line that holds references of waiting requests
    * - ``bat_tag_bank_cov.c_error_fill_hit_one_line``

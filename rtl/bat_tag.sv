@@ -463,7 +463,7 @@ module bat_tag
       .push_ready   (queue_ready),
       .push_request (request_push),
       .frontier     (frontier),
-      .release_room (release_ready == '1),
+      .release_ready(release_ready),
       .req_valid    (tag_filter_req_valid),
       .req_ready    (filter_tag_req_ready),
       .request      (tag_filter_req),

@@ -12,7 +12,7 @@ module bat_tag_bank
     parameter  int JOB_DEPTH     = 8,
     parameter  int RESULT_DEPTH  = 8,
     parameter  int MISS_DEPTH    = 4,
-    parameter  int RELEASE_DEPTH = 4,
+    parameter  int RELEASE_DEPTH = 1 << $clog2(NUM_CHANNELS * PAIR_LANES + 1),
     localparam int LOCAL_W       = $clog2(SLOTS)
 ) (
     input  logic                             clk,
@@ -267,23 +267,28 @@ module bat_tag_bank
   // ===========================================================================
   // Use RAM and release counts
   // ===========================================================================
-  // Both are read at issue and read again at the set of stage 1 while its
-  // lookup waits, so a waiting lookup sees new releases. Only stage 1 writes
-  // the use RAM, and its write in an issue cycle is forwarded to the lookup
-  // issued then.
-  logic state_read;
-  logic [SET_W-1:0] state_read_set;
+  // Both RAMs are read at issue only, so their address never waits for the
+  // stage 1 decision. Stage 1 then keeps its own copy of both words. Only
+  // stage 1 writes the use RAM, so its copy stays exact, and every release
+  // write to its set is copied in as it is made. A write in the issue cycle
+  // to the issued set is forwarded, so no read relies on what a RAM returns
+  // for a word written in the same clock.
   logic use_write;
   logic use_forward_q;
+  logic view_forward_q;
   bat_tag_use_t [WAYS-1:0] use_ram_row;
   bat_tag_use_t [WAYS-1:0] use_forward_row_q;
+  bat_tag_use_t [WAYS-1:0] use_hold_q;
   bat_tag_use_t [WAYS-1:0] use_row_s1;
   bat_tag_use_t [WAYS-1:0] use_write_row;
+  count_t [WAYS-1:0] view_ram_row;
+  count_t [WAYS-1:0] view_forward_row_q;
+  count_t [WAYS-1:0] view_hold_q;
   count_t [WAYS-1:0] view_row_s1;
+  logic release_write;
+  logic [SET_W-1:0] release_write_set;
+  count_t [WAYS-1:0] release_write_row;
   logic release_busy;
-
-  assign state_read = job_head_valid || valid_s1;
-  assign state_read_set = accept_s1 ? issue_set : set_s1;
 
   bat_ram_1r1w #(
       .DEPTH    (SETS),
@@ -295,26 +300,10 @@ module bat_tag_bank
       .wr_addr(init_active_q ? init_set_q : set_s1),
       .wr_mask(1'b1),
       .wr_data(init_active_q ? '0 : use_write_row),
-      .rd_en  (state_read),
-      .rd_addr(state_read_set),
+      .rd_en  (job_head_valid),
+      .rd_addr(issue_set),
       .rd_data(use_ram_row)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      use_forward_q <= 1'b0;
-    end else begin
-      use_forward_q <= issue && use_write && (set_s1 == issue_set);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (use_write) begin
-      use_forward_row_q <= use_write_row;
-    end
-  end
-
-  assign use_row_s1 = use_forward_q ? use_forward_row_q : use_ram_row;
 
   bat_tag_release #(
       .PAIR_LANES   (PAIR_LANES),
@@ -327,11 +316,59 @@ module bat_tag_bank
       .release_ready(release_ready),
       .init_valid   (init_active_q),
       .init_set     (init_set_q),
-      .view_read    (state_read),
-      .view_set     (state_read_set),
-      .view_row     (view_row_s1),
+      .view_read    (job_head_valid),
+      .view_set     (issue_set),
+      .view_row     (view_ram_row),
+      .write_valid  (release_write),
+      .write_set    (release_write_set),
+      .write_row    (release_write_row),
       .busy         (release_busy)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_forward_q  <= 1'b0;
+      view_forward_q <= 1'b0;
+    end else begin
+      use_forward_q  <= issue && use_write && (set_s1 == issue_set);
+      view_forward_q <= issue && release_write && (release_write_set == issue_set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (use_write) begin
+      use_forward_row_q <= use_write_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_write) begin
+      view_forward_row_q <= release_write_row;
+    end
+  end
+
+  always_comb begin
+    if (!ram_fresh_q) begin
+      use_row_s1  = use_hold_q;
+      view_row_s1 = view_hold_q;
+    end else begin
+      use_row_s1  = use_forward_q ? use_forward_row_q : use_ram_row;
+      view_row_s1 = view_forward_q ? view_forward_row_q : view_ram_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      use_hold_q <= use_row_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      view_hold_q <= (release_write && release_write_set == set_s1) ? release_write_row
+          : view_row_s1;
+    end
+  end
 
   // ===========================================================================
   // Stage 1: hit, victim and wait

@@ -19,7 +19,7 @@ module bat_tag_queue
     input  bat_request_t     [PAIR_LANES-1:0] push_request,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [    MISS_W-1:0] frontier,
-    input  logic                              release_room,
+    input  logic             [ TAG_BANKS-1:0] release_ready,
     output logic                              req_valid,
     input  logic                              req_ready,
     output bat_request_t     [PAIR_LANES-1:0] request,
@@ -112,10 +112,24 @@ module bat_tag_queue
   // ===========================================================================
   // Frontier gate, serial number compare
   // ===========================================================================
-  assign lead = frontier - head_entry.miss_seq;
+  assign lead   = frontier - head_entry.miss_seq;
   assign passed = !lead[MISS_W-1];
-  // A full release queue in a bank holds the pop
-  assign req_valid = head_valid && passed && release_room;
+  // A request waits while a bank that it releases into has no room
+  logic [TAG_BANKS-1:0] head_release_bank;
+
+  always_comb begin
+    head_release_bank = '0;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      for (int ref_index = 0; ref_index < REFS; ref_index++) begin
+        if (head_entry.lane[ref_index/NUM_CHANNELS]
+            .release_lane[(ref_index%NUM_CHANNELS)*TAG_BANKS+bank]) begin
+          head_release_bank[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign req_valid = head_valid && passed && ((head_release_bank & ~release_ready) == '0);
   assign pop = req_valid && req_ready;
   assign empty = (queue_count == '0);
 

@@ -8,7 +8,7 @@ module bat_tag_release
 #(
     parameter  int PAIR_LANES    = 1,
     parameter  int SLOTS         = 2048,
-    parameter  int RELEASE_DEPTH = 4,
+    parameter  int RELEASE_DEPTH = 1 << $clog2(NUM_CHANNELS * PAIR_LANES + 1),
     localparam int LOCAL_W       = $clog2(SLOTS),
     localparam int SET_W         = LOCAL_W - $clog2(TAG_WAYS)
 ) (
@@ -21,6 +21,9 @@ module bat_tag_release
     input  logic                                         view_read,
     input  logic             [   SET_W-1:0]              view_set,
     output logic             [TAG_WAYS-1:0][COUNT_W-1:0] view_row,
+    output logic                                         write_valid,
+    output logic             [   SET_W-1:0]              write_set,
+    output logic             [TAG_WAYS-1:0][COUNT_W-1:0] write_row,
     output logic                                         busy
 );
 
@@ -176,13 +179,13 @@ module bat_tag_release
   // ===========================================================================
   // Release RAM and the lookup's copy
   // ===========================================================================
-  logic write_en;
-  logic [SET_W-1:0] write_set;
-  count_row_t write_row;
+  logic ram_write;
+  logic [SET_W-1:0] ram_write_set;
+  count_row_t ram_write_row;
 
-  assign write_en  = apply_valid_q || init_valid;
-  assign write_set = init_valid ? init_set : apply_set_q;
-  assign write_row = init_valid ? '0 : apply_row;
+  assign ram_write     = apply_valid_q || init_valid;
+  assign ram_write_set = init_valid ? init_set : apply_set_q;
+  assign ram_write_row = init_valid ? '0 : apply_row;
 
   bat_ram_1r1w #(
       .DEPTH    (SETS),
@@ -190,10 +193,10 @@ module bat_tag_release
       .READ_HOLD(1'b0)
   ) u_release_ram (
       .clk    (clk),
-      .wr_en  (write_en),
-      .wr_addr(write_set),
+      .wr_en  (ram_write),
+      .wr_addr(ram_write_set),
       .wr_mask(1'b1),
-      .wr_data(write_row),
+      .wr_data(ram_write_row),
       .rd_en  (head_valid),
       .rd_addr(group_set),
       .rd_data(ram_row)
@@ -205,15 +208,20 @@ module bat_tag_release
       .READ_HOLD(1'b0)
   ) u_view_ram (
       .clk    (clk),
-      .wr_en  (write_en),
-      .wr_addr(write_set),
+      .wr_en  (ram_write),
+      .wr_addr(ram_write_set),
       .wr_mask(1'b1),
-      .wr_data(write_row),
+      .wr_data(ram_write_row),
       .rd_en  (view_read),
       .rd_addr(view_set),
       .rd_data(view_row)
   );
 
-  assign busy = push_valid || head_valid || apply_valid_q;
+  // The lookup copies each write to the set it holds
+  assign write_valid = apply_valid_q;
+  assign write_set   = apply_set_q;
+  assign write_row   = apply_row;
+
+  assign busy        = push_valid || head_valid || apply_valid_q;
 
 endmodule

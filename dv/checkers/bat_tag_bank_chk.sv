@@ -44,7 +44,7 @@ module bat_tag_bank_chk
     input bat_tile_t          [TAG_WAYS-1:0]              tag_row_s1,
     input bat_tag_use_t       [TAG_WAYS-1:0]              use_row_s1,
     input logic               [TAG_WAYS-1:0][COUNT_W-1:0] view_row_s1,
-    input logic               [   SET_W-1:0]              state_read_set,
+    input logic               [TAG_WAYS-1:0]              free_vector,
     input logic                                           init_active_q,
     input logic                                           idle,
     input logic                                           issue,
@@ -92,9 +92,9 @@ module bat_tag_bank_chk
   // specification protects. Acquire counts and stamps are what the use RAM
   // must hold, and applied counts what the release RAM must hold.
   held_t shadow_held_q[SLOTS];
-  count_t shadow_acquire_q[SLOTS];
-  count_t shadow_arrived_q[SLOTS];
-  count_t shadow_applied_q[SLOTS];
+  int shadow_acquire_q[SLOTS];
+  int shadow_arrived_q[SLOTS];
+  int shadow_applied_q[SLOTS];
   logic [STAMP_W-1:0] shadow_stamp_q[SLOTS];
   logic [SLOTS-1:0] shadow_used_q;
   bat_tile_t shadow_tile_q[SLOTS];
@@ -105,9 +105,9 @@ module bat_tag_bank_chk
     if (!rst_n) begin
       for (int line = 0; line < SLOTS; line++) begin
         shadow_held_q[line] <= '0;
-        shadow_acquire_q[line] <= '0;
-        shadow_arrived_q[line] <= '0;
-        shadow_applied_q[line] <= '0;
+        shadow_acquire_q[line] <= 0;
+        shadow_arrived_q[line] <= 0;
+        shadow_applied_q[line] <= 0;
       end
       shadow_used_q <= '0;
       held_total_q  <= 0;
@@ -120,9 +120,7 @@ module bat_tag_bank_chk
           shadow_held_q[slot] <= shadow_held_q[slot] - HELD_W'(drops_on(
               release_lanes, slot
           )) + ((lookup_take && local_slot_s1 == slot) ? HELD_W'(refs) : '0);
-          shadow_arrived_q[slot] <= shadow_arrived_q[slot] + COUNT_W'(drops_on(
-              release_lanes, slot
-          ));
+          shadow_arrived_q[slot] <= shadow_arrived_q[slot] + int'(drops_on(release_lanes, slot));
         end
       end
       if (lookup_take) begin
@@ -130,14 +128,14 @@ module bat_tag_bank_chk
             - HELD_W'(drops_on(
             release_lanes, local_slot_s1
         ));
-        shadow_acquire_q[local_slot_s1] <= shadow_acquire_q[local_slot_s1] + COUNT_W'(refs);
+        shadow_acquire_q[local_slot_s1] <= shadow_acquire_q[local_slot_s1] + int'(refs);
         shadow_stamp_q[local_slot_s1] <= stamp_s1;
         shadow_used_q[local_slot_s1] <= 1'b1;
       end
       if (release_apply_valid) begin
         for (int way = 0; way < TAG_WAYS; way++) begin
           shadow_applied_q[line_of(release_apply_set, way)] <=
-              shadow_applied_q[line_of(release_apply_set, way)] + COUNT_W'(release_apply_step[way]);
+              shadow_applied_q[line_of(release_apply_set, way)] + int'(release_apply_step[way]);
         end
       end
       held_total_q <= held_total_q + (lookup_take ? int'(refs) : 0) - $countones(
@@ -228,25 +226,36 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     lookup_take |-> (shadow_held_q[local_slot_s1] + HELD_W'(refs)) <= HELD_W'(COUNT_MAX));
 
-  // Stage 1 sees exact acquire counts and stamps, and release counts that may
-  // lag the releases received but never lead them
+  // Stage 1 sees exact acquire counts and stamps and the release counts
+  // applied so far. Those lag the releases received but never lead them, and
+  // the difference of the counts never wraps.
   logic use_row_ok;
   logic view_row_ok;
+  logic view_order_ok;
+  logic free_ok;
 
   always_comb begin
-    use_row_ok  = 1'b1;
+    use_row_ok = 1'b1;
     view_row_ok = 1'b1;
+    view_order_ok = 1'b1;
+    free_ok = 1'b1;
     for (int way = 0; way < TAG_WAYS; way++) begin
       logic [LOCAL_W-1:0] line;
-      count_t view_count;
       line = line_of(set_s1, way);
-      if (use_row_s1[way].acquire != shadow_acquire_q[line]
+      if (use_row_s1[way].acquire != COUNT_W'(shadow_acquire_q[line])
           || (shadow_used_q[line] && use_row_s1[way].stamp != shadow_stamp_q[line])) begin
         use_row_ok = 1'b0;
       end
-      view_count = shadow_acquire_q[line] - view_row_s1[way];
-      if (HELD_W'(view_count) < shadow_held_q[line]) begin
+      if (view_row_s1[way] != COUNT_W'(shadow_applied_q[line])) begin
         view_row_ok = 1'b0;
+      end
+      if (shadow_applied_q[line] > shadow_arrived_q[line]
+          || shadow_acquire_q[line] - shadow_applied_q[line] > COUNT_MAX) begin
+        view_order_ok = 1'b0;
+      end
+      if (free_vector[way] && (shadow_applied_q[line] != shadow_arrived_q[line]
+          || shadow_held_q[line] != '0 || line_pending_q[line])) begin
+        free_ok = 1'b0;
       end
     end
   end
@@ -254,13 +263,20 @@ module bat_tag_bank_chk
   a_use_row_exact :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> use_row_ok);
 
-  a_view_not_early :
+  a_view_row_exact :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> view_row_ok);
 
-  // A waiting lookup reads its own set again
-  a_stall_rereads :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_s1 && !done_s1 |-> state_read_set == set_s1);
+  a_view_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> view_order_ok);
+
+  a_free_nothing_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> free_ok);
+
+  // The use word does not change while its lookup waits
+  a_use_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !done_s1 |=> $stable(
+      use_row_s1
+  ));
 
   // Victim order: an invalid free way first, else a free way used longest ago
   logic victim_order_ok;
@@ -341,9 +357,9 @@ module bat_tag_bank_chk
   always_comb begin
     apply_row_ok = 1'b1;
     for (int way = 0; way < TAG_WAYS; way++) begin
-      if (release_apply_row[way] != shadow_applied_q[line_of(
+      if (release_apply_row[way] != COUNT_W'(shadow_applied_q[line_of(
               release_apply_set, way
-          )] + COUNT_W'(release_apply_step[way])) begin
+          )] + int'(release_apply_step[way]))) begin
         apply_row_ok = 1'b0;
       end
     end
@@ -395,6 +411,42 @@ module bat_tag_bank_chk
 
   a_idle_applied :
   assert property (@(posedge clk) disable iff (!rst_n) idle && !idle_last_q |-> applied_all);
+
+  // A released line is replaced no earlier than three cycles after its
+  // release reaches the bank, which is four after the filter's pop
+  localparam int REUSE_GAP = 3;
+
+  longint cycle_q;
+  longint arrival_cycle_q[SLOTS];
+  longint reuse_gap_min;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      for (int line = 0; line < SLOTS; line++) begin
+        arrival_cycle_q[line] <= -longint'(REUSE_GAP);
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+      for (int index = 0; index < LANE_REFS; index++) begin
+        if (release_lanes.valid[index]) begin
+          arrival_cycle_q[release_lanes.slot[index][LOCAL_W-1:0]] <= cycle_q;
+        end
+      end
+    end
+  end
+
+  a_release_reuse_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc |-> cycle_q - arrival_cycle_q[local_slot_s1] >= longint'(REUSE_GAP));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reuse_gap_min <= 1000;
+    end else if (alloc && cycle_q - arrival_cycle_q[local_slot_s1] < reuse_gap_min) begin
+      reuse_gap_min <= cycle_q - arrival_cycle_q[local_slot_s1];
+    end
+  end
 
   // ===========================================================================
   // Fills
@@ -526,6 +578,8 @@ module bat_tag_bank_chk
     $display("%m: %0d release pushes in %0d set writes, release queue full %0d cycles",
              release_pushes, release_sets, release_full_cycles);
     $display("%m: stage 1 waited %0d cycles for a release not yet seen", lag_waits);
+    $display("%m: shortest reuse of a released line %0d cycles after its release arrived",
+             reuse_gap_min);
   end
 
 endmodule

@@ -69,10 +69,10 @@ module bat_tag_bank_cov
   ));
 
   // Releases arrive a cycle after the pop, so the earliest allocation of a
-  // released line is four cycles after they arrive
+  // released line is three cycles after they arrive
   c_release_then_alloc_one_line :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && released(
-      $past(release_lanes, 4), local_slot_s1
+      $past(release_lanes, 3), local_slot_s1
   ));
 
   c_lag_wait :
