@@ -254,8 +254,8 @@ The tag store is split into four banks by the tile class (tile x + 2 tile y)
 mod 4. Each bank owns CACHE_LINES / 4 slots in 8-way sets and checks one tag
 per clock. Line valid and fill pending are flops, one bit per line, so a
 reset clears them at once. Tags, reference counts and last-use stamps sit in
-RAMs with one word per set (section 4.3), which the bank clears after reset
-before it takes its first job. The mapper works one request ahead and writes
+RAMs with one word per set (section 4.3), and the bank clears the count and
+stamp RAMs after reset before it takes its first job (section 4.6). The mapper works one request ahead and writes
 a release into the request that ends a lane's run. Misses are numbered per
 eye when their way is allocated, and every request records the newest miss
 number at its creation. The fill path marks completed misses in a bitmap,
@@ -265,9 +265,9 @@ once the frontier has passed its number.
 A bank queues the lookups of each request and reads a set's eight tags from
 one word of its tag RAM, deciding hit or miss in the next cycle (section
 4.4). The reference count of a line is the difference of two 6-bit counters
-that wrap. The acquire count is written only by the lookups and the release
-count only by the bank's release pipeline (section 4.5), so no count has two
-writers. A hit waits while its count plus the lookup's references, up to six
+that wrap. Apart from the clearing after reset, the acquire count is written
+only by the lookups and the release count only by the bank's release
+pipeline (section 4.5), so no count has two writers. A hit waits while its count plus the lookup's references, up to six
 with four pixels per clock, would exceed 63. At most 1,024 misses (fewer in
 caches below 1,024 lines) lie between the frontier and the newest miss, and a
 lookup that would allocate beyond that window waits.
@@ -298,7 +298,8 @@ are those with no reference and no fill pending, in the order below.
      - Free ways that are not valid
    * - 2
      - Free valid ways whose last use is the most bands ago, the age being
-       (sequence - stamp) mod 32
+       (request stamp - line stamp) mod 32, where the request stamp is the
+       sequence value that the lookup's own request carries
    * - 3
      - Among several ways of equal rank, the first at or after the way that
        follows the bank's last allocation
@@ -348,8 +349,8 @@ hit and victim decision, the same path that already gated the lookup issue.
 
 The state of a bank's lines is held as listed below. S is the number of sets
 per bank, CACHE_LINES / 32, and every RAM word holds the eight ways of one set,
-way w in bits w times the field width. Every RAM is read or written at most
-once per port per clock.
+way w in bits w times the field width. Each RAM port makes at most one access
+per clock.
 
 .. list-table::
    :header-rows: 1
@@ -372,22 +373,24 @@ once per port per clock.
    * - Acquire count and stamp
      - Use RAM, ``bat_ram_1r1w``
      - 8 x (6 + 5)
-     - Stage 1, by a lookup that takes references
-     - Issue, and every cycle in which stage 1 waits
+     - Stage 1, by a lookup that takes references, and the clearing
+     - Issue
    * - Release count
      - Release RAM, ``bat_ram_1r1w``
      - 8 x 6
-     - Release stage R1
+     - Release stage R1 and the clearing
      - Release stage R0
    * - Release count, lookup copy
      - Release view RAM, ``bat_ram_1r1w``
      - 8 x 6
-     - Release stage R1, the same word as the release RAM
-     - Issue, and every cycle in which stage 1 waits
+     - Release stage R1 with the same word as the release RAM, and the
+       clearing
+     - Issue
 
-The RAMs built at 2,048 slots per bank (S = 256) are given below, per bank.
-At 256 slots per bank or fewer the three ``bat_ram_1r1w`` arrays are 4,096
-bits or less and are built from flops.
+The RAMs built at 2,048 slots per bank (S = 256) are given below, per bank,
+as chosen by the rules of section 8.1. At 256 slots per bank or fewer the
+three ``bat_ram_1r1w`` arrays are 4,096 bits or less and are built from
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -397,7 +400,7 @@ bits or less and are built from flops.
      - Macros
    * - Tag RAM
      - 256 x 176
-     - As in section 8.1
+     - 6 x fakeram7_128x64
    * - Use RAM
      - 256 x 88
      - 4 x fakeregfile_128x64
@@ -409,17 +412,16 @@ bits or less and are built from flops.
      - 2 x fakeregfile_128x64
 
 A line holds (acquire - release) mod 64 references. Stage 1 computes this
-count from the release view copy, which receives every release RAM write in
-the same cycle and is read one or more cycles before stage 1 uses it. The
-copy may therefore lag the release RAM by a few cycles and is never ahead of
-it, so stage 1 sees a count at or above the true one. A line that has just
-been released can look referenced for a few more cycles, and a line with a
-reference never looks free. The stage 1 count never exceeds 63. It is at most
-the count checked by the last lookup that took references on the line, plus
-those references, because a later view of the release count is never
-smaller. The 6-bit difference therefore never wraps, and a line is free
-exactly when its acquire count equals its viewed release count and no fill
-is pending.
+count from its copy of the set's release counts, which holds every release
+that R1 has written up to the previous cycle (section 4.4). Releases still
+in the queue or in R0 are not in it, so stage 1 sees a count at or above the
+true one. A line that has just been released can look referenced for a few
+more cycles, and a line with a reference never looks free. The count seen by
+stage 1 never exceeds 63, because it is at most the count checked by the
+last lookup that took references on the line plus those references, and a
+later copy of the release count is never smaller. The 6-bit difference
+therefore never wraps, and a line is free exactly when its acquire count
+equals its copied release count and no fill is pending.
 
 4.4 Lookup Pipeline
 -------------------
@@ -439,23 +441,26 @@ one reference that completes stage 1, whether it hits or allocates.
        buffer flush is due (section 4.2). The job is popped with its last
        lookup.
    * - Issue
-     - Reads the tag RAM at the lookup's set. Reads the use RAM and the
-       release view RAM at the lookup's set, or at the set of stage 1 while
-       the lookup in stage 1 waits.
+     - Reads the tag RAM, the use RAM and the release view RAM at the set of
+       the head's next lookup. The address does not depend on whether the
+       lookup issues.
    * - Issue
-     - Registers into stage 1 the lookup, its set, the request's stamp, the
-       job's last-lookup flag and the use forward flag. The flag is set when
-       the lookup in stage 1 takes references in this cycle and its set
-       equals the issued set, and the word it writes is registered with the
-       flag.
-   * - Stage 1
+     - Registers into stage 1 the lookup, its set, the request's stamp and
+       the job's last-lookup flag. Sets the use forward flag when stage 1
+       takes references in this cycle on the issued set, with the word it
+       writes, and the release forward flag when R1 writes the issued set in
+       this cycle, with the word R1 writes.
+   * - Stage 1, first cycle
      - Takes the tag row from the row buffer when its set matches, else from
-       the RAM read of the issue cycle or the copy held since then.
-   * - Stage 1
-     - Takes the use word from the forward register when the forward flag is
-       set, else from the use RAM read of the previous cycle. The flag holds
-       for the first cycle in stage 1 only. Takes the release counts from the
-       release view RAM read of the previous cycle.
+       the tag RAM. Takes the use word from the use forward register when its
+       flag is set, else from the use RAM. Takes the release word from the
+       release forward register when its flag is set, else from the release
+       view RAM.
+   * - Stage 1, later cycles
+     - Takes the tag row from the row buffer when its set matches, else from
+       the copy held since the first cycle. Takes the use word held since the
+       first cycle. Takes the release word held from the previous cycle, which
+       is replaced by R1's word whenever R1 writes the set of stage 1.
    * - Stage 1
      - For each way forms count = (acquire - release) mod 64, free = (acquire
        = release) and not pending, hit = valid and tag equal, and the age
@@ -492,11 +497,12 @@ The conditions under which a stage waits are given below.
    * - Stage 1, miss
      - No free way, the miss queue is full or the miss window is closed
 
-While stage 1 waits nothing issues, so the use RAM and the release view RAM
-are read again at the set of stage 1 in every cycle. A release written in
-cycle t is seen by stage 1 in cycle t + 2. The acquire counts and stamps do
-not change while the lookup waits, since it is their only writer. The
-forward and bypass paths are listed below.
+While stage 1 waits nothing issues. Its use word cannot change, because
+stage 1 is the use RAM's only writer, and a release that R1 writes to its set
+in cycle t is in its release word in cycle t + 1. The forward and bypass
+paths are listed below. Every word that a RAM returns for a set written in
+the same clock is replaced by a forward, so the bank does not depend on what
+``bat_ram_1r1w`` returns in that case.
 
 .. list-table::
    :header-rows: 1
@@ -509,14 +515,47 @@ forward and bypass paths are listed below.
      - The buffered set equals the set of stage 1 (section 4.2)
    * - Use word written by stage 1 in cycle t
      - Stage 1 of the lookup issued in cycle t
-     - Same set, first cycle in stage 1 only. The write has reached the RAM
-       by any later read.
+     - Same set. Any later read finds the word in the RAM.
+   * - Release word written by R1 in cycle t
+     - Stage 1 of the lookup issued in cycle t
+     - Same set. Any later read finds the word in the RAM.
+   * - Release word written by R1 in cycle t
+     - Stage 1 in cycle t + 1, for a lookup in stage 1 in cycle t
+     - Same set
    * - Release word written by R1 in cycle t
      - R1 in cycle t + 1
      - Same set, since R0 read the RAM in cycle t
-   * - Release RAM writes
-     - Stage 1
-     - None. Stage 1 sees them through the view copy, up to two cycles late.
+
+The bank checker (``bat_tag_bank_chk``) keeps its own acquire, release and
+held counts per line and checks the rules of sections 4.3 and 4.4 in every
+tag unit and top-level run. The assertions are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_use_row_exact``
+     - Stage 1's acquire counts and stamps equal every take so far
+   * - ``a_use_row_held``
+     - The use word does not change while its lookup waits
+   * - ``a_view_row_exact``
+     - Stage 1's release counts equal every release written by R1 so far
+   * - ``a_view_not_early``
+     - No line has more releases applied than have reached the bank, and
+       acquire minus applied releases is at most 63
+   * - ``a_free_nothing_queued``
+     - A way is free only when it has no reference, no release still queued
+       and no fill pending
+   * - ``a_alloc_free_line``
+     - An allocated way holds no reference and no pending fill
+   * - ``a_take_no_overflow``, ``a_release_no_underflow``
+     - The held count stays between 0 and 63
+   * - ``a_victim_order``
+     - The victim follows the order of section 4.1
+   * - ``a_release_reuse_gap``
+     - A released line is allocated no earlier than three cycles after its
+       release reaches the bank
 
 4.5 Release Pipeline
 --------------------
@@ -524,10 +563,14 @@ forward and bypass paths are listed below.
 The request queue registers the releases of a popped request and hands them
 to each bank in the next cycle, up to 3 x PAIR_LANES per bank, each with a
 slot. A bank pushes them as one entry into its release queue when any of its
-lanes releases, and the queue holds four entries. The request queue offers
-the filter no request while any bank has no room, counting a push in the
-current cycle, so its valid stays up until the filter takes the request.
-The two stages of the release pipeline are listed below.
+lanes releases. The queue holds four entries, eight with PIX_PER_CLK 4, so
+that one request with releases in six sets does not stop the requests behind
+it. A bank has room when its queue count plus a push in the current cycle is
+below the depth. The request queue offers the filter its head only when every
+bank that the head releases into has room, which it reads from the head's own
+release bits. An offered request keeps its offer until the filter takes it,
+because no push arrives without a pop. The two stages of the release
+pipeline are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -544,7 +587,8 @@ The two stages of the release pipeline are listed below.
      - Takes the release word from the previous R1 write when that was in
        the previous cycle to the same set, else from the release RAM read of
        the previous cycle. Adds each way's increment modulo 64 and writes the
-       word to the release RAM and the release view RAM at the set.
+       word to the release RAM and the release view RAM at the set, and hands
+       it to stage 1 (section 4.4).
 
 Neither stage waits, so the pipeline applies one set per clock. A request
 whose releases to a bank lie in one set leaves that bank's queue in one
@@ -553,17 +597,35 @@ PAIR_LANES. The references of one tile share a slot and so a set, and tiles
 of one class that lie close together fall in different sets, so k is about
 the number of tiles whose runs end in the request. That is on average the
 number of lookups that the bank makes for a request, which is also at most
-one per clock. When the runs of one tile end in different requests more
-often than they start in different requests, the queue fills and the filter
-waits, and the sustained rate is then one request per k clocks. The bank
-checker counts the cycles in which a bank's queue has no room.
+one per clock. The queue absorbs a request with many sets followed by
+requests with one set each. When the runs of one tile end in different
+requests more often than they start in different requests, the queue fills
+and the filter waits for that bank, and the sustained rate is then one
+request per k clocks. The bank checker counts the cycles in which a bank has
+no room.
 
 The releases of a request taken by the filter in cycle t are in the bank's
-queue in cycle t + 1 and in R0 in cycle t + 2 when the queue was empty, and R1
-writes them in cycle t + 3. A lookup reads the view copy in cycle t + 4 and
-stage 1 can take the line as a victim in cycle t + 5. Every set applied ahead
-of them adds one cycle. A bank counts as idle only when its release queue and
-R1 are empty and no release arrives.
+queue in cycle t + 1, and in R0 in cycle t + 2 when no set is still to be
+applied ahead of them. R1 writes them in cycle t + 3, and stage 1 can take
+the line as a victim in cycle t + 4, whether its lookup waits there or
+issues in cycle t + 3. Every set that R0 applies ahead of them from cycle
+t + 2 on adds one cycle. A bank counts as idle only when its release queue
+and R1 are empty and no release arrives. The checker asserts the rules of
+this section as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_release_push_room``
+     - A push always finds room in the queue
+   * - ``a_release_apply_row``
+     - Every R1 word equals the releases applied to its set so far
+   * - ``a_release_head_progress``
+     - The queue head leaves within 3 x PAIR_LANES cycles
+   * - ``a_idle_applied``
+     - An idle bank has applied every release that reached it
 
 4.6 Initialization
 ------------------
@@ -574,7 +636,9 @@ It holds job_ready low and reports itself busy until the last set is written,
 so the unit's first pair waits. No lookup or release reaches the RAMs in that
 time. The tag RAM is not cleared, because a tag is compared only while its
 valid flag is set and every valid flag is cleared by the reset. Stamps of
-invalid ways do not enter the victim order.
+invalid ways do not enter the victim order. The checker asserts that the
+clearing lasts exactly S cycles and that no job, lookup or release is taken
+during it (``a_init_length``, ``a_init_ends``, ``a_init_quiet``).
 
 5. Reorder Buffer
 =================
@@ -886,7 +950,11 @@ A macro returns the read word one cycle after the read, and the old word in a
 write cycle. Its output is lost in a cycle without a read, so a wrapper on
 macros keeps the last read word in a register while READ_HOLD is set (the
 default), which matches the flop build. The units below clear READ_HOLD
-where they take the word only in the cycle after the read. Simulation models
+where they take the word only in the cycle after the read. A
+``bat_ram_1r1w`` read of the word that its write port writes in the same
+clock returns the old word, in the flop build and in the simulation model of
+the register-file macros. The macros' Liberty files do not state that case,
+so the tag bank replaces every such word with a forward (section 4.4). Simulation models
 of the macros, with the macros' own names and ports, sit in ``dv/macros``.
 Synthesis takes the macros as black boxes from their Liberty files.
 

@@ -34,6 +34,10 @@ Rows B1 to B5 come from a review of the third band buffer at four pixels per
 clock, made from the specification before its RTL was written, and rows B6
 to B9 from the same reviewer's reading of that RTL.
 
+Rows L1 to L8 come from a review of the tag bank's line state in RAM, made
+from the specification and the microarchitecture before its RTL was
+finished.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20
@@ -507,3 +511,71 @@ to B9 from the same reviewer's reading of that RTL.
        and covers a kept band while the walker runs. The two assertions
        that could not fail were removed.
      - walk_p4_abandon, top_p4_abandon, top_p4_abandon_b10
+   * - L1
+     - The release view RAM was read at the set that R1 wrote in the same
+       clock, and stage 1 took that word without a forward. A RAM that
+       returned the new or an undefined word would let a referenced way look
+       free and be replaced.
+     - major
+     - The RAM wrappers section states the old-word rule of
+       ``bat_ram_1r1w``. The bank no longer relies on it: the use and view
+       RAMs are read at issue only, R1's word for the issued set is
+       forwarded, and stage 1 keeps its words and takes in R1's writes to
+       its set.
+     - Every tag run: ``a_view_row_exact``, ``a_use_row_exact`` and
+       ``a_release_apply_row`` in ``bat_tag_bank_chk`` compare the words
+       against the checker's own counts
+   * - L2
+     - The filter was held while any bank's release queue had no room, even
+       for requests that release nothing into that bank, and one request
+       with releases in six sets cost the requests behind it four clocks.
+     - minor
+     - The request queue holds its head only for a bank that the head
+       releases into, and the queue is eight deep with PIX_PER_CLK 4.
+     - tag_window, tag_p1_window, tag_p4_window and tag_p4_steps fill the
+       queues; the queue-full cycles of the perf runs are counted by the
+       bank checker
+   * - L3
+     - The replacement delay of the specification counted sets applied in
+       the two cycles before the releases reach R0, so a line was free
+       earlier than the stated bound.
+     - minor
+     - The specification counts only the sets applied from cycle t + 2 on.
+     - Every tag run: ``a_release_reuse_gap``; the shortest gap seen is the
+       stated one
+   * - L4
+     - The specification refused the filter only while a queue was full,
+       and the microarchitecture also refused when a push was on its way.
+     - minor
+     - Both documents give the same rule, counting the push on its way.
+     - Every tag run: ``a_release_push_room``, and ``a_request_hold`` of
+       ``bat_tag_chk`` for the held offer
+   * - L5
+     - The age of a way was the band sequence minus its stamp in one section
+       and the request stamp minus its stamp in another, which choose
+       different victims at a band end.
+     - minor
+     - Both sections and the specification use the stamp of the lookup's
+       own request, as the bank always did.
+     - tag_small_chroma, ``a_victim_order``
+   * - L6
+     - The documents said that the bank clears the tag RAM after reset and
+       that no count has two writers, while the clearing writes the counts
+       and leaves the tag RAM alone. The tag RAM's macros were not named.
+     - minor
+     - The clearing is listed as a writer, the tag RAM is stated as not
+       cleared, and its macros are named.
+     - tag_reset, tag_p1_reset, tag_p4_reset; ``a_init_quiet``
+   * - L7
+     - None of the new invariants had a named check.
+     - minor
+     - The microarchitecture lists the checker's assertions for each rule.
+     - Every tag run and every top-level run with tag banks
+   * - L8
+     - Stage 1 ran from the RAM outputs through the age compare and the
+       completion to the read addresses of the use and view RAMs in one
+       clock.
+     - major
+     - Those RAMs are read at the head's set whether or not it issues, so
+       their address no longer depends on stage 1.
+     - ``make synth-unit UNIT=bat_tag_bank``

@@ -1292,6 +1292,7 @@ below.
      - A free line that holds no valid tile
    * - 2
      - The free line whose last use is the most bands ago, counted modulo 32
+       back from the sequence value of the lookup's own request
    * - 3
      - Among lines of equal rank, the first way at or after the one following
        the bank's last allocation
@@ -1302,14 +1303,14 @@ fill have cleared. The lines of an abandoned band keep their last use. A line
 whose fill completed with an error stops being valid at once.
 
 A request releases the references it holds when the filter takes it. Each
-bank queues the releases of up to four requests and applies them one set per
-cycle, merging the releases of a request that fall in one set. A line whose
-last reference is released by a request taken in cycle t can be replaced by
-a lookup that decides in cycle t + 5 or later, and each set still to be
-applied ahead of it in the bank's queue delays that by one cycle. Until
-then the line counts as referenced. While the release queue of any bank of
-an eye is full, that eye's tag unit offers the filter no request, so the
-filter takes requests no faster than the banks apply their releases.
+bank queues the releases of up to four requests (eight with PIX_PER_CLK 4)
+and applies them one set per cycle, merging the releases of a request that
+fall in one set. A line whose last reference is released by a request taken
+in cycle t can be replaced by a lookup that decides in cycle t + 4 or later.
+Each set that the bank applies ahead of it in cycle t + 2 or later delays
+that by one cycle, and until then the line counts as referenced. The tag
+unit offers the filter no request that releases into a bank whose queue has
+no room for it, counting the releases already on their way to that queue.
 
 11. Errors and Mode Changes
 ===========================
