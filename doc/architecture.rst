@@ -556,6 +556,8 @@ tag unit and top-level run. The assertions are listed below.
    * - ``a_release_reuse_gap``
      - A released line is allocated no earlier than three cycles after its
        release reaches the bank
+   * - ``a_no_needless_wait``
+     - Stage 1 completes whenever its counts, flags and queues allow it
 
 4.5 Release Pipeline
 --------------------

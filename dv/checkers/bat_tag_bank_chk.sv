@@ -30,6 +30,8 @@ module bat_tag_bank_chk
     input logic               [   WAY_W-1:0]              victim_way,
     input logic                                           victim_found,
     input logic                                           count_room,
+    input logic                                           result_room,
+    input logic                                           miss_room,
     input logic               [ LOCAL_W-1:0]              local_slot_s1,
     input logic               [   SET_W-1:0]              set_s1,
     input logic               [         2:0]              refs,
@@ -271,6 +273,32 @@ module bat_tag_bank_chk
 
   a_free_nothing_queued :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> free_ok);
+
+  // Progress: stage 1 waits only for a reason of its own, never for a count
+  // that it has already been told about
+  logic hit_fits;
+  logic miss_fits;
+
+  always_comb begin
+    hit_fits  = 1'b0;
+    miss_fits = 1'b0;
+    for (int way = 0; way < TAG_WAYS; way++) begin
+      logic [LOCAL_W-1:0] line;
+      line = line_of(set_s1, way);
+      if (hit_vector[way]
+          && shadow_acquire_q[line] - shadow_applied_q[line] + int'(refs) <= COUNT_MAX) begin
+        hit_fits = 1'b1;
+      end
+      if (shadow_acquire_q[line] == shadow_applied_q[line] && !line_pending_q[line]) begin
+        miss_fits = 1'b1;
+      end
+    end
+  end
+
+  a_no_needless_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s1 && lookup_s1.valid && result_room && (hit ? hit_fits : (miss_fits && miss_room))
+      |-> done_s1);
 
   // The use word does not change while its lookup waits
   a_use_row_held :
