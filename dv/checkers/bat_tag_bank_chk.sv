@@ -413,32 +413,29 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_head_valid |-> head_cycles_q < LANE_REFS);
 
-  // Once the bank is idle every release received has been applied. The scan
-  // runs once per idle period.
-  logic idle_last_q;
-  logic applied_all;
+  // Once the bank is idle every release received has been applied
+  int arrived_total_q;
+  int applied_total_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_last_q <= 1'b0;
+      arrived_total_q <= 0;
+      applied_total_q <= 0;
     end else begin
-      idle_last_q <= idle;
-    end
-  end
-
-  always_comb begin
-    applied_all = 1'b1;
-    if (idle && !idle_last_q) begin
-      for (int line = 0; line < SLOTS; line++) begin
-        if (shadow_applied_q[line] != shadow_arrived_q[line]) begin
-          applied_all = 1'b0;
+      arrived_total_q <= arrived_total_q + $countones(release_lanes.valid);
+      if (release_apply_valid) begin
+        int steps;
+        steps = 0;
+        for (int way = 0; way < TAG_WAYS; way++) begin
+          steps += int'(release_apply_step[way]);
         end
+        applied_total_q <= applied_total_q + steps;
       end
     end
   end
 
   a_idle_applied :
-  assert property (@(posedge clk) disable iff (!rst_n) idle && !idle_last_q |-> applied_all);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> applied_total_q == arrived_total_q);
 
   // A released line is replaced no earlier than three cycles after its
   // release reaches the bank, which is four after the filter's pop
