@@ -27,15 +27,15 @@ holding another tile are errors.
 
 The pipeline model (``model/bat_tag_pipe.m``) follows one tag bank clock by
 clock through the lookup and release pipelines of the Belfort-ATW
-Microarchitecture, sections 4.3 to 4.6. The use RAM (acquire counts and stamps),
-the release RAM and the release view RAM return the old word when a write and
-a read of one set meet in a cycle, and a word read in a cycle without a read
-enable is lost. The issue stage reads the use and view RAMs at the lookup's
-set, and again in every cycle in which stage 1 waits. Stage 1 takes the use
-word from the forward register in its first cycle after a write by the
-lookup ahead of it, forms each way's count as (acquire - release) modulo the
-counter range, chooses the hit or the victim in the order of section 4.1 and
-writes the whole use word back. The filter pops the oldest request once its
+Microarchitecture, sections 4.3 to 4.6. The issue stage reads the use RAM
+(acquire counts and stamps) and the release view RAM at the set of the next
+lookup. Stage 1 takes the use word and the release word from the forward
+registers when stage 1 or R1 wrote the set in the issue cycle, else from the
+RAM words, and while it waits it keeps both and takes R1's word whenever R1
+writes its set. A RAM word read in a clock that writes its set is never
+used, and the model reports it if it is. Stage 1 forms each way's count as
+(acquire - release) modulo the counter range, chooses the hit or the victim
+in the order of section 4.1 and writes the whole use word back. The filter pops the oldest request once its
 line is filled and every bank has room for its releases, counting the push
 of that cycle. The releases arrive at the bank a cycle later, wait in the
 release queue, and R0 and R1 read, add and write the release word, with the
@@ -45,7 +45,7 @@ the valid clear of a frame that takes a new buffer occur between two clocks,
 which is the same as at the clock edge before. The only stalls are the ones
 the microarchitecture states: a lookup waits for room in the result queue, for
 room in its count on a hit, and for a free way, room in the miss queue and
-an open miss window on a miss, and it then reads the set again.
+an open miss window on a miss.
 
 2. Sizes
 ========
@@ -90,8 +90,8 @@ Ways, tiles and trackers are declared as scalarsets in the message model, so
 rumur reduces states that differ only by a permutation of them. In the
 pipeline model only the tiles are, because the rotation orders the ways.
 
-The pipeline model runs in the three configurations below, because the three
-together ran past five minutes.
+The pipeline model runs in the three configurations below, because ages
+together with two references per lookup ran past five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -150,14 +150,15 @@ models.
 8. The stated release time is checked as follows. When a release queue entry
    is pushed, the R0 cycles still ahead of its lanes in the set are counted
    (one per set of every entry ahead, and one more when its own lanes in
-   the second set come first). From the decision cycle three cycles after
-   the push plus that number, stage 1 must see every release of the line.
-   For a pop in cycle t and an empty queue that is cycle t + 5, the time of
-   the Interface Specification, section 10.1.
+   the second set come first). From the decision cycle two cycles after the
+   push plus that number, stage 1 must see every release of the line. For a
+   pop in cycle t and an empty queue that is cycle t + 4, the time of the
+   Belfort-ATW Interface Specification, section 10.1.
 9. The constant VARIANT applies one deliberate fault at a time, only to show
    that the checks fire: 1 drops the use word forward, 2 drops the R1
-   forward, 3 lets the filter pop without release queue room, and 4 keeps a
-   waiting lookup on the words of its issue cycle.
+   forward to the next R1, 3 lets the filter pop without release queue
+   room, 4 keeps a waiting lookup from R1's word, and 5 drops the release
+   word forward to the lookup issued beside R1's write.
 
 4. Not Modelled
 ===============
@@ -169,9 +170,9 @@ The models leave out the parts below.
 * The message model allocates any free way, which covers every choice the
   victim order can make. The stamp's wrap after 32 bands is not modelled.
 * In the pipeline model, ages together with two references per lookup, and
-  either of them together with release lanes in a second set, because the
-  combined runs take more than five minutes. The band sequence has one bit,
-  so ages are 0 or 1.
+  either of them together with release lanes in a second set. Ages with two
+  references ran past five minutes, and the combinations with the second set
+  were not run. The band sequence has one bit, so ages are 0 or 1.
 * The job queue holds one job of one lookup, so the issue of a later lookup
   of the same job, the result queue's partial result and a lookup without
   references are not modelled, and the request queue holds two requests.
@@ -226,6 +227,9 @@ marked "in the clock rule" is made in every cycle in which its event occurs.
    * - Stage 1 sees every release of a line from the stated time on
      - not modelled
      - yes, in the clock rule (decision 8)
+   * - No stage takes a RAM word read in a clock that wrote its set
+     - not modelled
+     - yes, in the clock rule
    * - A release never finds the release queue full
      - not modelled
      - yes, in the clock rule
@@ -261,7 +265,7 @@ and its check had not finished after two minutes, so it is not used.
 The results below were produced by ``make model``.
 
 Each run is listed with the states rumur explored and its time on one
-machine of 8 cores, with three threads for a run expected to pass and one
+machine of 8 cores, with two threads for a run expected to pass and one
 thread for a run expected to end on a counterexample. A run that does not
 finish within 300 seconds fails.
 
@@ -286,40 +290,44 @@ finish within 300 seconds fails.
    * - tag_pipe
      - Pipeline model, 1 or 2 references per lookup
      - no error
-     - 451,531
-     - 33 s
+     - 189,231
+     - 13 s
    * - tag_pipe_ages
      - Pipeline model, 1-bit band sequence
      - no error
-     - 600,673
-     - 49 s
+     - 191,369
+     - 12 s
    * - tag_pipe_sets
      - Pipeline model, release lanes in a second set
      - no error
-     - 296,517
-     - 55 s
+     - 142,845
+     - 21 s
    * - tag_pipe_v1
      - Fault 1, no use word forward
-     - counterexample: stage 1 sees an acquire count or stamp that is not
-       the use RAM's
-     - 56
+     - counterexample: stage 1 took a use RAM word read while it was written
+     - 23
      - below 1 s
    * - tag_pipe_v2
-     - Fault 2, no R1 forward
-     - counterexample: reference counts match the references held
-     - 11,656
-     - 1 s
+     - Fault 2, no R1 forward to the next R1
+     - counterexample: R1 took a release RAM word read while it was written
+     - 8,727
+     - below 1 s
    * - tag_pipe_v3
      - Fault 3, pop without release queue room, lanes in a second set
      - counterexample: a release arrived at a full release queue
-     - 12,419
+     - 10,348
      - 1 s
    * - tag_pipe_v4
-     - Fault 4, no read again while waiting
-     - counterexample: stage 1 sees an acquire count or stamp that is not
-       the use RAM's
-     - 192
-     - below 1 s
+     - Fault 4, a waiting lookup does not take R1's word
+     - counterexample: stage 1 misses a release after the stated time
+     - 6,761
+     - 1 s
+   * - tag_pipe_v5
+     - Fault 5, no release word forward at issue
+     - counterexample: stage 1 took a view RAM word read while it was
+       written
+     - 3,684
+     - 1 s
 
 ``make model`` passes when the two message runs and the three pipeline runs
 find no error and each fault run ends on the counterexample listed.
@@ -329,13 +337,15 @@ find no error and each fault run ends on the counterexample listed.
 
 The pipeline as specified passes in all three configurations. Stage 1 never
 takes a referenced or pending line, no count passes 3 or drops below zero,
-and stage 1 sees every release from the stated time on, including the cycle
-added for each set ahead in the release queue. The faults show what each
-forward path and the pop's room check prevent. Without the use word forward
-a lookup that follows one to the same set reads the acquire count before the
-write of the lookup ahead. Without the R1 forward two releases of one set in
-consecutive cycles lose the first. A pop without room overflows the release
-queue once an entry takes two R0 cycles.
+no stage takes a RAM word read while its set was written, and stage 1 sees
+every release from the stated time on, including the cycle added for each
+set applied ahead of it. The faults show what each forward path and the
+pop's room check prevent. Without the use word forward, or the release word
+forward at issue, a lookup issued beside a write to its set would take the
+RAM's word of that clock. Without the R1 forward, R1 would take such a word
+for two releases of one set in consecutive cycles. A lookup that waits
+without taking R1's word sees a release later than stated, and a pop without
+room overflows the release queue once an entry takes two R0 cycles.
 
 An earlier form of the model checked the bank with per-line count flops and
 one count write per cycle. It found the counterexamples of rows P1 and P2 of

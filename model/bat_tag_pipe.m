@@ -20,7 +20,8 @@ const
   -- 1 no use word forward from stage 1 to the lookup issued beside it
   -- 2 no release word forward from R1 to the next R1 of the set
   -- 3 the filter's pop ignores the release queue's room
-  -- 4 a waiting lookup does not read the use and view RAMs again
+  -- 4 a waiting lookup does not take R1's word of its set
+  -- 5 no release word forward from R1 to the lookup issued beside it
   VARIANT  : 0;
 
   -- Release entries by the sets of their lanes
@@ -93,10 +94,11 @@ var
   job_count    : 0..JOBS;
   valid_s1     : boolean;
   lookup_s1    : job_t;
-  use_read     : use_row_t;    -- use RAM read of the previous cycle
-  view_read    : count_row_t;  -- release view RAM read of the previous cycle
-  forward_s1   : boolean;
-  forward_row  : use_row_t;
+  -- Stage 1's use and release words. In the first cycle they are the
+  -- forward registers or the RAM words read at issue, later the copies held
+  -- since then, and R1's word replaces the release word whenever R1 writes.
+  use_s1       : use_row_t;
+  release_s1   : count_row_t;
 
   -- Requests and their releases
   requests     : array[0..REQS-1] of request_t;
@@ -190,11 +192,8 @@ begin
       endif;
       if !line_valid[w] then
         use_ram[w].stamp := 0;
-        if !isundefined(use_read[w].stamp) then
-          use_read[w].stamp := 0;
-        endif;
-        if forward_s1 then
-          forward_row[w].stamp := 0;
+        if valid_s1 then
+          use_s1[w].stamp := 0;
         endif;
       endif;
 
@@ -202,14 +201,11 @@ begin
       use_ram[w].acquire := shifted(use_ram[w].acquire, offset);
       release_ram[w] := 0;
       view_ram[w] := shifted(view_ram[w], offset);
-      if !isundefined(use_read[w].acquire) then
-        use_read[w].acquire := shifted(use_read[w].acquire, offset);
-        view_read[w] := shifted(view_read[w], offset);
+      if valid_s1 then
+        use_s1[w].acquire := shifted(use_s1[w].acquire, offset);
+        release_s1[w] := shifted(release_s1[w], offset);
       endif;
-      if forward_s1 then
-        forward_row[w].acquire := shifted(forward_row[w].acquire, offset);
-      endif;
-      if apply_valid then
+      if apply_valid & !last_valid then
         release_read[w] := shifted(release_read[w], offset);
       endif;
       if last_valid then
@@ -224,11 +220,8 @@ procedure shift_stamps();
 begin
   for w : way_t do
     use_ram[w].stamp := (use_ram[w].stamp + STAMP_M - 1) % STAMP_M;
-    if !isundefined(use_read[w].stamp) then
-      use_read[w].stamp := (use_read[w].stamp + STAMP_M - 1) % STAMP_M;
-    endif;
-    if forward_s1 then
-      forward_row[w].stamp := (forward_row[w].stamp + STAMP_M - 1) % STAMP_M;
+    if valid_s1 then
+      use_s1[w].stamp := (use_s1[w].stamp + STAMP_M - 1) % STAMP_M;
     endif;
   endfor;
   for index : 0..JOBS-1 do
@@ -250,7 +243,6 @@ end;
 -- between two clocks, which is the same as at the clock edge before.
 procedure clock(pop : pop_t; result_open : boolean; miss_open : boolean);
 var held        : array[way_t] of held_t;
-    use_s1      : use_row_t;
     count_s1    : count_row_t;
     free_s1     : array[way_t] of boolean;
     pool        : array[way_t] of boolean;
@@ -264,9 +256,9 @@ var held        : array[way_t] of held_t;
     take        : boolean;
     write_row   : use_row_t;
     issue       : boolean;
-    state_read  : boolean;
     next_use    : use_row_t;
-    next_view   : count_row_t;
+    next_release_s1 : count_row_t;
+    r1_set      : boolean;
     next_release : count_row_t;
     base        : count_row_t;
     applied     : count_row_t;
@@ -293,15 +285,10 @@ begin
   found := false;
   if valid_s1 then
     for w : way_t do
-      if forward_s1 & VARIANT != 1 then
-        use_s1[w] := forward_row[w];
-      else
-        use_s1[w] := use_read[w];
-      endif;
       if use_s1[w].acquire != use_ram[w].acquire | use_s1[w].stamp != use_ram[w].stamp then
         error "stage 1 sees an acquire count or stamp that is not the use RAM's";
       endif;
-      count_s1[w] := wrap_count(use_s1[w].acquire + COUNT_M - view_read[w]);
+      count_s1[w] := wrap_count(use_s1[w].acquire + COUNT_M - release_s1[w]);
       if count_s1[w] < held[w] then
         error "stage 1 sees fewer references on a line than it holds";
       endif;
@@ -393,12 +380,9 @@ begin
   -- ===========================================================================
   -- Issue and RAM reads, which return the words before this cycle's writes
   -- ===========================================================================
+  -- The RAMs are read at the head's set whether or not it issues, and only
+  -- an issued lookup keeps the words
   issue := job_count > 0 & (!valid_s1 | done);
-  state_read := job_count > 0 | valid_s1;
-  if state_read then
-    next_use := use_ram;
-    next_view := view_ram;
-  endif;
 
   -- R0 takes one set of the queue head and pops the head with its last set
   r0_go := queue_count > 0;
@@ -417,15 +401,48 @@ begin
     endif;
   endif;
 
-  -- R1 adds to the previous R1 word of the set when that was the last write
+  -- R1 adds to the previous R1 word of the set when that was the last write,
+  -- because R0 read the RAM while that word was written
   if apply_valid then
-    if last_valid & VARIANT != 2 then
+    if last_valid then
+      if VARIANT = 2 then
+        error "R1 took a release RAM word read while it was written";
+      endif;
       base := last_row;
     else
       base := release_read;
     endif;
     applied := base;
     applied[apply.way] := wrap_count(base[apply.way] + apply.refs);
+  endif;
+
+  -- Stage 1 words of the next cycle. A word that a RAM returns for a set
+  -- written in the same clock is never used, a forward takes its place.
+  r1_set := apply_valid;
+  if issue then
+    if take then
+      if VARIANT = 1 then
+        error "stage 1 took a use RAM word read while it was written";
+      endif;
+      next_use := write_row;
+    else
+      next_use := use_ram;
+    endif;
+    if r1_set then
+      if VARIANT = 5 then
+        error "stage 1 took a view RAM word read while it was written";
+      endif;
+      next_release_s1 := applied;
+    else
+      next_release_s1 := view_ram;
+    endif;
+  elsif valid_s1 & !done then
+    next_use := use_s1;
+    if r1_set & VARIANT != 4 then
+      next_release_s1 := applied;
+    else
+      next_release_s1 := release_s1;
+    endif;
   endif;
 
   -- ===========================================================================
@@ -519,9 +536,12 @@ begin
     undefine queue[queue_count];
   endif;
   head_applied := r0_go & !r0_pop;
-  if r0_set then
+  if r0_set & !last_valid then
     apply := r0_entry;
     release_read := next_release;
+  elsif r0_set then
+    apply := r0_entry;
+    undefine release_read;
   else
     undefine apply;
     undefine release_read;
@@ -553,7 +573,7 @@ begin
     queue_count := queue_count + 1;
     if arrive.other != OTHER_ONLY then
       settle_armed[arrive.way] := true;
-      settle_due[arrive.way] := 3 + ahead;
+      settle_due[arrive.way] := 2 + ahead;
     endif;
   endif;
 
@@ -570,18 +590,14 @@ begin
   endif;
 
   -- ===========================================================================
-  -- Stage 1 and the read registers
+  -- Stage 1 registers
   -- ===========================================================================
-  -- The RAMs are read in every cycle of state_read, and the words are kept
-  -- only when a lookup is in stage 1 to use them
-  if valid_s1 & !done & VARIANT = 4 then
-    -- stage 1 keeps the words of its issue cycle
-  elsif state_read & (issue | (valid_s1 & !done)) then
-    use_read := next_use;
-    view_read := next_view;
+  if issue | (valid_s1 & !done) then
+    use_s1 := next_use;
+    release_s1 := next_release_s1;
   else
-    undefine use_read;
-    undefine view_read;
+    undefine use_s1;
+    undefine release_s1;
   endif;
 
   if issue then
@@ -600,12 +616,6 @@ begin
     valid_s1 := issue;
   endif;
 
-  forward_s1 := issue & take;
-  if forward_s1 then
-    forward_row := write_row;
-  else
-    undefine forward_row;
-  endif;
 
   normalize_counts();
 end;
@@ -690,10 +700,8 @@ begin
   job_count := 0;
   valid_s1 := false;
   undefine lookup_s1;
-  undefine use_read;
-  undefine view_read;
-  forward_s1 := false;
-  undefine forward_row;
+  undefine use_s1;
+  undefine release_s1;
   undefine requests;
   request_count := 0;
   arrive_valid := false;

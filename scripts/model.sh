@@ -6,7 +6,7 @@ set -uo pipefail
 
 WORK=build/model
 LIMIT=${MODEL_TIMEOUT:-300}
-THREADS=${MODEL_THREADS:-3}
+THREADS=${MODEL_THREADS:-2}
 mkdir -p "$WORK"
 
 if ! command -v rumur >/dev/null; then
@@ -65,13 +65,15 @@ run_model tag_pipe_sets model/bat_tag_pipe.m "$sets" pass
 
 # Deliberate faults, each of which the model must catch
 run_model tag_pipe_v1 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 1;/' \
-  "stage 1 sees an acquire count or stamp that is not the use RAM's"
+  "stage 1 took a use RAM word read while it was written"
 run_model tag_pipe_v2 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 2;/' \
-  'invariant "reference counts match the references held" failed'
+  "R1 took a release RAM word read while it was written"
 run_model tag_pipe_v3 model/bat_tag_pipe.m "$sets;s/^  VARIANT  : 0;/  VARIANT  : 3;/" \
   "a release arrived at a full release queue"
 run_model tag_pipe_v4 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 4;/' \
-  "stage 1 sees an acquire count or stamp that is not the use RAM's"
+  "stage 1 misses a release after the stated time"
+run_model tag_pipe_v5 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 5;/' \
+  "stage 1 took a view RAM word read while it was written"
 
 echo "model: $failures failed"
 [ $failures -eq 0 ]
