@@ -952,6 +952,8 @@ struct SlotState {
 // Testbench
 // =============================================================================
 int main(int argc, char** argv) {
+  // Line buffering keeps the error lines in the log if the run crashes
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   auto top = std::make_unique<Vtb>(context.get());
