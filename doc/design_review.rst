@@ -319,8 +319,9 @@ finished.
        cycle. Its increment reaches the count flops one cycle later, and the
        next lookup decides from a copy of its set that is read with both
        already applied.
-     - a_set_view and a_alloc_free_line in bat_tag_bank_chk; a_view_count,
-       a_view_state and a_alloc_free_line in the tag bank proof
+     - a_use_row_exact and a_alloc_free_line in bat_tag_bank_chk;
+       a_view_acquire, a_watch_pending and a_alloc_free_line in the tag bank
+       proof
    * - X1
      - An RGBA16F line whose first beat fails and whose second beat succeeds.
        If the second beat were queued with its own texels, they would land
@@ -432,7 +433,7 @@ finished.
        test of a full count alone would let the 6-bit count wrap.
      - minor
      - A lookup waits while its count plus its references would exceed 63.
-     - tag_p4_count_max; a_take_no_overflow and a_count_wait_exact in the
+     - tag_p4_count_max; a_take_no_overflow and a_hit_progress in the
        tag-bank proofs
    * - F7
      - The throughput target named no pixel rate, and one pixel per clock

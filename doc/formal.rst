@@ -47,10 +47,12 @@ time and its reach (unbounded, bounded with its depth, or cover with its
 depth), read from the task's options, and then the summary line
 ``formal: N passed, N failed``. It fails unless every task returns PASS. A
 time-out, an error or an undecided result counts as a failure. Each task
-stops at its time limit, which is 180 seconds for the tag bank and the
-shared-ID tracker proof, 120 seconds for the other tracker proof and the
-shared-ID bounded check, and 60 seconds for the others, so a run ends within
-15 minutes even when every task runs out of time.
+stops at its time limit, which is 600 seconds for the tag bank proof, 180
+seconds for the other tag bank tasks and the shared-ID tracker proof, 120
+seconds for the other tracker proof and the shared-ID bounded check, and 60
+seconds for the others, so a run ends within 30 minutes even when every task
+runs out of time. The tag bank proof is the one task with a limit above 180
+seconds, because its induction step takes several minutes.
 
 3. Results
 ==========
@@ -58,7 +60,16 @@ shared-ID bounded check, and 60 seconds for the others, so a run ends within
 The table below lists every task with its size, engine, reach and result, as
 measured by ``make formal``. A complete run took 4 minutes 5 seconds, of
 which the shared-ID proof took 71 seconds, on a machine shared with other jobs
-at a load average of about 30 on 8 cores.
+at a load average of about 30 on 8 cores. That run predates the tag bank's
+state RAMs. The three tag bank tasks were run again on their own with the
+command of ``make formal``, and took 471 seconds (prove), 36
+seconds (tag) and 13 seconds (lanes) at a load average of about 9 on
+8 cores. The other tasks were not run again.
+
+The proof file's ``bmc`` task, a bound of 20 cycles with abc bmc3, is not in
+``formal/proofs.list``, and the unbounded prove task holds the same
+properties. It reached 18 cycles in 500 seconds without a failure and did
+not finish.
 
 .. list-table::
    :header-rows: 1
@@ -69,19 +80,19 @@ at a load average of about 30 on 8 cores.
      - Reach
      - Result
    * - ``bat_tag_bank_prove``
-     - ``bat_tag_bank``, SLOTS 16 (2 sets of 8 ways), job, result and miss
-       queues 2 deep
-     - abc pdr
-     - Unbounded
+     - ``bat_tag_bank``, SLOTS 16 (2 sets of 8 ways), job, result, miss and
+       release queues 2 deep
+     - smtbmc yices
+     - Unbounded, k-induction of depth 3
      - Proved
    * - ``bat_tag_bank_tag``
-     - ``bat_tag_bank``, SLOTS 16, with ``a_watch_tag`` and
+     - As ``bat_tag_bank_prove``, with ``a_watch_tag`` and
        ``a_watch_valid_known``
      - abc bmc3
      - 12 cycles
      - No failure within the bound
    * - ``bat_tag_bank_lanes``
-     - ``bat_tag_bank``, SLOTS 16, PAIR_LANES 2 (six references and six
+     - As ``bat_tag_bank_prove``, PAIR_LANES 2 (six references and six
        releases per cycle)
      - abc bmc3
      - 10 cycles
@@ -136,16 +147,14 @@ at a load average of about 30 on 8 cores.
 4.1 Tag bank
 ------------
 
-The bank proof follows one freely chosen line with a seven-bit shadow of its
-reference count, a copy of its pending flag and the tile last allocated to
-it. With two sets the tag RAM's row buffer moves between sets, so the tag
-properties cover its write-back and forwarding. PDR did not close them within
-the time limit, so they are compiled in only for the bounded task
-``bat_tag_bank_tag`` (define ``BAT_WATCH_TAG``), and the prove task holds the
-others. The prove task's properties at two pair lanes, with six releases a
-cycle, did not close under PDR within the time limit either, so
-``bat_tag_bank_lanes`` checks them to a bound. The properties are listed
-below.
+The bank proof follows one freely chosen line. It keeps wide shadows of the
+references held on it (taken by lookups, dropped as their releases reach the
+bank), of the releases received and not yet applied by R1, and of its
+applied release count, together with a copy of its pending flag and, in the
+tag task, the tile last allocated to it. The acquire count that the line
+must have is the sum of the three. The release queue is 2 entries deep. With
+two sets the tag RAM's row buffer, the use and release forwards and R1's
+forward all move between sets. The properties are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -154,43 +163,90 @@ below.
      - Meaning
      - Checker counterpart
    * - ``a_alloc_free_line``
-     - An allocated victim has a zero reference count
-     - ``a_alloc_free_line``
-   * - ``a_alloc_not_pending``
-     - An allocated victim has no fill in flight
+     - An allocated victim holds no reference and has no fill in flight
      - ``a_alloc_free_line``
    * - ``a_alloc_at_victim``
      - An allocation writes the line of the chosen victim way
      - ``a_alloc_at_victim``
    * - ``a_take_no_overflow``
-     - A lookup never takes references past the count maximum
-     - ``a_take_no_overflow``
-   * - ``a_watch_count``
-     - The line count equals the references taken minus those released, so
-       no update is lost when a lookup and up to three releases (six with
-       two pair lanes) meet on one line
-     - ``a_count_update``, ``a_release_update``
-   * - ``a_watch_count_range``
-     - That difference stays between zero and the count maximum, so the
-       count never wraps
-     - ``a_take_no_overflow``, ``a_release_no_underflow``
+     - A lookup never takes references past 63, counting the releases that
+       have reached the bank and are not yet applied
+     - ``a_take_no_overflow``, ``a_view_not_early``
+   * - ``a_apply_not_early``
+     - R1 never applies a release that has not reached the bank
+     - ``a_view_not_early``
+   * - ``a_count_range``
+     - The references held and the releases queued stay between 0 and 63
+       together, so neither count wraps
+     - ``a_take_no_overflow``, ``a_release_no_underflow``,
+       ``a_view_not_early``
    * - ``a_watch_pending``
      - A line is pending from its allocation until a fill names it, and at no
        other time
      - ``a_pending_update``
+   * - ``a_view_acquire``, ``a_view_release``
+     - Stage 1 sees the line's acquire count and applied release count
+       exactly
+     - ``a_use_row_exact``, ``a_view_row_exact``
+   * - ``a_hit_progress``
+     - Stage 1 completes a hit on the line, its only hit way, whenever the
+       result queue has room and the count allows it
+     - ``a_no_needless_wait``
+   * - ``a_miss_progress``
+     - Stage 1 completes a miss in the line's set whenever the result and
+       miss queues have room and the line is free with nothing queued
+     - ``a_no_needless_wait``
+   * - ``a_release_head_progress``
+     - The release queue head leaves within 3 x PAIR_LANES cycles
+     - ``a_release_head_progress``
+   * - ``a_init_ends``, ``a_init_quiet``
+     - The clearing lasts one cycle per set, and no job or lookup is taken
+       during it
+     - ``a_init_length``, ``a_init_ends``, ``a_init_quiet``
+   * - ``a_idle_applied``
+     - An idle bank has applied every release that reached it
+     - ``a_idle_applied``
    * - ``a_watch_tag``
      - A lookup in stage 1 sees the valid line's tag as last allocated,
-       through the one-port tag RAM and the row buffer
+       through the one-port tag RAM and the row buffer (tag task only)
      - ``a_stage_tags``
    * - ``a_watch_valid_known``
-     - A valid line has been allocated since reset
+     - A valid line has been allocated since reset (tag task only)
      - ``a_alloc_sets_state``
 
+The assertions below are induction lemmas over the bank's internal state.
+They name the RAM words of the line's set (``g_flops.mem`` of the RAM
+wrappers, which hold the word in flops at this size), the release queue's
+storage and pointers and R1's forward register, so they are written for two
+sets. The checker has no counterpart for them yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_inv_use_word``
+     - Once the clearing has passed its set, the use RAM holds the line's
+       acquire count
+   * - ``a_inv_release_word``, ``a_inv_view_word``
+     - The release RAM and the release view RAM hold its applied count
+   * - ``a_inv_last_row``
+     - R1's forward word of the line's set holds its applied count
+   * - ``a_inv_queued``
+     - The releases queued for the line are its lanes in the queue entries
+       not yet applied, plus R1's step
+   * - ``a_inv_queue_ptr``, ``a_inv_head_applied``
+     - The queue's count and pointers agree, and only a waiting head has
+       lanes marked applied
+
 The environment assumes that a release returns a reference that the line
-holds, counting every release lane that names the line in that cycle, and that
-a fill names a pending line. The checker asserts both as
-``a_release_no_underflow`` and ``a_fill_pending``, so the tag unit tests check
-that the rest of ``bat_tag`` keeps them.
+holds, counting every release lane that names the line in that cycle, that
+a release follows a pop made while the bank had room and had cleared its
+RAMs, that a fill names a pending line, and that a job is offered only while
+the bank takes it. The checker asserts these as ``a_release_no_underflow``,
+``a_release_push_room``, ``a_init_quiet``, ``a_fill_pending`` and
+``a_job_push_ready``, so the tag unit tests check that the rest of
+``bat_tag`` keeps them.
 
 4.2 Miss frontier
 -----------------
@@ -323,10 +379,17 @@ properties are listed below.
 The reduced sizes keep the logic of each unit and shorten its arrays. The
 points below are not covered by the proofs and rest on simulation alone.
 
-1. The tag bank proof uses 2 sets of 8 ways instead of 512 sets per bank.
+1. The tag bank proof uses 2 sets of 8 ways instead of 256 sets per bank,
+   and a release queue of 2 entries instead of 4 (8 with PIX_PER_CLK 4).
    Set indexing, the four-bank split and the tag unit around the banks are
    not part of it, and the fill and release inputs are assumed correct
-   rather than produced by ``bat_tag``.
+   rather than produced by ``bat_tag``. Its induction lemmas name the words
+   of the two sets and work only at this size. pdr did not close the
+   properties within 600 seconds, and abc bmc3 reached 18 of 20 cycles in
+   500 seconds, so the proof uses k-induction. Progress on a hit is proved
+   only when the line is the one way that hits. That no two valid ways of a
+   set hold one tile rests on the tags and on the checker's ``a_one_hit``
+   in simulation.
 2. The frontier proof uses a 16-miss window in place of 1,024. The frontier
    logic is the same, but the completion map has 2 words instead of 128.
 3. Same-ID order is proved with 4 entries sharing 2 IDs and checked for
