@@ -611,9 +611,10 @@ queue in cycle t + 1, and in R0 in cycle t + 2 when no set is still to be
 applied ahead of them. R1 writes them in cycle t + 3, and stage 1 can take
 the line as a victim in cycle t + 4, whether its lookup waits there or
 issues in cycle t + 3. Every set that R0 applies ahead of them from cycle
-t + 2 on adds one cycle. A bank counts as idle only when its release queue
-and R1 are empty and no release arrives. The checker asserts the rules of
-this section as listed below.
+t + 2 on adds one cycle. The idle flag of a bank, for which the first group
+of a frame waits, does not wait for the release pipeline, because a release
+changes no tag and no valid flag. The checker asserts the rules of this
+section as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +628,7 @@ this section as listed below.
    * - ``a_release_head_progress``
      - The queue head leaves within 3 x PAIR_LANES cycles
    * - ``a_idle_applied``
-     - An idle bank has applied every release that reached it
+     - An empty release pipeline has applied every release that reached it
 
 4.6 Initialization
 ------------------

@@ -288,7 +288,6 @@ module bat_tag_bank
   logic release_write;
   logic [SET_W-1:0] release_write_set;
   count_t [WAYS-1:0] release_write_row;
-  logic release_busy;
 
   bat_ram_1r1w #(
       .DEPTH    (SETS),
@@ -321,8 +320,7 @@ module bat_tag_bank
       .view_row     (view_ram_row),
       .write_valid  (release_write),
       .write_set    (release_write_set),
-      .write_row    (release_write_row),
-      .busy         (release_busy)
+      .write_row    (release_write_row)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -577,8 +575,9 @@ module bat_tag_bank
     use_write_row[way_s1].stamp = stamp_s1;
   end
 
-  assign idle = !init_active_q && (job_count == '0) && !valid_s1 && (miss_count == '0)
-      && !release_busy;
+  // Releases still on their way hold no frame start, as they change no tag
+  // or valid flag
+  assign idle = !init_active_q && (job_count == '0) && !valid_s1 && (miss_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

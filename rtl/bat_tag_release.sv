@@ -23,8 +23,7 @@ module bat_tag_release
     output logic             [TAG_WAYS-1:0][COUNT_W-1:0] view_row,
     output logic                                         write_valid,
     output logic             [   SET_W-1:0]              write_set,
-    output logic             [TAG_WAYS-1:0][COUNT_W-1:0] write_row,
-    output logic                                         busy
+    output logic             [TAG_WAYS-1:0][COUNT_W-1:0] write_row
 );
 
   localparam int WAYS = TAG_WAYS;
@@ -221,7 +220,5 @@ module bat_tag_release
   assign write_valid = apply_valid_q;
   assign write_set   = apply_set_q;
   assign write_row   = apply_row;
-
-  assign busy        = push_valid || head_valid || apply_valid_q;
 
 endmodule

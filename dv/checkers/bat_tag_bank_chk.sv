@@ -212,12 +212,20 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> refs != '0);
 
   // A line with references or a fill in flight is never replaced
+  // Properties name only flags formed here, so the simulator samples no
+  // line array
+  logic alloc_free_ok;
+  logic take_fits_ok;
+
+  assign alloc_free_ok = (shadow_held_q[line_of(
+      set_s1, int'(victim_way)
+  )] == '0) && !line_pending_q[line_of(
+      set_s1, int'(victim_way)
+  )];
+  assign take_fits_ok = (shadow_held_q[local_slot_s1] + HELD_W'(refs)) <= HELD_W'(COUNT_MAX);
+
   a_alloc_free_line :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> shadow_held_q[line_of(
-      set_s1, int'(victim_way)
-  )] == '0 && !line_pending_q[line_of(
-      set_s1, int'(victim_way)
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_free_ok);
 
   a_alloc_at_victim :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> local_slot_s1 == line_of(
@@ -225,8 +233,7 @@ module bat_tag_bank_chk
   ));
 
   a_take_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_take |-> (shadow_held_q[local_slot_s1] + HELD_W'(refs)) <= HELD_W'(COUNT_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> take_fits_ok);
 
   // Stage 1 sees exact acquire counts and stamps and the release counts
   // applied so far. Those lag the releases received but never lead them, and
@@ -367,14 +374,19 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Releases
   // ===========================================================================
-  for (genvar index = 0; index < LANE_REFS; index++) begin : g_release
-    a_release_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      release_lanes.valid[index] |-> shadow_held_q[release_lanes.slot[index][LOCAL_W-1:0]]
-        >= HELD_W'(drops_on(
-        release_lanes, release_lanes.slot[index][LOCAL_W-1:0]
-    )));
+  logic [LANE_REFS-1:0] release_held_ok;
+
+  always_comb begin
+    for (int index = 0; index < LANE_REFS; index++) begin
+      logic [LOCAL_W-1:0] slot;
+      slot = release_lanes.slot[index][LOCAL_W-1:0];
+      release_held_ok[index] = shadow_held_q[slot] >= HELD_W'(drops_on(release_lanes, slot));
+    end
   end
+
+  a_release_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (release_lanes.valid & ~release_held_ok) == '0);
 
   a_release_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) release_push_valid |-> release_push_ready);
@@ -413,7 +425,7 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     release_head_valid |-> head_cycles_q < LANE_REFS);
 
-  // Once the bank is idle every release received has been applied
+  // Once the release pipeline is empty every release received has been applied
   int arrived_total_q;
   int applied_total_q;
 
@@ -435,7 +447,9 @@ module bat_tag_bank_chk
   end
 
   a_idle_applied :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> applied_total_q == arrived_total_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !release_push_valid && !release_head_valid && !release_apply_valid
+      |-> applied_total_q == arrived_total_q);
 
   // A released line is replaced no earlier than three cycles after its
   // release reaches the bank, which is four after the filter's pop
@@ -461,9 +475,12 @@ module bat_tag_bank_chk
     end
   end
 
+  logic reuse_gap_ok;
+
+  assign reuse_gap_ok = cycle_q - arrival_cycle_q[local_slot_s1] >= longint'(REUSE_GAP);
+
   a_release_reuse_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc |-> cycle_q - arrival_cycle_q[local_slot_s1] >= longint'(REUSE_GAP));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> reuse_gap_ok);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,15 +493,32 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Fills
   // ===========================================================================
+  logic fill_pending_ok;
+  logic alloc_last_q;
+  logic [LOCAL_W-1:0] alloc_slot_last_q;
+  logic alloc_state_ok;
+
+  assign fill_pending_ok = line_pending_q[fill_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_last_q <= 1'b0;
+    end else begin
+      alloc_last_q <= alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_slot_last_q <= local_slot_s1;
+  end
+
+  assign alloc_state_ok = line_valid_q[alloc_slot_last_q] && line_pending_q[alloc_slot_last_q];
+
   a_fill_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> line_pending_q[fill_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_pending_ok);
 
   a_alloc_sets_state :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> line_valid_q[$past(
-      local_slot_s1
-  )] && line_pending_q[$past(
-      local_slot_s1
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_last_q |-> alloc_state_ok);
 
   // A line is pending from its allocation until its fill
   logic pending_last;
@@ -500,9 +534,12 @@ module bat_tag_bank_chk
     end
   end
 
+  logic pending_ok;
+
+  assign pending_ok = (line_pending_q == pending_expected);
+
   a_pending_update :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pending_last |-> line_pending_q == pending_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_last |-> pending_ok);
 
   // ===========================================================================
   // Events met in this run

@@ -144,12 +144,18 @@ module bat_tag_chk
       frontier, tag_filter_req[0].miss_seq
   ));
 
+  // Properties name only these flags, so the simulator samples no copy of
+  // the pending bits, whose copy the optimised build misaligned
+  logic request_filled;
+  logic none_pending;
+
+  assign request_filled = (lanes_unfilled(tag_filter_req, line_pending) == '0);
+  assign none_pending   = (line_pending == '0);
+
   // A popped request finds every line it names filled
   a_request_lines_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_filter_req_valid && filter_tag_req_ready
-      |-> lanes_unfilled(
-      tag_filter_req, line_pending
-  ) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tag_filter_req_valid && filter_tag_req_ready |-> request_filled);
 
   a_frontier_behind_newest :
   assert property (@(posedge clk) disable iff (!rst_n) (newest - frontier) <= MISS_W'(WINDOW));
@@ -199,7 +205,7 @@ module bat_tag_chk
 
   a_idle_nothing_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    unit_idle && idle_run_q == 2'd2 && newest == frontier |-> line_pending == '0);
+    unit_idle && idle_run_q == 2'd2 && newest == frontier |-> none_pending);
 
 endmodule
 
