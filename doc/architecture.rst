@@ -441,9 +441,10 @@ one reference that completes stage 1, whether it hits or allocates.
        buffer flush is due (section 4.2). The job is popped with its last
        lookup.
    * - Issue
-     - Reads the tag RAM, the use RAM and the release view RAM at the set of
-       the head's next lookup. The address does not depend on whether the
-       lookup issues.
+     - Reads the use RAM and the release view RAM at the set of the head's
+       next lookup, whether or not the lookup issues. Reads the tag RAM at
+       that set when the lookup issues, and otherwise lets the row buffer
+       write it (section 4.2).
    * - Issue
      - Registers into stage 1 the lookup, its set, the request's stamp and
        the job's last-lookup flag. Sets the use forward flag when stage 1
@@ -552,7 +553,10 @@ tag unit and top-level run. The assertions are listed below.
    * - ``a_take_no_overflow``, ``a_release_no_underflow``
      - The held count stays between 0 and 63
    * - ``a_victim_order``
-     - The victim follows the order of section 4.1
+     - The victim follows the order of section 4.1, ties included, with the
+       checker's own record of the way after the last allocation
+   * - ``a_issue_waits_for_flush``
+     - A lookup that stage 1 could take waits only for a row buffer flush
    * - ``a_release_reuse_gap``
      - A released line is allocated no earlier than three cycles after its
        release reaches the bank

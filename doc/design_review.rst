@@ -36,7 +36,7 @@ to B9 from the same reviewer's reading of that RTL.
 
 Rows L1 to L8 come from a review of the tag bank's line state in RAM, made
 from the specification and the microarchitecture before its RTL was
-finished.
+finished, and rows K1 to K6 from a review of that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -295,13 +295,16 @@ finished.
        path from the RAM output through the tag compare to the RAM controls.
      - minor
      - The choice is combinational, the same path that already gated the
-       lookup issue. With the age compare in stage 1 the bank missed 450 MHz
-       by 768.4 ps at SLOTS 256 before placement (set_s1 to the alloc
-       output), so the age order is now compared at issue and registered.
-       That form has 328.6 ps of slack at SLOTS 256. It is not timed at
-       the default 2,048 slots (README known issues).
-     - make synth-unit UNIT=bat_tag_bank BAT_PARAMS="SLOTS 256" and
-       syn/sta_unit.tcl
+       lookup issue. With the age compare in stage 1 and the counts in flops
+       the bank missed 450 MHz by 768.4 ps at SLOTS 256 before placement
+       (set_s1 to the alloc output), so the order was then compared at issue
+       and registered, with 328.6 ps of slack at SLOTS 256. With the counts
+       and stamps in RAM (rows L1 to L8) the order is compared in stage 1
+       again, and the bank has 153.3 ps of slack at the default 2,048 slots
+       and 193.5 ps with two pair lanes, on the path to the alloc output.
+       SLOTS 256 was not run on that form.
+     - make synth-unit UNIT=bat_tag_bank, with and without
+       BAT_PARAMS="PAIR_LANES 2", and syn/sta_unit.tcl
    * - T5
      - The row buffer is written in a cycle in which the lookup in stage 1
        allocates into the same set and merges. If the written flag were set,
@@ -579,3 +582,43 @@ finished.
      - Those RAMs are read at the head's set whether or not it issues, so
        their address no longer depends on stage 1.
      - ``make synth-unit UNIT=bat_tag_bank``
+   * - K1
+     - No check covered the third replacement order, so a bank whose
+       rotation stuck at way 0 passed every tag run.
+     - major
+     - ``a_victim_order`` also checks ties, from the checker's own record of
+       the way after the last allocation.
+     - Every tag run; a copy with the rotation stuck at way 0 fails
+       tag_small_walk_s1 on ``a_victim_order``
+   * - K2
+     - The age compare was back in stage 1's decision, on the path that
+       row T4 had measured short at SLOTS 256.
+     - major
+     - Measured at the default size and with two pair lanes, both with
+       positive slack, and row T4 corrected. The RTL was not changed.
+     - make synth-unit UNIT=bat_tag_bank, with and without
+       BAT_PARAMS="PAIR_LANES 2"
+   * - K3
+     - The lookup pipeline table said that the tag RAM's read address does
+       not depend on the issue.
+     - minor
+     - The sentence names the use and view RAMs only and refers to the tag
+       RAM section.
+     - None (document)
+   * - K4
+     - ``a_release_head_progress`` allowed six cycles at every pixel rate.
+     - minor
+     - The checker takes PAIR_LANES and allows 3 x PAIR_LANES cycles.
+     - Every tag run
+   * - K5
+     - Nothing checked that the issue waits only for a row buffer flush.
+     - minor
+     - ``a_issue_waits_for_flush`` states that rule.
+     - Every tag run
+   * - K6
+     - The release forwards that fixed row L1 had no cover points.
+     - minor
+     - Cover points for R1's word forwarded at issue, taken in stage 1's
+       first cycle and taken while stage 1 waits, and for an allocation in
+       the cycle after such a write.
+     - Every tag run (``bat_tag_bank_cov``)

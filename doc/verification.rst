@@ -524,6 +524,13 @@ and runs, and fails on a point that was never hit unless
        before it in the same set
    * - ``bat_tag_bank_cov.c_release_forward``
      - Two release pipeline writes to one set in consecutive cycles
+   * - ``bat_tag_bank_cov.c_view_forward_issue``
+     - Stage 1 takes the release word that R1 wrote in the issue cycle
+   * - ``bat_tag_bank_cov.c_view_write_first_cycle``,
+       ``c_view_write_waiting``
+     - R1 writes the set of stage 1 in its first cycle or while it waits
+   * - ``bat_tag_bank_cov.c_alloc_after_view_write``
+     - A waiting miss allocates in the cycle after R1 wrote its set
    * - ``bat_tag_bank_cov.c_release_head_two_sets``
      - A request's releases to one bank span two or more sets
    * - ``bat_tag_bank_cov.c_release_queue_full``
