@@ -194,6 +194,22 @@ no other setting, unless noted below the table.
      - ``queue_head_q[0]``
      - Output ``texstore_tag_fill_done_valid``
      - 14
+   * - ``bat_tag_bank``
+     - 44,703
+     - 10,271
+     - 6 fakeram7_128x64, 8 fakeregfile_128x64
+     - 153.3
+     - ``set_s1[2]``
+     - Output ``alloc``
+     - 27
+   * - ``bat_tag_bank``, PAIR_LANES 2
+     - 49,953
+     - 10,971
+     - 6 fakeram7_128x64, 8 fakeregfile_128x64
+     - 193.5
+     - ``u_use_ram`` macro output ``rdata_out[57]``
+     - Output ``alloc``
+     - 23
 
 ``bat_regs``, ``bat_homography``, ``bat_recip`` and ``bat_vxform`` were
 synthesized before the RAM wrapper, texel store and tag bank changes were
@@ -221,6 +237,16 @@ the address pins of every band-store macro. Its worst path now starts at the
 output queue count and ends at the same pins through the read select of the
 address multiplexer, and 1,554.5 ps of it still sit in the last gate, which
 synthesis leaves unbuffered in front of the macro pins.
+
+The ``bat_tag_bank`` rows are of the bank with its counts and stamps in RAM,
+at its default 2,048 slots, measured with ``make synth-unit
+UNIT=bat_tag_bank`` and with ``BAT_PARAMS="PAIR_LANES 2"`` added, each in its
+own work folder. Synthesis took 23 and 33 minutes on a machine at a load
+average of about 20 on 8 cores. Both worst paths run through the set's flags
+or the use word, the free ways, the victim choice and the completion to the
+``alloc`` output, which the 30 percent output budget shortens. Both runs
+were made before the bank's idle output stopped waiting for the release
+pipeline, a change of a few gates off that path, and were not repeated.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -317,6 +343,16 @@ budgets leave 839 ps for a path from an input to an output.
      - 958.7
      - 798.4
      - No path
+   * - ``bat_tag_bank``
+     - 551.4
+     - 884.5
+     - 153.3
+     - 447.2
+   * - ``bat_tag_bank``, PAIR_LANES 2
+     - 445.7
+     - 790.5
+     - 193.5
+     - 512.5
 
 4. Timing Fixes
 ===============
@@ -785,15 +821,6 @@ what was not measured.
    * - ``bat_eye``
      - Not finished. Run 1 was stopped and run 2 was killed in ABC mapping
        (section 5), so there is no netlist and no slack figure
-   * - ``bat_tag_bank``
-     - Not finished. ``make synth-unit UNIT=bat_tag_bank`` at 2,048 slots was
-       still in technology mapping when it was stopped after 155 minutes, on
-       a machine at a load average of about 22 on 8 cores. A version of the
-       bank that decides from a registered copy of its set and updates every
-       line's count with its own adder took about 100 minutes with
-       ``BAT_PARAMS="PAIR_LANES 2"`` and gave 265,950 cells, 37,674 square
-       micrometres and 508.0 ps of slack. It is not part of the design,
-       because it slowed every simulation with tag banks five to ten times
    * - ``bat_tag``
      - Not finished. The synthesis at CACHE_LINES 8,192 was still in
        technology mapping after 60 minutes and was stopped
