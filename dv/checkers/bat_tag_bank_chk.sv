@@ -6,11 +6,12 @@ module bat_tag_bank_chk
   import bat_pkg::*;
   import bat_tag_pkg::*;
 #(
-    parameter  int SLOTS   = 2048,
-    localparam int LOCAL_W = $clog2(SLOTS),
-    localparam int WAY_W   = $clog2(TAG_WAYS),
-    localparam int SET_W   = LOCAL_W - WAY_W,
-    localparam int STEP_W  = $clog2(LANE_REFS + 1)
+    parameter  int SLOTS      = 2048,
+    parameter  int PAIR_LANES = 1,
+    localparam int LOCAL_W    = $clog2(SLOTS),
+    localparam int WAY_W      = $clog2(TAG_WAYS),
+    localparam int SET_W      = LOCAL_W - WAY_W,
+    localparam int STEP_W     = $clog2(LANE_REFS + 1)
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -50,6 +51,7 @@ module bat_tag_bank_chk
     input logic                                           init_active_q,
     input logic                                           idle,
     input logic                                           issue,
+    input logic                                           job_head_valid,
     input logic                                           row_write,
     input logic                                           row_flush,
     input logic                                           done_s1,
@@ -313,8 +315,19 @@ module bat_tag_bank_chk
       use_row_s1
   ));
 
-  // Victim order: an invalid free way first, else a free way used longest ago
+  // Victim order: an invalid free way first, else a free way used longest
+  // ago, and among equals the first from the way after the last allocation.
+  // The checker keeps its own record of that way.
+  logic [WAY_W-1:0] next_way_q;
   logic victim_order_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_way_q <= '0;
+    end else if (alloc) begin
+      next_way_q <= local_slot_s1[WAY_W-1:0] + WAY_W'(1);
+    end
+  end
 
   always_comb begin
     logic [LOCAL_W-1:0] chosen;
@@ -332,6 +345,19 @@ module bat_tag_bank_chk
       end
       if (way_free && line_valid_q[chosen] && line_valid_q[line]
           && STAMP_W'(stamp_s1 - shadow_stamp_q[line]) > chosen_age) begin
+        victim_order_ok = 1'b0;
+      end
+    end
+    for (int step = 0; step < TAG_WAYS; step++) begin
+      logic [WAY_W-1:0] way;
+      logic [LOCAL_W-1:0] line;
+      logic same_rank;
+      way = next_way_q + WAY_W'(step);
+      line = line_of(set_s1, int'(way));
+      same_rank = line_valid_q[line] ? (line_valid_q[chosen]
+          && STAMP_W'(stamp_s1 - shadow_stamp_q[line]) == chosen_age) : !line_valid_q[chosen];
+      if (WAY_W'(step) < victim_way - next_way_q && same_rank
+          && use_row_s1[way].acquire == view_row_s1[way] && !line_pending_q[line]) begin
         victim_order_ok = 1'b0;
       end
     end
@@ -353,6 +379,12 @@ module bat_tag_bank_chk
 
   a_row_flush_writes :
   assert property (@(posedge clk) disable iff (!rst_n) row_flush |-> row_write && !issue);
+
+  // A lookup that stage 1 could take waits only for a flush of the row buffer
+  a_issue_waits_for_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_head_valid && (!valid_s1 || done_s1) && !issue
+      |-> alloc && row_write && set_s1 != row_set_q);
 
   // Every valid way seen in stage 1 holds the tile last allocated to it
   logic stage_tags_ok;
@@ -423,7 +455,7 @@ module bat_tag_bank_chk
 
   a_release_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_head_valid |-> head_cycles_q < LANE_REFS);
+    release_head_valid |-> head_cycles_q < NUM_CHANNELS * PAIR_LANES);
 
   // Once the release pipeline is empty every release received has been applied
   int arrived_total_q;
@@ -647,7 +679,8 @@ module bat_tag_bank_chk
 endmodule
 
 bind bat_tag_bank bat_tag_bank_chk #(
-    .SLOTS(SLOTS)
+    .SLOTS     (SLOTS),
+    .PAIR_LANES(PAIR_LANES)
 ) u_bat_tag_bank_chk (
     .release_push_valid (u_release.push_valid),
     .release_push_ready (u_release.push_ready),

@@ -22,6 +22,10 @@ module bat_tag_bank_cov
     input logic                           lookup_take,
     input logic             [LOCAL_W-1:0] local_slot_s1,
     input logic                           use_forward_q,
+    input logic                           view_forward_q,
+    input logic                           ram_fresh_q,
+    input logic                           release_write,
+    input logic             [  SET_W-1:0] release_write_set,
     input bat_tag_release_t               release_lanes,
     input logic                           release_ready,
     input logic                           fill_valid,
@@ -86,6 +90,23 @@ module bat_tag_bank_cov
   // ===========================================================================
   c_use_forward_take :
   cover property (@(posedge clk) disable iff (!rst_n) use_forward_q && lookup_take);
+
+  // The release word reaches stage 1 by the issue forward, in its first cycle
+  // or while it waits
+  c_view_forward_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) ram_fresh_q && view_forward_q);
+
+  c_view_write_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ram_fresh_q && valid_s1 && release_write && release_write_set == set_s1);
+
+  c_view_write_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    !ram_fresh_q && valid_s1 && release_write && release_write_set == set_s1);
+
+  c_alloc_after_view_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    valid_s1 && !done_s1 && release_write && release_write_set == set_s1 ##1 alloc);
 
   c_release_forward :
   cover property (@(posedge clk) disable iff (!rst_n) release_forward);
