@@ -155,7 +155,7 @@ module bat_tag_bank_chk
   end
 
   // Read by the tag unit checker and the cover points
-  logic fill_slot_held;
+  logic fill_slot_held  /* verilator public_flat_rd */;
 
   assign refs_none = (held_total_q == 0);
   assign fill_slot_held = (shadow_held_q[fill_slot] != '0);
@@ -216,8 +216,8 @@ module bat_tag_bank_chk
   // A line with references or a fill in flight is never replaced
   // Properties name only flags formed here, so the simulator samples no
   // line array
-  logic alloc_free_ok;
-  logic take_fits_ok;
+  logic alloc_free_ok  /* verilator public_flat_rd */;
+  logic take_fits_ok  /* verilator public_flat_rd */;
 
   assign alloc_free_ok = (shadow_held_q[line_of(
       set_s1, int'(victim_way)
@@ -240,10 +240,10 @@ module bat_tag_bank_chk
   // Stage 1 sees exact acquire counts and stamps and the release counts
   // applied so far. Those lag the releases received but never lead them, and
   // the difference of the counts never wraps.
-  logic use_row_ok;
-  logic view_row_ok;
-  logic view_order_ok;
-  logic free_ok;
+  logic use_row_ok  /* verilator public_flat_rd */;
+  logic view_row_ok  /* verilator public_flat_rd */;
+  logic view_order_ok  /* verilator public_flat_rd */;
+  logic free_ok  /* verilator public_flat_rd */;
 
   always_comb begin
     use_row_ok = 1'b1;
@@ -285,8 +285,8 @@ module bat_tag_bank_chk
 
   // Progress: stage 1 waits only for a reason of its own, never for a count
   // that it has already been told about
-  logic hit_fits;
-  logic miss_fits;
+  logic hit_fits  /* verilator public_flat_rd */;
+  logic miss_fits  /* verilator public_flat_rd */;
 
   always_comb begin
     hit_fits  = 1'b0;
@@ -319,7 +319,7 @@ module bat_tag_bank_chk
   // ago, and among equals the first from the way after the last allocation.
   // The checker keeps its own record of that way.
   logic [WAY_W-1:0] next_way_q;
-  logic victim_order_ok;
+  logic victim_order_ok  /* verilator public_flat_rd */;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,7 +387,7 @@ module bat_tag_bank_chk
       |-> alloc && row_write && set_s1 != row_set_q);
 
   // Every valid way seen in stage 1 holds the tile last allocated to it
-  logic stage_tags_ok;
+  logic stage_tags_ok  /* verilator public_flat_rd */;
 
   always_comb begin
     stage_tags_ok = 1'b1;
@@ -406,7 +406,7 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Releases
   // ===========================================================================
-  logic [LANE_REFS-1:0] release_held_ok;
+  logic [LANE_REFS-1:0] release_held_ok  /* verilator public_flat_rd */;
 
   always_comb begin
     for (int index = 0; index < LANE_REFS; index++) begin
@@ -424,7 +424,7 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) release_push_valid |-> release_push_ready);
 
   // The release RAM word written by R1 is the sum of every release applied
-  logic apply_row_ok;
+  logic apply_row_ok  /* verilator public_flat_rd */;
 
   always_comb begin
     apply_row_ok = 1'b1;
@@ -507,7 +507,7 @@ module bat_tag_bank_chk
     end
   end
 
-  logic reuse_gap_ok;
+  logic reuse_gap_ok  /* verilator public_flat_rd */;
 
   assign reuse_gap_ok = cycle_q - arrival_cycle_q[local_slot_s1] >= longint'(REUSE_GAP);
 
@@ -525,10 +525,10 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Fills
   // ===========================================================================
-  logic fill_pending_ok;
+  logic fill_pending_ok  /* verilator public_flat_rd */;
   logic alloc_last_q;
   logic [LOCAL_W-1:0] alloc_slot_last_q;
-  logic alloc_state_ok;
+  logic alloc_state_ok  /* verilator public_flat_rd */;
 
   assign fill_pending_ok = line_pending_q[fill_slot];
 
@@ -566,7 +566,7 @@ module bat_tag_bank_chk
     end
   end
 
-  logic pending_ok;
+  logic pending_ok  /* verilator public_flat_rd */;
 
   assign pending_ok = (line_pending_q == pending_expected);
 
@@ -578,7 +578,7 @@ module bat_tag_bank_chk
   // ===========================================================================
   // A lag wait is a cycle in which stage 1 waits only because a release has
   // not yet reached its view of the counts
-  logic lag_wait;
+  logic lag_wait  /* verilator public_flat_rd */;
 
   always_comb begin
     lag_wait = 1'b0;

@@ -146,8 +146,8 @@ module bat_tag_chk
 
   // Properties name only these flags, so the simulator samples no copy of
   // the pending bits, whose copy the optimised build misaligned
-  logic request_filled;
-  logic none_pending;
+  logic request_filled  /* verilator public_flat_rd */;
+  logic none_pending  /* verilator public_flat_rd */;
 
   assign request_filled = (lanes_unfilled(tag_filter_req, line_pending) == '0);
   assign none_pending   = (line_pending == '0);
