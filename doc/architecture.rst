@@ -441,9 +441,10 @@ one reference that completes stage 1, whether it hits or allocates.
        buffer flush is due (section 4.2). The job is popped with its last
        lookup.
    * - Issue
-     - Reads the tag RAM, the use RAM and the release view RAM at the set of
-       the head's next lookup. The address does not depend on whether the
-       lookup issues.
+     - Reads the use RAM and the release view RAM at the set of the head's
+       next lookup, whether or not the lookup issues. Reads the tag RAM at
+       that set when the lookup issues, and otherwise lets the row buffer
+       write it (section 4.2).
    * - Issue
      - Registers into stage 1 the lookup, its set, the request's stamp and
        the job's last-lookup flag. Sets the use forward flag when stage 1
@@ -552,7 +553,10 @@ tag unit and top-level run. The assertions are listed below.
    * - ``a_take_no_overflow``, ``a_release_no_underflow``
      - The held count stays between 0 and 63
    * - ``a_victim_order``
-     - The victim follows the order of section 4.1
+     - The victim follows the order of section 4.1, ties included, with the
+       checker's own record of the way after the last allocation
+   * - ``a_issue_waits_for_flush``
+     - A lookup that stage 1 could take waits only for a row buffer flush
    * - ``a_release_reuse_gap``
      - A released line is allocated no earlier than three cycles after its
        release reaches the bank
@@ -611,9 +615,10 @@ queue in cycle t + 1, and in R0 in cycle t + 2 when no set is still to be
 applied ahead of them. R1 writes them in cycle t + 3, and stage 1 can take
 the line as a victim in cycle t + 4, whether its lookup waits there or
 issues in cycle t + 3. Every set that R0 applies ahead of them from cycle
-t + 2 on adds one cycle. A bank counts as idle only when its release queue
-and R1 are empty and no release arrives. The checker asserts the rules of
-this section as listed below.
+t + 2 on adds one cycle. The idle flag of a bank, for which the first group
+of a frame waits, does not wait for the release pipeline, because a release
+changes no tag and no valid flag. The checker asserts the rules of this
+section as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +632,7 @@ this section as listed below.
    * - ``a_release_head_progress``
      - The queue head leaves within 3 x PAIR_LANES cycles
    * - ``a_idle_applied``
-     - An idle bank has applied every release that reached it
+     - An empty release pipeline has applied every release that reached it
 
 4.6 Initialization
 ------------------

@@ -6,11 +6,12 @@ module bat_tag_bank_chk
   import bat_pkg::*;
   import bat_tag_pkg::*;
 #(
-    parameter  int SLOTS   = 2048,
-    localparam int LOCAL_W = $clog2(SLOTS),
-    localparam int WAY_W   = $clog2(TAG_WAYS),
-    localparam int SET_W   = LOCAL_W - WAY_W,
-    localparam int STEP_W  = $clog2(LANE_REFS + 1)
+    parameter  int SLOTS      = 2048,
+    parameter  int PAIR_LANES = 1,
+    localparam int LOCAL_W    = $clog2(SLOTS),
+    localparam int WAY_W      = $clog2(TAG_WAYS),
+    localparam int SET_W      = LOCAL_W - WAY_W,
+    localparam int STEP_W     = $clog2(LANE_REFS + 1)
 ) (
     input logic                                           clk,
     input logic                                           rst_n,
@@ -50,6 +51,7 @@ module bat_tag_bank_chk
     input logic                                           init_active_q,
     input logic                                           idle,
     input logic                                           issue,
+    input logic                                           job_head_valid,
     input logic                                           row_write,
     input logic                                           row_flush,
     input logic                                           done_s1,
@@ -153,7 +155,7 @@ module bat_tag_bank_chk
   end
 
   // Read by the tag unit checker and the cover points
-  logic fill_slot_held;
+  logic fill_slot_held  /* verilator public_flat_rd */;
 
   assign refs_none = (held_total_q == 0);
   assign fill_slot_held = (shadow_held_q[fill_slot] != '0);
@@ -212,12 +214,20 @@ module bat_tag_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> refs != '0);
 
   // A line with references or a fill in flight is never replaced
+  // Properties name only flags formed here, so the simulator samples no
+  // line array
+  logic alloc_free_ok  /* verilator public_flat_rd */;
+  logic take_fits_ok  /* verilator public_flat_rd */;
+
+  assign alloc_free_ok = (shadow_held_q[line_of(
+      set_s1, int'(victim_way)
+  )] == '0) && !line_pending_q[line_of(
+      set_s1, int'(victim_way)
+  )];
+  assign take_fits_ok = (shadow_held_q[local_slot_s1] + HELD_W'(refs)) <= HELD_W'(COUNT_MAX);
+
   a_alloc_free_line :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> shadow_held_q[line_of(
-      set_s1, int'(victim_way)
-  )] == '0 && !line_pending_q[line_of(
-      set_s1, int'(victim_way)
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> alloc_free_ok);
 
   a_alloc_at_victim :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> local_slot_s1 == line_of(
@@ -225,16 +235,15 @@ module bat_tag_bank_chk
   ));
 
   a_take_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lookup_take |-> (shadow_held_q[local_slot_s1] + HELD_W'(refs)) <= HELD_W'(COUNT_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_take |-> take_fits_ok);
 
   // Stage 1 sees exact acquire counts and stamps and the release counts
   // applied so far. Those lag the releases received but never lead them, and
   // the difference of the counts never wraps.
-  logic use_row_ok;
-  logic view_row_ok;
-  logic view_order_ok;
-  logic free_ok;
+  logic use_row_ok  /* verilator public_flat_rd */;
+  logic view_row_ok  /* verilator public_flat_rd */;
+  logic view_order_ok  /* verilator public_flat_rd */;
+  logic free_ok  /* verilator public_flat_rd */;
 
   always_comb begin
     use_row_ok = 1'b1;
@@ -276,8 +285,8 @@ module bat_tag_bank_chk
 
   // Progress: stage 1 waits only for a reason of its own, never for a count
   // that it has already been told about
-  logic hit_fits;
-  logic miss_fits;
+  logic hit_fits  /* verilator public_flat_rd */;
+  logic miss_fits  /* verilator public_flat_rd */;
 
   always_comb begin
     hit_fits  = 1'b0;
@@ -306,8 +315,19 @@ module bat_tag_bank_chk
       use_row_s1
   ));
 
-  // Victim order: an invalid free way first, else a free way used longest ago
-  logic victim_order_ok;
+  // Victim order: an invalid free way first, else a free way used longest
+  // ago, and among equals the first from the way after the last allocation.
+  // The checker keeps its own record of that way.
+  logic [WAY_W-1:0] next_way_q;
+  logic victim_order_ok  /* verilator public_flat_rd */;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_way_q <= '0;
+    end else if (alloc) begin
+      next_way_q <= local_slot_s1[WAY_W-1:0] + WAY_W'(1);
+    end
+  end
 
   always_comb begin
     logic [LOCAL_W-1:0] chosen;
@@ -325,6 +345,19 @@ module bat_tag_bank_chk
       end
       if (way_free && line_valid_q[chosen] && line_valid_q[line]
           && STAMP_W'(stamp_s1 - shadow_stamp_q[line]) > chosen_age) begin
+        victim_order_ok = 1'b0;
+      end
+    end
+    for (int step = 0; step < TAG_WAYS; step++) begin
+      logic [WAY_W-1:0] way;
+      logic [LOCAL_W-1:0] line;
+      logic same_rank;
+      way = next_way_q + WAY_W'(step);
+      line = line_of(set_s1, int'(way));
+      same_rank = line_valid_q[line] ? (line_valid_q[chosen]
+          && STAMP_W'(stamp_s1 - shadow_stamp_q[line]) == chosen_age) : !line_valid_q[chosen];
+      if (WAY_W'(step) < victim_way - next_way_q && same_rank
+          && use_row_s1[way].acquire == view_row_s1[way] && !line_pending_q[line]) begin
         victim_order_ok = 1'b0;
       end
     end
@@ -347,8 +380,14 @@ module bat_tag_bank_chk
   a_row_flush_writes :
   assert property (@(posedge clk) disable iff (!rst_n) row_flush |-> row_write && !issue);
 
+  // A lookup that stage 1 could take waits only for a flush of the row buffer
+  a_issue_waits_for_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_head_valid && (!valid_s1 || done_s1) && !issue
+      |-> alloc && row_write && set_s1 != row_set_q);
+
   // Every valid way seen in stage 1 holds the tile last allocated to it
-  logic stage_tags_ok;
+  logic stage_tags_ok  /* verilator public_flat_rd */;
 
   always_comb begin
     stage_tags_ok = 1'b1;
@@ -367,20 +406,25 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Releases
   // ===========================================================================
-  for (genvar index = 0; index < LANE_REFS; index++) begin : g_release
-    a_release_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      release_lanes.valid[index] |-> shadow_held_q[release_lanes.slot[index][LOCAL_W-1:0]]
-        >= HELD_W'(drops_on(
-        release_lanes, release_lanes.slot[index][LOCAL_W-1:0]
-    )));
+  logic [LANE_REFS-1:0] release_held_ok  /* verilator public_flat_rd */;
+
+  always_comb begin
+    for (int index = 0; index < LANE_REFS; index++) begin
+      logic [LOCAL_W-1:0] slot;
+      slot = release_lanes.slot[index][LOCAL_W-1:0];
+      release_held_ok[index] = shadow_held_q[slot] >= HELD_W'(drops_on(release_lanes, slot));
+    end
   end
+
+  a_release_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (release_lanes.valid & ~release_held_ok) == '0);
 
   a_release_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) release_push_valid |-> release_push_ready);
 
   // The release RAM word written by R1 is the sum of every release applied
-  logic apply_row_ok;
+  logic apply_row_ok  /* verilator public_flat_rd */;
 
   always_comb begin
     apply_row_ok = 1'b1;
@@ -411,9 +455,9 @@ module bat_tag_bank_chk
 
   a_release_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_head_valid |-> head_cycles_q < LANE_REFS);
+    release_head_valid |-> head_cycles_q < NUM_CHANNELS * PAIR_LANES);
 
-  // Once the bank is idle every release received has been applied
+  // Once the release pipeline is empty every release received has been applied
   int arrived_total_q;
   int applied_total_q;
 
@@ -435,7 +479,9 @@ module bat_tag_bank_chk
   end
 
   a_idle_applied :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> applied_total_q == arrived_total_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !release_push_valid && !release_head_valid && !release_apply_valid
+      |-> applied_total_q == arrived_total_q);
 
   // A released line is replaced no earlier than three cycles after its
   // release reaches the bank, which is four after the filter's pop
@@ -461,9 +507,12 @@ module bat_tag_bank_chk
     end
   end
 
+  logic reuse_gap_ok  /* verilator public_flat_rd */;
+
+  assign reuse_gap_ok = cycle_q - arrival_cycle_q[local_slot_s1] >= longint'(REUSE_GAP);
+
   a_release_reuse_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc |-> cycle_q - arrival_cycle_q[local_slot_s1] >= longint'(REUSE_GAP));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> reuse_gap_ok);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,15 +525,32 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Fills
   // ===========================================================================
+  logic fill_pending_ok  /* verilator public_flat_rd */;
+  logic alloc_last_q;
+  logic [LOCAL_W-1:0] alloc_slot_last_q;
+  logic alloc_state_ok  /* verilator public_flat_rd */;
+
+  assign fill_pending_ok = line_pending_q[fill_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_last_q <= 1'b0;
+    end else begin
+      alloc_last_q <= alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_slot_last_q <= local_slot_s1;
+  end
+
+  assign alloc_state_ok = line_valid_q[alloc_slot_last_q] && line_pending_q[alloc_slot_last_q];
+
   a_fill_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> line_pending_q[fill_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> fill_pending_ok);
 
   a_alloc_sets_state :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> line_valid_q[$past(
-      local_slot_s1
-  )] && line_pending_q[$past(
-      local_slot_s1
-  )]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_last_q |-> alloc_state_ok);
 
   // A line is pending from its allocation until its fill
   logic pending_last;
@@ -500,16 +566,19 @@ module bat_tag_bank_chk
     end
   end
 
+  logic pending_ok  /* verilator public_flat_rd */;
+
+  assign pending_ok = (line_pending_q == pending_expected);
+
   a_pending_update :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pending_last |-> line_pending_q == pending_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_last |-> pending_ok);
 
   // ===========================================================================
   // Events met in this run
   // ===========================================================================
   // A lag wait is a cycle in which stage 1 waits only because a release has
   // not yet reached its view of the counts
-  logic lag_wait;
+  logic lag_wait  /* verilator public_flat_rd */;
 
   always_comb begin
     lag_wait = 1'b0;
@@ -610,7 +679,8 @@ module bat_tag_bank_chk
 endmodule
 
 bind bat_tag_bank bat_tag_bank_chk #(
-    .SLOTS(SLOTS)
+    .SLOTS     (SLOTS),
+    .PAIR_LANES(PAIR_LANES)
 ) u_bat_tag_bank_chk (
     .release_push_valid (u_release.push_valid),
     .release_push_ready (u_release.push_ready),
