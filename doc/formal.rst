@@ -62,9 +62,9 @@ measured by ``make formal``. A complete run took 4 minutes 5 seconds, of
 which the shared-ID proof took 71 seconds, on a machine shared with other jobs
 at a load average of about 30 on 8 cores. That run predates the tag bank's
 state RAMs. The three tag bank tasks were run again on their own with the
-command of ``make formal``, and took 471 seconds (prove), 36
-seconds (tag) and 13 seconds (lanes) at a load average of about 9 on
-8 cores. The other tasks were not run again.
+command of ``make formal``, and took 377 seconds (prove), 48 seconds (tag)
+and 14 seconds (lanes) on a shared machine of 8 cores. The other tasks were
+not run again.
 
 The proof file's ``bmc`` task, a bound of 20 cycles with abc bmc3, is not in
 ``formal/proofs.list``, and the unbounded prove task holds the same
@@ -204,7 +204,8 @@ forward all move between sets. The properties are listed below.
        during it
      - ``a_init_length``, ``a_init_ends``, ``a_init_quiet``
    * - ``a_idle_applied``
-     - An idle bank has applied every release that reached it
+     - With the release queue empty and R1 idle, every release that reached
+       the bank has been applied
      - ``a_idle_applied``
    * - ``a_watch_tag``
      - A lookup in stage 1 sees the valid line's tag as last allocated,

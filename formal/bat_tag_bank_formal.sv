@@ -42,7 +42,6 @@ module bat_tag_bank_formal
     input logic                                         init_active_q,
     input logic                                         job_valid,
     input logic                                         job_ready,
-    input logic                                         idle,
     input logic                                         release_head_valid,
     input logic                                         release_head_pop,
     input logic                                         release_apply_valid,
@@ -241,8 +240,8 @@ module bat_tag_bank_formal
   // Stage 1 does not wait for the watched line once the releases that reached
   // the bank are applied: a hit completes when its count allows, a miss when
   // the line is free. The release queue head leaves within one cycle per
-  // lane, the clearing ends after one cycle per set, and an idle bank has
-  // applied every release it received.
+  // lane, the clearing ends after one cycle per set, and an empty release
+  // queue with R1 idle has applied every release received.
   // A second way of the set holding the same tile is excluded by the
   // checker's a_one_hit, which rests on the tags and is not proved here
   logic watch_hit;
@@ -295,7 +294,8 @@ module bat_tag_bank_formal
   end
 
   always_comb begin
-    a_idle_applied : assert (!checks_on || !idle || watch_queued_q == '0);
+    a_idle_applied :
+    assert (!checks_on || release_head_valid || release_apply_valid || watch_queued_q == '0);
   end
 
   // ===========================================================================
