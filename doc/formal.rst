@@ -385,9 +385,10 @@ points below are not covered by the proofs and rest on simulation alone.
    Set indexing, the four-bank split and the tag unit around the banks are
    not part of it, and the fill and release inputs are assumed correct
    rather than produced by ``bat_tag``. Its induction lemmas name the words
-   of the two sets and work only at this size. pdr did not close the
-   properties within 600 seconds, and abc bmc3 reached 18 of 20 cycles in
-   500 seconds, so the proof uses k-induction. Progress on a hit is proved
+   of the two sets and work only at this size. pdr, run with an earlier and
+   smaller set of these lemmas, did not close the properties within 600
+   seconds, and abc bmc3 reached 18 of 20 cycles in 500 seconds, so the
+   proof uses k-induction. pdr was not run again with the final lemmas. Progress on a hit is proved
    only when the line is the one way that hits. That no two valid ways of a
    set hold one tile rests on the tags and on the checker's ``a_one_hit``
    in simulation.
