@@ -38,6 +38,10 @@ and the microarchitecture before its RTL was final, and row B16 was found by
 the reorder buffer's unit test of that rule. Rows B17 to B19 come from a
 review of that RTL with a directed scratch bench.
 
+Rows L1 to L8 come from a review of the tag bank's line state in RAM, made
+from the specification and the microarchitecture before its RTL was
+finished, and rows K1 to K6 from a review of that RTL.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20
@@ -269,7 +273,7 @@ review of that RTL with a directed scratch bench.
      - The stamp holds the band sequence only, so lines last used in one
        band tie and the rotation decides. The band-and-place stamp measured
        1.070 on perf_overfetch_s8 against 1.054 for the band-only stamp.
-     - perf_overfetch_s8, tag_small_chroma
+     - perf_overfetch_s8, tag_small_chroma, tag_small_stamp_tie
    * - T2
      - A 3-bit band sequence makes a dead line last used 8 bands ago rank as
        the youngest, which matters at small widths and across frames of one
@@ -278,8 +282,8 @@ review of that RTL with a directed scratch bench.
      - The sequence is 5 bits, so the rank wraps after 32 bands. A line can
        still look new after 32 bands, which costs at most one refetch and is
        stated in the microarchitecture.
-     - not covered, no run keeps a line unused for 32 bands and checks its
-       rank
+     - tag_small_stamp_wrap (lines unused for 31 and 32 bands, every miss
+       checked against the stated order)
    * - T3
      - A lookup read from the RAM while another waits in stage 1 can hold a
        stale row after the row buffer moves to another set, and its
@@ -295,13 +299,16 @@ review of that RTL with a directed scratch bench.
        path from the RAM output through the tag compare to the RAM controls.
      - minor
      - The choice is combinational, the same path that already gated the
-       lookup issue. With the age compare in stage 1 the bank missed 450 MHz
-       by 768.4 ps at SLOTS 256 before placement (set_s1 to the alloc
-       output), so the age order is now compared at issue and registered.
-       That form has 328.6 ps of slack at SLOTS 256. It is not timed at
-       the default 2,048 slots (README known issues).
-     - make synth-unit UNIT=bat_tag_bank BAT_PARAMS="SLOTS 256" and
-       syn/sta_unit.tcl
+       lookup issue. With the age compare in stage 1 and the counts in flops
+       the bank missed 450 MHz by 768.4 ps at SLOTS 256 before placement
+       (set_s1 to the alloc output), so the order was then compared at issue
+       and registered, with 328.6 ps of slack at SLOTS 256. With the counts
+       and stamps in RAM (rows L1 to L8) the order is compared in stage 1
+       again, and the bank has 153.3 ps of slack at the default 2,048 slots
+       and 193.5 ps with two pair lanes, on the path to the alloc output.
+       SLOTS 256 was not run on that form.
+     - make synth-unit UNIT=bat_tag_bank, with and without
+       BAT_PARAMS="PAIR_LANES 2", and syn/sta_unit.tcl
    * - T5
      - The row buffer is written in a cycle in which the lookup in stage 1
        allocates into the same set and merges. If the written flag were set,
@@ -319,8 +326,9 @@ review of that RTL with a directed scratch bench.
        cycle. Its increment reaches the count flops one cycle later, and the
        next lookup decides from a copy of its set that is read with both
        already applied.
-     - a_set_view and a_alloc_free_line in bat_tag_bank_chk; a_view_count,
-       a_view_state and a_alloc_free_line in the tag bank proof
+     - a_use_row_exact and a_alloc_free_line in bat_tag_bank_chk;
+       a_view_acquire, a_watch_pending and a_alloc_free_line in the tag bank
+       proof
    * - X1
      - An RGBA16F line whose first beat fails and whose second beat succeeds.
        If the second beat were queued with its own texels, they would land
@@ -437,7 +445,7 @@ review of that RTL with a directed scratch bench.
        test of a full count alone would let the 6-bit count wrap.
      - minor
      - A lookup waits while its count plus its references would exceed 63.
-     - tag_p4_count_max; a_take_no_overflow and a_count_wait_exact in the
+     - tag_p4_count_max; a_take_no_overflow and a_hit_progress in the
        tag-bank proofs
    * - F7
      - The throughput target named no pixel rate, and one pixel per clock
@@ -617,3 +625,111 @@ review of that RTL with a directed scratch bench.
      - ``bat_rob_chk`` asserts both cases above and compares the epoch in
        the keep-flag check, and the rob bench has both modes.
      - The six runs of rows B17 and B18
+   * - L1
+     - The release view RAM was read at the set that R1 wrote in the same
+       clock, and stage 1 took that word without a forward. A RAM that
+       returned the new or an undefined word would let a referenced way look
+       free and be replaced.
+     - major
+     - The RAM wrappers section states the old-word rule of
+       ``bat_ram_1r1w``. The bank no longer relies on it: the use and view
+       RAMs are read at issue only, R1's word for the issued set is
+       forwarded, and stage 1 keeps its words and takes in R1's writes to
+       its set.
+     - Every tag run: ``a_view_row_exact``, ``a_use_row_exact`` and
+       ``a_release_apply_row`` in ``bat_tag_bank_chk`` compare the words
+       against the checker's own counts
+   * - L2
+     - The filter was held while any bank's release queue had no room, even
+       for requests that release nothing into that bank, and one request
+       with releases in six sets cost the requests behind it four clocks.
+     - minor
+     - The request queue holds its head only for a bank that the head
+       releases into, and the queue is eight deep with PIX_PER_CLK 4.
+     - tag_window, tag_p1_window, tag_p4_window and tag_p4_steps fill the
+       queues; the queue-full cycles of the perf runs are counted by the
+       bank checker
+   * - L3
+     - The replacement delay of the specification counted sets applied in
+       the two cycles before the releases reach R0, so a line was free
+       earlier than the stated bound.
+     - minor
+     - The specification counts only the sets applied from cycle t + 2 on.
+     - Every tag run: ``a_release_reuse_gap``; the shortest gap seen is the
+       stated one
+   * - L4
+     - The specification refused the filter only while a queue was full,
+       and the microarchitecture also refused when a push was on its way.
+     - minor
+     - Both documents give the same rule, counting the push on its way.
+     - Every tag run: ``a_release_push_room``, and ``a_request_hold`` of
+       ``bat_tag_chk`` for the held offer
+   * - L5
+     - The age of a way was the band sequence minus its stamp in one section
+       and the request stamp minus its stamp in another, which choose
+       different victims at a band end.
+     - minor
+     - Both sections and the specification use the stamp of the lookup's
+       own request, as the bank always did.
+     - tag_small_chroma, ``a_victim_order``
+   * - L6
+     - The documents said that the bank clears the tag RAM after reset and
+       that no count has two writers, while the clearing writes the counts
+       and leaves the tag RAM alone. The tag RAM's macros were not named.
+     - minor
+     - The clearing is listed as a writer, the tag RAM is stated as not
+       cleared, and its macros are named.
+     - tag_reset, tag_p1_reset, tag_p4_reset; ``a_init_quiet``
+   * - L7
+     - None of the new invariants had a named check.
+     - minor
+     - The microarchitecture lists the checker's assertions for each rule.
+     - Every tag run and every top-level run with tag banks
+   * - L8
+     - Stage 1 ran from the RAM outputs through the age compare and the
+       completion to the read addresses of the use and view RAMs in one
+       clock.
+     - major
+     - Those RAMs are read at the head's set whether or not it issues, so
+       their address no longer depends on stage 1.
+     - ``make synth-unit UNIT=bat_tag_bank``
+   * - K1
+     - No check covered the third replacement order, so a bank whose
+       rotation stuck at way 0 passed every tag run.
+     - major
+     - ``a_victim_order`` also checks ties, from the checker's own record of
+       the way after the last allocation.
+     - Every tag run; a copy with the rotation stuck at way 0 fails
+       tag_small_walk_s1 on ``a_victim_order``
+   * - K2
+     - The age compare was back in stage 1's decision, on the path that
+       row T4 had measured short at SLOTS 256.
+     - major
+     - Measured at the default size and with two pair lanes, both with
+       positive slack, and row T4 corrected. The RTL was not changed.
+     - make synth-unit UNIT=bat_tag_bank, with and without
+       BAT_PARAMS="PAIR_LANES 2"
+   * - K3
+     - The lookup pipeline table said that the tag RAM's read address does
+       not depend on the issue.
+     - minor
+     - The sentence names the use and view RAMs only and refers to the tag
+       RAM section.
+     - None (document)
+   * - K4
+     - ``a_release_head_progress`` allowed six cycles at every pixel rate.
+     - minor
+     - The checker takes PAIR_LANES and allows 3 x PAIR_LANES cycles.
+     - Every tag run
+   * - K5
+     - Nothing checked that the issue waits only for a row buffer flush.
+     - minor
+     - ``a_issue_waits_for_flush`` states that rule.
+     - Every tag run
+   * - K6
+     - The release forwards that fixed row L1 had no cover points.
+     - minor
+     - Cover points for R1's word forwarded at issue, taken in stage 1's
+       first cycle and taken while stage 1 waits, and for an allocation in
+       the cycle after such a write.
+     - Every tag run (``bat_tag_bank_cov``)

@@ -212,9 +212,12 @@ first cycle after ``rst_n`` rises, is held with wait states and completes
 normally once the reset is released. Pulses on
 ``disp_vsync`` and ``disp_line_start`` during reset are ignored.
 
-After reset the cache state is cleared before the first lookup is accepted.
-The time base starts at zero in the first cycle after the synchronized reset
-is released.
+After reset each tag bank clears its line state, one set per cycle, in the
+first CACHE_LINES / 32 cycles after the synchronized reset is released (256
+cycles at the default 8,192 lines). The band walker's first pixels wait until
+then, and no lookup is accepted before the cache state is cleared. The time
+base starts at zero in the first cycle after the synchronized reset is
+released.
 
 5. Register Map
 ===============
@@ -1353,6 +1356,7 @@ below.
      - A free line that holds no valid tile
    * - 2
      - The free line whose last use is the most bands ago, counted modulo 32
+       back from the sequence value of the lookup's own request
    * - 3
      - Among lines of equal rank, the first way at or after the one following
        the bank's last allocation
@@ -1361,6 +1365,16 @@ A frame start replaces no line, and when the frame takes a new buffer every
 line of both eyes stops being valid and ranks first once its references and
 fill have cleared. The lines of an abandoned band keep their last use. A line
 whose fill completed with an error stops being valid at once.
+
+A request releases the references it holds when the filter takes it. Each
+bank queues the releases of up to four requests (eight with PIX_PER_CLK 4)
+and applies them one set per cycle, merging the releases of a request that
+fall in one set. A line whose last reference is released by a request taken
+in cycle t can be replaced by a lookup that decides in cycle t + 4 or later.
+Each set that the bank applies ahead of it in cycle t + 2 or later delays
+that by one cycle, and until then the line counts as referenced. The tag
+unit offers the filter no request that releases into a bank whose queue has
+no room for it, counting the releases already on their way to that queue.
 
 11. Errors and Mode Changes
 ===========================

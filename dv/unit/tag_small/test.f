@@ -2,6 +2,7 @@
 -f dv/macros/macros.f
 rtl/bat_tag_pkg.sv
 rtl/bat_tag_map.sv
+rtl/bat_tag_release.sv
 rtl/bat_tag_bank.sv
 rtl/bat_tag_frontier.sv
 rtl/bat_tag_miss.sv
@@ -20,3 +21,4 @@ dv/unit/tag/bat_tag_tb.cpp
 dv/model/bat_model.cpp
 -GCACHE_LINES=256
 -GREQ_DEPTH=256
+-CFLAGS -DBAT_CACHE_LINES=256
