@@ -210,6 +210,14 @@ no other setting, unless noted below the table.
      - ``u_use_ram`` macro output ``rdata_out[57]``
      - Output ``alloc``
      - 23
+   * - ``bat_tag``
+     - 219,082
+     - 69,690
+     - 24 fakeram7_128x64, 8 fakeram7_256x256, 32 fakeregfile_128x64
+     - 331.0
+     - ``g_bank[2].u_bank.set_s1[1]``
+     - ``g_bank[2].u_bank.u_tag_ram`` row select register
+     - 33
 
 ``bat_regs``, ``bat_homography``, ``bat_recip`` and ``bat_vxform`` were
 synthesized before the RAM wrapper, texel store and tag bank changes were
@@ -242,11 +250,14 @@ The ``bat_tag_bank`` rows are of the bank with its counts and stamps in RAM,
 at its default 2,048 slots, measured with ``make synth-unit
 UNIT=bat_tag_bank`` and with ``BAT_PARAMS="PAIR_LANES 2"`` added, each in its
 own work folder. Synthesis took 23 and 33 minutes on a machine at a load
-average of about 20 on 8 cores. Both worst paths run through the set's flags
+average of about 20 on 8 cores. ``bat_tag`` was run with ``make synth-unit
+UNIT=bat_tag`` at its default CACHE_LINES 8,192 and took 109 minutes. Both worst paths run through the set's flags
 or the use word, the free ways, the victim choice and the completion to the
-``alloc`` output, which the 30 percent output budget shortens. Both runs
-were made before the bank's idle output stopped waiting for the release
-pipeline, a change of a few gates off that path, and were not repeated.
+``alloc`` output, which the 30 percent output budget shortens. Inside
+``bat_tag`` the same decision ends at the tag RAM's row select instead. The
+three runs were made before the bank's idle output stopped waiting for the
+release pipeline, a change of a few gates off those paths, and were not
+repeated.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -353,6 +364,11 @@ budgets leave 839 ps for a path from an input to an output.
      - 790.5
      - 193.5
      - 512.5
+   * - ``bat_tag``
+     - 331.0
+     - 920.1
+     - 566.7
+     - 634.1
 
 4. Timing Fixes
 ===============
@@ -821,9 +837,6 @@ what was not measured.
    * - ``bat_eye``
      - Not finished. Run 1 was stopped and run 2 was killed in ABC mapping
        (section 5), so there is no netlist and no slack figure
-   * - ``bat_tag``
-     - Not finished. The synthesis at CACHE_LINES 8,192 was still in
-       technology mapping after 60 minutes and was stopped
    * - ``bat_rob``
      - Has not passed ``make pnr``. The best run reached global routing with
        0.1 ps of WC setup slack and was stopped in detailed routing (section
