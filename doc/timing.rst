@@ -251,7 +251,8 @@ at its default 2,048 slots, measured with ``make synth-unit
 UNIT=bat_tag_bank`` and with ``BAT_PARAMS="PAIR_LANES 2"`` added, each in its
 own work folder. Synthesis took 23 and 33 minutes on a machine at a load
 average of about 20 on 8 cores. ``bat_tag`` was run with ``make synth-unit
-UNIT=bat_tag`` at its default CACHE_LINES 8,192 and took 109 minutes. Both worst paths run through the set's flags
+UNIT=bat_tag`` at its default CACHE_LINES 8,192 and took 109 minutes. Both
+bank worst paths run through the set's flags
 or the use word, the free ways, the victim choice and the completion to the
 ``alloc`` output, which the 30 percent output budget shortens. Inside
 ``bat_tag`` the same decision ends at the tag RAM's row select instead. The
