@@ -161,6 +161,11 @@ Row M032 was drawn in its place. The line of row M001, the reset branch of
 the next-band mark, now resets the last-use stamp that replaced the mark, and
 the row was anchored there with the test run that reads the victim order.
 
+Rows M001 and M002 left the table because their lines are gone: the tag
+bank's per-line count and stamp flops they reset moved into RAMs that the
+bank clears after reset. Rows M033 and M034 were drawn in their place, as
+control rows of the tag unit.
+
 Row M010 was redrawn on the new first line of the WALK_IDLE condition, with
 the same inversion, after the walker's count of open bands was replaced by
 the oldest open band and the next band to claim.
@@ -180,9 +185,7 @@ anchoring.
    :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
    :widths: 6, 12, 22, 8, 40, 40, 16, 10
 
-   "M001","bat_tag","rtl/bat_tag_bank.sv:549","control","if (!rst_n) begin","if (rst_n) begin","tag_small_chroma","2:4a6dc6e9"
-   "M002","bat_tag","rtl/bat_tag_bank.sv:505","control","line_count_q[line] <= '0;","line_count_q[line] <= '1;","tag_walk_s1",""
-   "M003","bat_tag","rtl/bat_tag_bank.sv:136","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
+   "M003","bat_tag","rtl/bat_tag_bank.sv:156","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
    "M005","bat_tag","rtl/bat_tag_map.sv:290","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
    "M006","bat_tag","rtl/bat_tag_map.sv:194","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
@@ -209,4 +212,6 @@ anchoring.
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
    "M031","bat_filter","rtl/bat_filter.sv:180","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
-   "M032","bat_tag","rtl/bat_tag_bank.sv:313","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
+   "M032","bat_tag","rtl/bat_tag_bank.sv:444","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
+   "M033","bat_tag","rtl/bat_tag.sv:100","control","change_pending_q <= 1'b0;","change_pending_q <= 1'b1;","tag_walk_s1",""
+   "M034","bat_tag","rtl/bat_tag_bank.sv:403","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""
