@@ -82,14 +82,15 @@ started with an empty cache, which served about half of its C++ compiles,
 and took 23 minutes 27 seconds. It ran the test of M026 instead of its
 proof, which was not yet listed. That run failed, because three rows were
 waived where at most two are allowed. Since then M004 has left the table
-(section 4), M001 is killed by ``tag_small_chroma`` and M027 by
-``homography_s1``. Rows M001 and M027 and the two miter proofs were run
-alone after these changes, and the full table has not been run again.
+(section 4), M027 is killed by ``homography_s1``, rows M001 and M002 have
+left the table and rows M033 and M034 have been drawn. Rows M027, M003, M032,
+M033 and M034 and the two miter proofs were run alone after these changes:
+M003 and M034 are killed by ``tag_walk_s1``, and M032 and M033 survive it.
 
 The rows that are not killed are listed below with the evidence for each.
 M022 and M026 are proved equivalent: the SymbiYosys miter of each row,
 started from reset, passed by k-induction, so no test can tell the mutant
-from the product. M032 is waived by reading alone.
+from the product. M032 and M033 are waived by reading alone.
 
 .. list-table::
    :header-rows: 1
@@ -112,6 +113,12 @@ from the product. M032 is waived by reading alone.
      - Waived, not proved
      - The default of the hit way is read only when a way hits, where the
        loop overwrites it, so a miss never uses it
+   * - M033
+     - Waived, not proved
+     - The buffer-change flag of the tag unit is set instead of cleared at
+       reset. It only makes the first frame-start pair clear every line
+       valid flag, which the reset has already cleared, and no lookup is
+       made before that pair
 
 Row M027 loads the homography's step counter with all ones at a start
 instead of zero. The counter wraps to zero one cycle later, so every

@@ -28,8 +28,9 @@ export VERILOG_TOP_PARAMS = $(BAT_PARAMS)
 # Hierarchical synthesis
 # =============================================================================
 # BAT_SYNTH_KEEP, a size in NAND2 equivalents, keeps every module above that
-# size as a module of its own. ABC then maps one module at a time, and a
-# module that two instances share with the same parameters is mapped once.
+# size as a module of its own, and ABC then maps one module at a time. The
+# slang frontend gives every instance a module of its own, so two instances
+# with the same parameters are still mapped twice.
 BAT_SYNTH_KEEP ?=
 
 ifneq ($(strip $(BAT_SYNTH_KEEP)),)
