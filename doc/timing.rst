@@ -194,6 +194,14 @@ no other setting, unless noted below the table.
      - ``queue_head_q[0]``
      - Output ``texstore_tag_fill_done_valid``
      - 14
+   * - ``bat_tag_bank``
+     - 44,703
+     - 10,271
+     - 6 fakeram7_128x64, 8 fakeregfile_128x64
+     - 153.3
+     - ``set_s1[2]``
+     - Output ``alloc``
+     - 27
 
 ``bat_regs``, ``bat_homography``, ``bat_recip`` and ``bat_vxform`` were
 synthesized before the RAM wrapper, texel store and tag bank changes were
@@ -221,6 +229,14 @@ the address pins of every band-store macro. Its worst path now starts at the
 output queue count and ends at the same pins through the read select of the
 address multiplexer, and 1,554.5 ps of it still sit in the last gate, which
 synthesis leaves unbuffered in front of the macro pins.
+
+The ``bat_tag_bank`` row is the bank that keeps the counts, stamps and
+state of its lines in RAM, at its default 2,048 slots. It was synthesized on
+commit ae2b948, whose tag bank RTL is the current one, and its netlist was
+timed again with the current ``syn/constraint.sdc``, with the same result. Its
+worst path starts at the registered set of stage 1 (``set_s1``) and reaches
+the ``alloc`` output after 1,352.1 ps. Its worst register-to-register path
+runs from the read data of the use RAM to that RAM's write data.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -317,6 +333,11 @@ budgets leave 839 ps for a path from an input to an output.
      - 958.7
      - 798.4
      - No path
+   * - ``bat_tag_bank``
+     - 551.4
+     - 884.5
+     - 153.3
+     - 447.2
 
 4. Timing Fixes
 ===============
@@ -368,9 +389,11 @@ delay line was still inferred as a memory at that point.
 --------
 
 The requirement is judged on ``bat_top``, which holds two ``bat_eye``
-instances and the shared units, so ``bat_eye`` is run first. The runs below
-used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, were started under
-``ulimit -v 14000000`` and were measured with ``/usr/bin/time -v``.
+instances and the shared units, so ``bat_eye`` is run first. Runs 1 and 2
+used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, and runs 3 and 4 used
+``PNR_WORK=/tmp/synth_eye`` or ``PNR_WORK=/tmp/synth_top`` and
+``NUM_CORES=4`` on commit 326d8e9. Every run was started under ``ulimit -v
+14000000`` and measured with ``/usr/bin/time -v``.
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +420,20 @@ used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, were started under
      - ABC killed by the kernel when the machine ran out of memory
      - 69 min 49 s
      - 11.3 GB (ABC)
+   * - 3
+     - ``bat_eye``
+     - ``make synth-unit UNIT=bat_eye SYNTH_KEEP=1000``
+     - Counts, stamps and line state in RAM
+     - Netlist and timing report, -62.4 ps of setup slack (section 5.3)
+     - 51 min 50 s
+     - 2.3 GB (yosys)
+   * - 4
+     - ``bat_top``
+     - ``make synth SYNTH_KEEP=1000``
+     - Counts, stamps and line state in RAM
+     - Not finished, in coarse synthesis (section 5.4)
+     - Not finished
+     - Not finished
 
 An earlier run of ``bat_top`` with ``SYNTH_HIERARCHICAL=1`` and
 ``SYNTH_MOCK_LARGE_MEMORIES=1`` was stopped after 18 minutes in the first
@@ -452,17 +489,139 @@ was expected to take hours, and the machine was needed for the layout of
 section 6. ``ABC_AREA=1`` selects the flow's area script, which maps once
 after one ``dch`` pass. Both scripts map the same logic, so the netlist stays
 correct and only its delay and area change. ``SYNTH_HIERARCHICAL=1`` was not
-tried, because it runs the coarse passes twice and keeps both design checks.
+tried in runs 1 and 2, because it runs the coarse passes twice and keeps both
+design checks.
 
 In run 2 ABC held 11.3 GB after 18.5 minutes, beside 6.7 GB in yosys, and was
 killed by the kernel when the shared machine ran out of memory. The run did
-not reach the 14 GB address-space limit of its own shell. ``bat_top`` was not
-started, because ``bat_eye`` never produced a netlist.
+not reach the 14 GB address-space limit of its own shell.
 
-The unit figures give every port a budget of 30 percent of the period. A path
-between units with logic on both sides of the boundary meets timing at the
-top level only if each side fits its budget, and no such path has been timed
-as a whole.
+Run 3 was made after the tag banks moved their counts, stamps and line state
+into RAM. ``SYNTH_KEEP=1000`` turns on the hierarchical option of
+``syn/config.mk``, which keeps every module estimated above 1,000 NAND2
+equivalents as a module of its own, so ABC maps one module at a time. The
+slang frontend gives every instance its own module, named by its instance
+path (for example ``bat_tag_bank$bat_eye.u_tag.g_bank[0].u_bank``), even where
+the parameters are equal. The four tag banks and the 48 texel store lanes are
+therefore each mapped on their own. The netlist of run 3 holds 416 modules.
+ABC took 40.7 minutes (2,441 s) over the 416 modules, about 29 minutes of
+them on the four tag banks, as read from the progress of the log. The other
+steps of the synthesis script took 6.7 minutes in all, and OpenSTA then took
+about 4 minutes to time the netlist. Yosys peaked at 2.0 GB.
+
+5.3 Eye Results
+---------------
+
+The figures of run 3 are given in the table below. The cells are the total
+of the statistics report over the whole hierarchy, macros included, and the
+area is the report's chip area of ``bat_eye``, submodules included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_eye``, eye 0
+   * - Cells
+     - 554,420
+   * - Area (um\ :sup:`2`)
+     - 802,434
+   * - Macros
+     - 204 fakeram7_2048x39, 56 fakeram7_64x28, 32 fakeregfile_128x64, 24
+       fakeram7_128x64, 8 fakeram7_256x256
+   * - Worst setup slack (ps)
+     - -62.4
+   * - Total negative slack (ps)
+     - -89.4, on 2 endpoints
+   * - Worst path start
+     - Read data of a use RAM macro of tag bank 0
+       (``u_tag/g_bank[0].u_bank/u_use_ram``, ``rdata_out[23]``)
+   * - Worst path end
+     - ``u_tag/u_frontier/newest[15]``
+   * - Levels
+     - 41
+   * - Register to register (ps)
+     - -62.4
+   * - Input to register (ps)
+     - 271.8
+   * - Register to output (ps)
+     - 509.0
+   * - Input to output (ps)
+     - 817.4
+
+The next table splits the netlist by unit. The cells are the leaf cells
+below each unit's instance, macros included, and nine more cells sit at the
+top of the eye. The slack is that of the worst path that ends in the unit,
+from a register of any unit or from an input of the eye.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Worst slack (ps)
+     - Worst endpoint
+   * - ``bat_tag``
+     - 254,604
+     - 32 fakeregfile_128x64, 24 fakeram7_128x64, 8 fakeram7_256x256
+     - -62.4
+     - ``u_frontier/newest[15]``
+   * - ``bat_walk``
+     - 132,935
+     - None
+     - 773.4
+     - ``u_interp`` fade multiplier, ``pp_low_low_s1[30]``
+   * - ``bat_texstore``
+     - 88,934
+     - 192 fakeram7_2048x39
+     - 457.5
+     - Write data of a lane RAM macro (``g_lane[22]``)
+   * - ``bat_filter``
+     - 63,801
+     - None
+     - 620.5
+     - ``prod_top_s5[28]``
+   * - ``bat_mesh``
+     - 10,347
+     - 56 fakeram7_64x28
+     - 271.8
+     - Chip enable of a ring RAM macro, from the input ``axi_mesh_beat_valid``
+   * - ``bat_rob``
+     - 3,790
+     - 12 fakeram7_2048x39
+     - 884.6
+     - ``buf_band_q[15]``
+
+``bat_eye`` misses 450 MHz before placement. Both failing endpoints are in
+the tag unit, ``newest[15]`` at -62.4 ps and ``newest[14]`` at -27.1 ps, and
+the next endpoint, ``newest[13]``, has 14.6 ps. All three start at the use
+RAM of tag bank 0. The path runs through the bank's hit test to its
+``alloc`` output, which it leaves after 1,442.0 ps, and then through the
+allocation count of ``bat_tag`` (the sum of the four banks' ``alloc`` bits)
+into the 16-bit add of the frontier's ``newest`` count, which takes the
+remaining 757.7 ps. On its own, ``bat_tag_bank`` met the 30 percent output
+budget on ``alloc`` with 153.3 ps (section 3), but the count and the add take
+more than the 666.6 ps that this budget leaves to the receiving side. The
+path lies inside ``bat_tag`` and was not timed before, because ``bat_tag`` has
+never finished synthesis on its own (section 8).
+
+The unit figures of section 3 give every port a budget of 30 percent of the
+period. A path between units with logic on both sides of the boundary meets
+timing at the top level only if each side fits its budget. Run 3 times the
+paths between the units of the eye as a whole, and the path above is its
+only failure. The paths between ``bat_eye`` and the shared units of
+``bat_top`` have not been timed as a whole.
+
+5.4 Top Level
+-------------
+
+Run 4 synthesizes ``bat_top`` at the default size (PIX_PER_CLK 2, MAX_WIDTH
+2,880, OUTSTANDING 512, CACHE_LINES 8,192) with the same hierarchical option
+as run 3. It was started once run 3 had finished and had not finished when
+these figures were written, so the top-level requirement is still not
+measured. With both eyes and the shared units, it is expected to take more
+than twice as long as run 3 in ABC, because every instance is mapped on its
+own.
 
 6. Layout
 =========
@@ -771,8 +930,9 @@ and the layout runs of section 6.2 used the netlist after it.
 8. Misses and Runs Not Made
 ===========================
 
-No unit that was timed misses 450 MHz before placement. The list below gives
-what was not measured.
+``bat_eye`` misses 450 MHz before placement by 62.4 ps, on two endpoints of
+the tag unit (section 5.3). No unit that was timed on its own misses. The list
+below gives the misses and what was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -780,23 +940,22 @@ what was not measured.
    * - Design
      - Status
    * - ``bat_top``
-     - Not synthesized at the default size. The top-level requirement is not
-       measured (section 5)
+     - Not measured. The synthesis at the default size (run 4 of section 5)
+       had not finished when these figures were written
    * - ``bat_eye``
-     - Not finished. Run 1 was stopped and run 2 was killed in ABC mapping
-       (section 5), so there is no netlist and no slack figure
-   * - ``bat_tag_bank``
-     - Not finished. ``make synth-unit UNIT=bat_tag_bank`` at 2,048 slots was
-       still in technology mapping when it was stopped after 155 minutes, on
-       a machine at a load average of about 22 on 8 cores. A version of the
-       bank that decides from a registered copy of its set and updates every
-       line's count with its own adder took about 100 minutes with
-       ``BAT_PARAMS="PAIR_LANES 2"`` and gave 265,950 cells, 37,674 square
-       micrometres and 508.0 ps of slack. It is not part of the design,
-       because it slowed every simulation with tag banks five to ten times
+     - Misses by 62.4 ps (run 3 of section 5). The paths from the use RAM
+       of tag bank 0 through its ``alloc`` output and the allocation count
+       to the frontier's ``newest`` count fail on ``newest[15]`` (-62.4 ps)
+       and ``newest[14]`` (-27.1 ps)
+   * - ``bat_tag_bank``, version with a registered copy of the set
+     - Not part of the design, because it slowed every simulation with tag
+       banks five to ten times. It updated every line's count with its own
+       adder, took about 100 minutes with ``BAT_PARAMS="PAIR_LANES 2"`` and
+       gave 265,950 cells, 37,674 square micrometres and 508.0 ps of slack
    * - ``bat_tag``
-     - Not finished. The synthesis at CACHE_LINES 8,192 was still in
-       technology mapping after 60 minutes and was stopped
+     - Not synthesized on its own at CACHE_LINES 8,192. A flat run was still
+       in technology mapping after 60 minutes and was stopped. Inside
+       ``bat_eye`` it holds the only failing paths
    * - ``bat_rob``
      - Has not passed ``make pnr``. The best run reached global routing with
        0.1 ps of WC setup slack and was stopped in detailed routing (section
