@@ -426,7 +426,7 @@ used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, and runs 3 and 4 used
      - Counts, stamps and line state in RAM
      - Netlist and timing report, -62.4 ps of setup slack (section 5.3)
      - 51 min 50 s
-     - 2.3 GB (yosys)
+     - 2.3 GB (largest process)
    * - 4
      - ``bat_top``
      - ``make synth SYNTH_KEEP=1000``
@@ -442,7 +442,7 @@ design check.
 5.2 Where the Time Goes
 -----------------------
 
-The next table gives the steps of both runs, timed from the log of the
+The next table gives the steps of runs 1 and 2, timed from the log of the
 flow's synthesis script.
 
 .. list-table::
@@ -595,8 +595,9 @@ from a register of any unit or from an input of the eye.
 ``bat_eye`` misses 450 MHz before placement. Both failing endpoints are in
 the tag unit, ``newest[15]`` at -62.4 ps and ``newest[14]`` at -27.1 ps, and
 the next endpoint, ``newest[13]``, has 14.6 ps. All three start at the use
-RAM of tag bank 0. The path runs through the bank's hit test to its
-``alloc`` output, which it leaves after 1,442.0 ps, and then through the
+RAM of tag bank 0. The path runs from the line counts through the bank's
+victim choice and stage 1 decision to its ``alloc`` output, which it leaves
+after 1,442.0 ps, and then through the
 allocation count of ``bat_tag`` (the sum of the four banks' ``alloc`` bits)
 into the 16-bit add of the frontier's ``newest`` count, which takes the
 remaining 757.7 ps. On its own, ``bat_tag_bank`` met the 30 percent output
