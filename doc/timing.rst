@@ -431,9 +431,9 @@ used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, and runs 3 and 4 used
      - ``bat_top``
      - ``make synth SYNTH_KEEP=1000``
      - Counts, stamps and line state in RAM
-     - Not finished, in coarse synthesis (section 5.4)
+     - Not finished, in ABC mapping after 22 minutes (section 5.4)
      - Not finished
-     - Not finished
+     - 4.7 GB (yosys) after 22 minutes
 
 An earlier run of ``bat_top`` with ``SYNTH_HIERARCHICAL=1`` and
 ``SYNTH_MOCK_LARGE_MEMORIES=1`` was stopped after 18 minutes in the first
@@ -620,8 +620,11 @@ Run 4 synthesizes ``bat_top`` at the default size (PIX_PER_CLK 2, MAX_WIDTH
 2,880, OUTSTANDING 512, CACHE_LINES 8,192) with the same hierarchical option
 as run 3. It was started once run 3 had finished and had not finished when
 these figures were written, so the top-level requirement is still not
-measured. With both eyes and the shared units, it is expected to take more
-than twice as long as run 3 in ABC, because every instance is mapped on its
+measured. Its design holds 923 modules after the hierarchy was chosen, and
+it reached ABC mapping after about 20 minutes, against 6 minutes for run 3.
+After 22 minutes ABC was at the 35th module (the filter of eye 0), and yosys
+held 4.7 GB. With both eyes and the shared units, ABC is expected to take
+more than twice as long as in run 3, because every instance is mapped on its
 own.
 
 6. Layout
