@@ -1283,13 +1283,17 @@ The table below gives the results.
      - Fail. ``mesh_walk_rd_vertex_valid`` (4 bits) is unknown on all 32
        cycles, and the other flags are known
      - ``make gate-reset UNIT=bat_mesh PNR_WORK=/tmp/pnr_bat_mesh``
+   * - ``bat_mesh`` netlist with the hold register of the valid flags reset,
+       from X through reset
+     - Pass, every flag known on all 32 cycles
+     - ``make synth-unit UNIT=bat_mesh PNR_WORK=/tmp/integ_mesh_syn``, then
+       ``make gate-reset UNIT=bat_mesh PNR_WORK=/tmp/integ_mesh_syn``
 
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
-in the cycle after a read, and from its hold register, which is not reset,
-in the other cycles. Until the walker's first read it is therefore unknown.
-Whether the walker can use it before its first read was not analysed. The
-top-level run with this netlist, which starts its flops at random values
-rather than X, passes.
+in the cycle after a read, and from its hold register in the other cycles.
+That register was not reset, so the flags were unknown until the walker's
+first read. It is now reset, and the netlist of the unit with that change
+passes the check.
 
 ``vid_tuser`` and ``vid_tlast`` are read from the entries of the output FIFO,
 which are not reset, so they stay unknown after reset until the first beat
