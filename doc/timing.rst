@@ -702,12 +702,12 @@ only failure. The paths between ``bat_eye`` and the shared units of
 
 Run 4 synthesizes ``bat_top`` at the default size (PIX_PER_CLK 2, MAX_WIDTH
 2,880, OUTSTANDING 512, CACHE_LINES 8,192) with the same hierarchical option
-as run 3. It was started once run 3 had finished and had not finished when
-these figures were written, so the top-level requirement is still not
-measured. Its design holds 923 modules after the hierarchy was chosen, and
-it reached ABC mapping after about 20 minutes, against 6 minutes for run 3.
-After 22 minutes ABC was at the 35th module (the filter of eye 0), and yosys
-held 4.7 GB. With both eyes and the shared units, ABC is expected to take
+as run 3. It was started once run 3 had finished and was stopped after 22
+minutes, when the shell that ran it ended, so the top-level requirement is
+still not measured. Its design holds 923 modules after the hierarchy was
+chosen, and it reached ABC mapping after about 20 minutes, against 6 minutes
+for run 3. When it stopped, ABC was at the 35th module (the filter of eye
+0), and yosys held 4.7 GB. With both eyes and the shared units, ABC is expected to take
 more than twice as long as in run 3, because every instance is mapped on its
 own.
 
@@ -1318,7 +1318,7 @@ below gives the misses and what was not measured.
      - Status
    * - ``bat_top``
      - Not measured. The synthesis at the default size (run 4 of section 5)
-       had not finished when these figures were written
+       was stopped in ABC mapping after 22 minutes
    * - ``bat_eye``
      - Misses by 62.4 ps before placement (run 3 of section 5). The paths
        from the use RAM of tag bank 0 through its ``alloc`` output and the
