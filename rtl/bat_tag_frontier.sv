@@ -37,21 +37,11 @@ module bat_tag_frontier
   // ===========================================================================
   // Miss numbering
   // ===========================================================================
-  // The sums are formed ahead from the register, because the allocation count
-  // arrives late from the banks' victim decision
-  logic [TAG_BANKS:0][MISS_W-1:0] newest_step;
-
-  always_comb begin
-    for (int count = 0; count <= TAG_BANKS; count++) begin
-      newest_step[count] = newest_q + MISS_W'(count);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_q <= '0;
     end else if (alloc_count != '0) begin
-      newest_q <= newest_step[alloc_count];
+      newest_q <= newest_q + MISS_W'(alloc_count);
     end
   end
 
