@@ -470,8 +470,10 @@ The requirement is judged on ``bat_top``, which holds two ``bat_eye``
 instances and the shared units, so ``bat_eye`` is run first. Runs 1 and 2
 used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, and runs 3 and 4 used
 ``PNR_WORK=/tmp/synth_eye`` or ``PNR_WORK=/tmp/synth_top`` and
-``NUM_CORES=4`` on commit 326d8e9. Every run was started under ``ulimit -v
-14000000`` and measured with ``/usr/bin/time -v``.
+``NUM_CORES=4`` on commit 326d8e9. Run 5 used ``PNR_WORK=/tmp/synth_eye2``
+and ``NUM_CORES=2`` on commit 07cf7d8, beside other jobs. Every run was
+started under ``ulimit -v 14000000`` (run 5 under 10000000) and measured with
+``/usr/bin/time -v``.
 
 .. list-table::
    :header-rows: 1
@@ -509,9 +511,16 @@ used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, and runs 3 and 4 used
      - ``bat_top``
      - ``make synth SYNTH_KEEP=1000``
      - Counts, stamps and line state in RAM
-     - Not finished, in ABC mapping after 22 minutes (section 5.4)
+     - Stopped in ABC mapping after 22 minutes (section 5.4)
      - Not finished
      - 4.7 GB (yosys) after 22 minutes
+   * - 5
+     - ``bat_eye``
+     - ``make synth-unit UNIT=bat_eye SYNTH_KEEP=1000``
+     - As run 3, with the frontier's sums formed ahead
+     - Netlist and timing report, -68.7 ps of setup slack (section 5.3)
+     - 59 min 54 s
+     - 2.3 GB (largest process)
 
 An earlier run of ``bat_top`` with ``SYNTH_HIERARCHICAL=1`` and
 ``SYNTH_MOCK_LARGE_MEMORIES=1`` was stopped after 18 minutes in the first
@@ -685,10 +694,14 @@ synthesis of ``bat_tag`` alone (section 3) the same decision ends at the tag
 RAM's row select instead, because the frontier's add is not on its worst
 path there.
 
-The frontier now forms the sums of ``newest`` and each possible allocation
-count from its register ahead of time, so the late count only selects one of
-them. That removes the 16-bit add from this path. ``bat_eye`` has not been
-synthesized again since that change, so its figure is not measured.
+A second run (run 5, the same command on a frontier that formed the sums of
+``newest`` and each possible allocation count ahead of time, so that the late
+count would only select one) gave -68.7 ps on the same endpoint, from the
+registered set of stage 1 in tag bank 1, with 554 thousand cells, 2.3 GB and
+60 minutes. Synthesis merged the sums back into one 16-bit add, so the
+change did not shorten the path, and the frontier was returned to its plain
+add. The path is to be fixed by taking the allocation count through a
+register before the add, or by registering ``alloc`` in the bank.
 
 The unit figures of section 3 give every port a budget of 30 percent of the
 period. A path between units with logic on both sides of the boundary meets
@@ -1323,9 +1336,9 @@ below gives the misses and what was not measured.
      - Misses by 62.4 ps before placement (run 3 of section 5). The paths
        from the use RAM of tag bank 0 through its ``alloc`` output and the
        allocation count to the frontier's ``newest`` count failed on
-       ``newest[15]`` (-62.4 ps) and ``newest[14]`` (-27.1 ps). The frontier
-       now selects the next count from sums formed ahead of the allocation
-       count, and the unit has not been synthesized again since
+       ``newest[15]`` (-62.4 ps) and ``newest[14]`` (-27.1 ps). A second
+       run on a frontier with the sums formed ahead gave -68.7 ps on the same
+       endpoint, because synthesis merged them back into one add
    * - ``bat_tag_bank``, version with a registered copy of the set
      - Not part of the design, because it slowed every simulation with tag
        banks five to ten times. It updated every line's count with its own
