@@ -65,10 +65,21 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$
 export MACRO_PLACE_HALO = 6 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# bat_mesh holds 56 short macros (fakeram7_64x28, 14.6 um by 6.0 um) and
+# little logic. With the 6 um halo each macro needs 266 um2, and all of them
+# about the whole core at 40 percent utilisation, so the macro placer finds no
+# room (MPL-0065). A 2 um halo keeps one row between short neighbours, and a
+# 30 percent utilisation leaves room for the cells between the macro rows.
+ifeq ($(BAT_DESIGN),bat_mesh)
+export MACRO_PLACE_HALO  = 2 2
+BAT_CORE_UTILIZATION    := 30
+endif
+BAT_CORE_UTILIZATION ?= 40
+
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
-export CORE_UTILIZATION  = 40
+export CORE_UTILIZATION  = $(BAT_CORE_UTILIZATION)
 # A core twice as wide as it is tall keeps a row of tall macros, such as the
 # twelve 166.6 um band-store macros of bat_rob, along one edge.
 export CORE_ASPECT_RATIO = 0.5
