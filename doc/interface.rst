@@ -867,6 +867,31 @@ computation ends. A latch that has not fired by the start of the slice's
 first line still fires, late, and is counted normally. A frame start
 abandons a homography computation in progress.
 
+An eye renders a frame when, at its frame start, the enable is set, a buffer
+is in use, the eye's mesh is valid and ACTIVE_HEIGHT is at least 4 (section
+8.2). From the frame start until such an eye takes up its first band of the
+frame, its most recent band counts as band 0, which belongs to slice 0. Slice
+0 is therefore held for every eye that renders the frame, whether or not its
+first band has begun, and slice 2 replaces it only once that eye has moved
+on. An eye whose first band lies in a later slice, because bands were
+abandoned before it began (section 8.5), holds that band's slice once it
+takes it up and has then left slice 0. An eye that does not render the frame
+has no most recent band and holds no slice, so the homography never waits for
+it. An eye that renders the frame moves on as its bands are rendered or
+abandoned, so every hold ends and every later latch fires as given above. A
+frame start, an early vsync included (section 8.7), ends the holds of the old
+frame together with the computation, and the holds of the new frame start
+again at slice 0. After reset no slice is held until the first frame start.
+
+For example, with leads that make slices 0, 1 and 2 latch at t_vsync + 9,
+t_vsync + 114 and t_vsync + 219, the matrices of slices 0 and 1 are ready at
+t_vsync + 113 and t_vsync + 218. Slice 2's matrix is ready at t_vsync + 323
+for an eye that does not render the frame or has moved on to slice 1 by then,
+and otherwise once that eye has moved on. The latch of slice 3 fires at its
+own time or in the cycle after both eyes have slice 2's matrix, whichever is
+later. No line of slices 0 and 1 is sent black because its matrix was
+replaced.
+
 8.4 Pose Selection
 ------------------
 
