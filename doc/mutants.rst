@@ -213,8 +213,8 @@ anchoring.
    "M023","bat_counters","rtl/bat_counters.sv:121","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
    "M024","bat_seq","rtl/bat_seq.sv:396","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed","1:91aa30f5"
    "M025","bat_seq","rtl/bat_seq.sv:276","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed","2:143bb934"
-   "M026","bat_homography","rtl/bat_homography.sv:87","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1","1:0ae31197"
-   "M027","bat_homography","rtl/bat_homography.sv:85","data","step_q          <= '0;","step_q          <= '1;","homography_s1","1:5f48bcb3"
+   "M026","bat_homography","rtl/bat_homography.sv:94","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1","1:0ae31197"
+   "M027","bat_homography","rtl/bat_homography.sv:92","data","step_q          <= '0;","step_q          <= '1;","homography_s1","1:5f48bcb3"
    "M028","bat_vxform","rtl/bat_vxform.sv:343","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""

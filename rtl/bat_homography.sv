@@ -20,6 +20,13 @@ module bat_homography
     input bat_pose_t      regs_homography_render_pose,
     input bat_slice_cfg_t regs_homography_slice_cfg,
 
+    // Frame levels that decide which eyes render
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bat_frame_cfg_t                regs_homography_frame_cfg,
+    input logic           [NUM_EYES-1:0] regs_homography_mesh_valid,
+    input bat_eye_buf_t   [NUM_EYES-1:0] regs_homography_eye_buf,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Walkers
     input logic [NUM_EYES-1:0][SLICE_W-1:0] walk_homography_slice,
     input logic [NUM_EYES-1:0]              walk_homography_slice_valid,
@@ -451,10 +458,40 @@ module bat_homography
   end
 
   // ===========================================================================
+  // First-band hold
+  // ===========================================================================
+  // A walker reports no slice from the frame start until it takes up its first
+  // band, so until then an eye that renders the frame holds slice 0. An eye
+  // that renders nothing never reports and is left out, to avoid a store that
+  // waits for the rest of the frame. The levels are the ones the walker tests
+  // at its own frame begin, and they change only at a frame start.
+  logic [NUM_EYES-1:0] eye_render;
+  logic [NUM_EYES-1:0] first_hold_q;
+  logic [NUM_EYES-1:0] first_report;
+
+  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_render
+    assign eye_render[eye] = regs_homography_frame_cfg.enable && regs_homography_mesh_valid[eye]
+                             && regs_homography_eye_buf[eye].valid
+                             && ((regs_homography_frame_cfg.active_height >> 2) != '0);
+  end
+
+  assign first_report = first_hold_q & walk_homography_slice_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_hold_q <= '0;
+    end else if (seq_homography_frame_start) begin
+      first_hold_q <= '1;
+    end else if (first_report != '0) begin
+      first_hold_q <= first_hold_q & ~first_report;
+    end
+  end
+
+  // ===========================================================================
   // Buffer store
   // ===========================================================================
-  // A buffer is written only while its eye's walker is not on the slice the
-  // buffer holds.
+  // A buffer is written only while its eye does not hold the slice the buffer
+  // holds.
   logic buffer_select;
   logic [NUM_EYES-1:0][1:0] hbuf_valid_q;
   logic [NUM_EYES-1:0][1:0][SLICE_W-1:0] hbuf_slice_q;
@@ -464,12 +501,16 @@ module bat_homography
 
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_store
     logic walker_on_buffer;
+    logic first_band_on_buffer;
 
     assign walker_on_buffer = walk_homography_slice_valid[eye]
-                              && hbuf_valid_q[eye][buffer_select]
                               && (walk_homography_slice[eye] == hbuf_slice_q[eye][buffer_select]);
+    assign first_band_on_buffer = first_hold_q[eye] && !walk_homography_slice_valid[eye]
+                                  && eye_render[eye] && (hbuf_slice_q[eye][buffer_select] == '0);
     assign store_now[eye] = (state_q == STATE_STORE) && store_pending_q[eye]
-                            && !walker_on_buffer && !seq_homography_frame_start;
+                            && !(hbuf_valid_q[eye][buffer_select]
+                                 && (walker_on_buffer || first_band_on_buffer))
+                            && !seq_homography_frame_start;
 
     for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
       always_ff @(posedge clk or negedge rst_n) begin

@@ -235,6 +235,9 @@ module bat_top
       .regs_homography_latched_pose(regs_latched_pose),
       .regs_homography_render_pose (regs_render_pose),
       .regs_homography_slice_cfg   (regs_slice_cfg),
+      .regs_homography_frame_cfg   (regs_frame_cfg),
+      .regs_homography_mesh_valid  (regs_mesh_valid),
+      .regs_homography_eye_buf     (regs_eye_buf),
       .walk_homography_slice       (walk_homography_slice),
       .walk_homography_slice_valid (walk_homography_slice_valid),
       .homography_hbuf             (homography_hbuf)

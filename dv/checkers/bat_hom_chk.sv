@@ -6,19 +6,24 @@ module bat_hom_chk
   import bat_pkg::*;
   import bat_hom_seq_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  seq_homography_start,
-    input logic                                  seq_homography_frame_start,
-    input logic                                  homography_seq_busy,
-    input logic      [NUM_EYES-1:0][SLICE_W-1:0] walk_homography_slice,
-    input logic      [NUM_EYES-1:0]              walk_homography_slice_valid,
-    input bat_hbuf_t [NUM_EYES-1:0][        1:0] homography_hbuf,
-    input logic                                  start_take,
-    input hom_step_t                             step_s1,
-    input logic                                  write_enable,
-    input hom_reg_e                              write_dest,
-    input logic      [NUM_EYES-1:0]              store_pending_q
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       seq_homography_start,
+    input logic                                       seq_homography_frame_start,
+    input logic                                       homography_seq_busy,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bat_frame_cfg_t                             regs_homography_frame_cfg,
+    input logic           [NUM_EYES-1:0]              regs_homography_mesh_valid,
+    input bat_eye_buf_t   [NUM_EYES-1:0]              regs_homography_eye_buf,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [NUM_EYES-1:0][SLICE_W-1:0] walk_homography_slice,
+    input logic           [NUM_EYES-1:0]              walk_homography_slice_valid,
+    input bat_hbuf_t      [NUM_EYES-1:0][        1:0] homography_hbuf,
+    input logic                                       start_take,
+    input hom_step_t                                  step_s1,
+    input logic                                       write_enable,
+    input hom_reg_e                                   write_dest,
+    input logic           [NUM_EYES-1:0]              store_pending_q
 );
 
   // ===========================================================================
@@ -34,6 +39,77 @@ module bat_hom_chk
   a_frame_start_stops :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_homography_frame_start && !seq_homography_start |=> !homography_seq_busy);
+
+  // ===========================================================================
+  // Slice held by each eye
+  // ===========================================================================
+  // An eye that renders the frame holds slice 0 from the frame start until
+  // it first reports a slice, and then the slice it reports. An eye that
+  // renders nothing holds no slice.
+  logic [NUM_EYES-1:0] renders;
+  logic [NUM_EYES-1:0] reported_q;
+  logic [NUM_EYES-1:0][1:0] holds;
+
+  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_holds
+    assign renders[eye] = regs_homography_frame_cfg.enable && regs_homography_mesh_valid[eye]
+        && regs_homography_eye_buf[eye].valid && (regs_homography_frame_cfg.active_height >= 4);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reported_q[eye] <= 1'b1;
+      end else if (seq_homography_frame_start) begin
+        reported_q[eye] <= 1'b0;
+      end else if (walk_homography_slice_valid[eye]) begin
+        reported_q[eye] <= 1'b1;
+      end
+    end
+
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+      assign holds[eye][buffer] = homography_hbuf[eye][buffer].valid
+          && ((walk_homography_slice_valid[eye]
+               && walk_homography_slice[eye] == homography_hbuf[eye][buffer].slice)
+              || (!reported_q[eye] && !walk_homography_slice_valid[eye] && renders[eye]
+                  && homography_hbuf[eye][buffer].slice == '0));
+    end
+
+    // The levels that decide rendering change only with a frame start, so the
+    // walker, which tests them a few cycles later, sees the same values
+    a_render_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        seq_homography_frame_start
+    ) && !seq_homography_frame_start |-> $stable(
+        renders[eye]
+    ));
+
+    // A rendering eye reports its first slice once its walker has drained
+    // the old frame, so a hold on slice 0 that lasts 2^16 cycles is taken for
+    // a walker that will never report.
+    localparam int FIRST_REPORT_LIMIT = 1 << 16;
+
+    logic [16:0] unreported_cycles_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unreported_cycles_q <= '0;
+      end else if (seq_homography_frame_start || reported_q[eye] || !renders[eye]) begin
+        unreported_cycles_q <= '0;
+      end else if (unreported_cycles_q != '1) begin
+        unreported_cycles_q <= unreported_cycles_q + 1'b1;
+      end
+    end
+
+    a_first_report_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unreported_cycles_q < 17'(FIRST_REPORT_LIMIT));
+
+    // A walker that reports a slice renders the frame
+    a_report_renders :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walk_homography_slice_valid[eye] && !seq_homography_frame_start
+      && !$past(
+        seq_homography_frame_start
+    ) |-> renders[eye]);
+  end
 
   // ===========================================================================
   // Buffers
@@ -56,8 +132,7 @@ module bat_hom_chk
       ) && $changed(
           homography_hbuf[eye][buffer]
       ) |-> !$past(
-          walk_homography_slice_valid[eye]
-                   && walk_homography_slice[eye] == homography_hbuf[eye][buffer].slice
+          holds[eye][buffer]
       ));
 
       a_valid_only_by_store :
@@ -92,18 +167,7 @@ module bat_hom_chk
   end
 
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_blocked
-    logic [1:0] buffer_valid;
-    logic [1:0][SLICE_W-1:0] buffer_slice;
-
-    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
-      assign buffer_valid[buffer] = homography_hbuf[eye][buffer].valid;
-      assign buffer_slice[buffer] = homography_hbuf[eye][buffer].slice;
-    end
-
-    assign store_blocked[eye] = store_pending_q[eye] && walk_homography_slice_valid[eye]
-                                && (buffer_valid[0] || buffer_valid[1])
-                                && ((buffer_valid[0] && walk_homography_slice[eye] == buffer_slice[0])
-                                    || (buffer_valid[1] && walk_homography_slice[eye] == buffer_slice[1]));
+    assign store_blocked[eye] = store_pending_q[eye] && (holds[eye] != '0);
   end
 
   // Previous-cycle values
@@ -171,6 +235,9 @@ bind bat_homography bat_hom_chk u_bat_hom_chk (
     .seq_homography_start       (seq_homography_start),
     .seq_homography_frame_start (seq_homography_frame_start),
     .homography_seq_busy        (homography_seq_busy),
+    .regs_homography_frame_cfg  (regs_homography_frame_cfg),
+    .regs_homography_mesh_valid (regs_homography_mesh_valid),
+    .regs_homography_eye_buf    (regs_homography_eye_buf),
     .walk_homography_slice      (walk_homography_slice),
     .walk_homography_slice_valid(walk_homography_slice_valid),
     .homography_hbuf            (homography_hbuf),

@@ -14,6 +14,9 @@ module bat_homography_miter
     input bat_pose_t                                  regs_homography_latched_pose,
     input bat_pose_t                                  regs_homography_render_pose,
     input bat_slice_cfg_t                             regs_homography_slice_cfg,
+    input bat_frame_cfg_t                             regs_homography_frame_cfg,
+    input logic           [NUM_EYES-1:0]              regs_homography_mesh_valid,
+    input bat_eye_buf_t   [NUM_EYES-1:0]              regs_homography_eye_buf,
     input logic           [NUM_EYES-1:0][SLICE_W-1:0] walk_homography_slice,
     input logic           [NUM_EYES-1:0]              walk_homography_slice_valid
 );
@@ -50,6 +53,9 @@ module bat_homography_miter
       .regs_homography_latched_pose(regs_homography_latched_pose),
       .regs_homography_render_pose (regs_homography_render_pose),
       .regs_homography_slice_cfg   (regs_homography_slice_cfg),
+      .regs_homography_frame_cfg   (regs_homography_frame_cfg),
+      .regs_homography_mesh_valid  (regs_homography_mesh_valid),
+      .regs_homography_eye_buf     (regs_homography_eye_buf),
       .walk_homography_slice       (walk_homography_slice),
       .walk_homography_slice_valid (walk_homography_slice_valid),
       .homography_hbuf             (gold_hbuf)
@@ -65,6 +71,9 @@ module bat_homography_miter
       .regs_homography_latched_pose(regs_homography_latched_pose),
       .regs_homography_render_pose (regs_homography_render_pose),
       .regs_homography_slice_cfg   (regs_homography_slice_cfg),
+      .regs_homography_frame_cfg   (regs_homography_frame_cfg),
+      .regs_homography_mesh_valid  (regs_homography_mesh_valid),
+      .regs_homography_eye_buf     (regs_homography_eye_buf),
       .walk_homography_slice       (walk_homography_slice),
       .walk_homography_slice_valid (walk_homography_slice_valid),
       .homography_hbuf             (gate_hbuf)
@@ -79,7 +88,7 @@ module bat_homography_miter
   // provable by induction. Every register matches, except that the
   // store-pending flags may differ outside the store state, where nothing
   // reads them.
-  logic [15:0] lemma;
+  logic [16:0] lemma;
   logic [HOM_LANES-1:0][6:0] lane_lemma;
 
   always_comb begin
@@ -100,6 +109,7 @@ module bat_homography_miter
     lemma[13] = u_gate.hbuf_valid_q == u_gold.hbuf_valid_q;
     lemma[14] = u_gate.hbuf_slice_q == u_gold.hbuf_slice_q;
     lemma[15] = u_gate.hbuf_hmat_q == u_gold.hbuf_hmat_q;
+    lemma[16] = u_gate.first_hold_q == u_gold.first_hold_q;
   end
 
   for (genvar lane = 0; lane < HOM_LANES; lane++) begin : g_lane
@@ -121,7 +131,7 @@ module bat_homography_miter
   end
 
   always_comb begin
-    l_control : assert (lemma[4:0] == '1);
+    l_control : assert (lemma[4:0] == '1 && lemma[16]);
   end
 
   always_comb begin
