@@ -9,6 +9,7 @@ module bat_hom_chk
     input logic                                       clk,
     input logic                                       rst_n,
     input logic                                       seq_homography_start,
+    input logic           [ SLICE_W-1:0]              seq_homography_slice,
     input logic                                       seq_homography_frame_start,
     input logic                                       homography_seq_busy,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -82,8 +83,10 @@ module bat_hom_chk
     ));
 
     // A rendering eye reports its first slice once its walker has drained
-    // the old frame, so a hold on slice 0 that lasts 2^16 cycles is taken for
-    // a walker that will never report.
+    // the old frame. No figure of the specification bounds that drain, so the
+    // limit of 2^16 cycles is a watchdog for a walker that will never report,
+    // far above the drain of a few hundred cycles behind a stalled miss
+    // window. It fires only in runs whose frames last that long.
     localparam int FIRST_REPORT_LIMIT = 1 << 16;
 
     logic [16:0] unreported_cycles_q;
@@ -166,8 +169,19 @@ module bat_hom_chk
     end
   end
 
+  // Only the buffer that the running slice replaces can hold its store back
+  logic target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= 1'b0;
+    end else if (start_take) begin
+      target_q <= seq_homography_slice[0];
+    end
+  end
+
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_blocked
-    assign store_blocked[eye] = store_pending_q[eye] && (holds[eye] != '0);
+    assign store_blocked[eye] = store_pending_q[eye] && holds[eye][target_q];
   end
 
   // Previous-cycle values
@@ -233,6 +247,7 @@ bind bat_homography bat_hom_chk u_bat_hom_chk (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .seq_homography_start       (seq_homography_start),
+    .seq_homography_slice       (seq_homography_slice),
     .seq_homography_frame_start (seq_homography_frame_start),
     .homography_seq_busy        (homography_seq_busy),
     .regs_homography_frame_cfg  (regs_homography_frame_cfg),
