@@ -856,9 +856,10 @@ slice configuration. It takes a fixed time: both eyes' matrices of the slice
 are ready for rendering in cycle t_L + 104, where t_L is the latch cycle, and
 the homography ends in that cycle, so the latches of one frame are at least
 105 cycles apart. The matrix of slice k replaces that of slice k - 2. An eye
-whose most recent band belongs to slice k - 2 at that time gets its matrix
-only once it has moved on to a band of a later slice, and the homography
-then ends when both eyes have their matrices. At most four latches wait for
+whose most recent band belongs to slice k - 2 in cycle t_L + 103 gets its
+matrix in the cycle after the first cycle in which it has moved on to a band
+of a later slice, and the homography then ends when both eyes have their
+matrices. At most four latches wait for
 their first pixel at a time for the LATCH_LAST measurement, a further latch
 is not measured, and a latch that fires after its slice's first beat has
 been taken is not measured. A latch that falls due while the homography of
@@ -878,19 +879,20 @@ abandoned before it began (section 8.5), holds that band's slice once it
 takes it up and has then left slice 0. An eye that does not render the frame
 has no most recent band and holds no slice, so the homography never waits for
 it. An eye that renders the frame moves on as its bands are rendered or
-abandoned, so every hold ends and every later latch fires as given above. A
-frame start, an early vsync included (section 8.7), ends the holds of the old
-frame together with the computation, and the holds of the new frame start
-again at slice 0. After reset no slice is held until the first frame start.
+abandoned, which the line starts drive, so every hold ends, at the latest at
+the next frame start, and every later latch fires as given above. A frame
+start, an early vsync included (section 8.7), ends the holds of the old frame
+together with the computation, and the holds of the new frame start again at
+slice 0. After reset no slice is held until the first frame start.
 
 For example, with leads that make slices 0, 1 and 2 latch at t_vsync + 9,
 t_vsync + 114 and t_vsync + 219, the matrices of slices 0 and 1 are ready at
 t_vsync + 113 and t_vsync + 218. Slice 2's matrix is ready at t_vsync + 323
-for an eye that does not render the frame or has moved on to slice 1 by then,
-and otherwise once that eye has moved on. The latch of slice 3 fires at its
-own time or in the cycle after both eyes have slice 2's matrix, whichever is
-later. No line of slices 0 and 1 is sent black because its matrix was
-replaced.
+for an eye that does not render the frame or has moved on to slice 1 by
+t_vsync + 322, and otherwise in the cycle after that eye moves on. The latch
+of slice 3 fires at its own time or in the cycle after both eyes have slice
+2's matrix, whichever is later. No line of slices 0 and 1 is sent black
+because its matrix was replaced.
 
 8.4 Pose Selection
 ------------------
