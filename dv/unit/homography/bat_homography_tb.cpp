@@ -557,7 +557,11 @@ struct Bench {
           running = false;
           previous_end = end;
           ++stats.computations;
-          if (end > latch + kLatchToMatrix) ++stats.held_by_walker;
+          if (end > latch + kLatchToMatrix) {
+            ++stats.held_by_walker;
+          } else if (end - latch > stats.longest) {
+            stats.longest = end - latch;
+          }
           check_registers();
           check_buffers("after a hold store");
         }
