@@ -85,7 +85,11 @@ table below lists the interfaces.
      - two ``bat_hbuf_t`` per eye
      - Levels. Both eyes' buffers hold the new matrices 103 cycles after
        the start pulse. A buffer whose slice the eye's walker still reports
-       in use holds its new matrix from the cycle after that report changes
+       in use holds its new matrix from the cycle after that report changes.
+       Until its walker's first report of a frame, an eye that renders the
+       frame counts as using slice 0. The homography decides this from the
+       enable, ACTIVE_HEIGHT, the buffer in use and the eye's mesh valid
+       flag, the same levels the walker tests when it starts the frame
    * - walk
      - homography
      - slice in use and its valid flag, per eye
