@@ -115,6 +115,52 @@ module bat_hom_chk
   end
 
   // ===========================================================================
+  // Reported slice present
+  // ===========================================================================
+  // Stated from the walker's side without the hold rule: when a walker
+  // reports a slice whose matrix was stored earlier in the frame, a buffer of
+  // its eye still holds that matrix.
+  logic [NUM_EYES-1:0][(1 << SLICE_W)-1:0] stored_q;
+
+  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_reported
+    logic report_valid_q;
+    logic [SLICE_W-1:0] report_slice_q;
+    logic report_new;
+    logic reported_present;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stored_q[eye]  <= '0;
+        report_valid_q <= 1'b0;
+        report_slice_q <= '0;
+      end else begin
+        report_valid_q <= walk_homography_slice_valid[eye];
+        report_slice_q <= walk_homography_slice[eye];
+        if (seq_homography_frame_start) begin
+          stored_q[eye] <= '0;
+        end else begin
+          for (int buffer = 0; buffer < 2; buffer++) begin
+            if (homography_hbuf[eye][buffer].valid) begin
+              stored_q[eye][homography_hbuf[eye][buffer].slice] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    assign report_new = walk_homography_slice_valid[eye] && !seq_homography_frame_start
+        && (!report_valid_q || walk_homography_slice[eye] != report_slice_q);
+    assign reported_present = (homography_hbuf[eye][0].valid
+                               && homography_hbuf[eye][0].slice == walk_homography_slice[eye])
+        || (homography_hbuf[eye][1].valid
+            && homography_hbuf[eye][1].slice == walk_homography_slice[eye]);
+
+    a_reported_slice_present :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      report_new && stored_q[eye][walk_homography_slice[eye]] |-> reported_present);
+  end
+
+  // ===========================================================================
   // Buffers
   // ===========================================================================
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_eye
