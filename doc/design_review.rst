@@ -40,7 +40,8 @@ review of that RTL with a directed scratch bench.
 
 Rows L1 to L8 come from a review of the tag bank's line state in RAM, made
 from the specification and the microarchitecture before its RTL was
-finished, and rows K1 to K6 from a review of that RTL.
+finished, and rows K1 to K6 from a review of that RTL. Row H1 was a known
+issue of the homography's buffer rule at the frame start.
 
 .. list-table::
    :header-rows: 1
@@ -733,3 +734,25 @@ finished, and rows K1 to K6 from a review of that RTL.
        first cycle and taken while stage 1 waits, and for an allocation in
        the cycle after such a write.
      - Every tag run (``bat_tag_bank_cov``)
+   * - H1
+     - A walker reports no slice from the frame start until it takes up its
+       first band, so the homography protected no buffer in that time. When
+       slices 0 to 2 latched within 323 cycles of the vsync, slice 2's matrix
+       replaced slice 0's before the walker reported, and the eye sent black
+       lines until it reached a slice that was still held.
+     - major
+     - From the frame start until its first report, every eye that renders
+       the frame holds slice 0 (Interface Specification, section 8.3). An
+       eye that renders nothing (enable clear, no buffer in use, no valid
+       mesh or ACTIVE_HEIGHT below 4) holds nothing, so the hold always
+       ends. The homography reads these frame levels. Its checker states
+       the hold in ``a_no_rewrite_in_use`` and ``a_busy_not_late``, checks
+       the levels against the walkers' reports, and checks in
+       ``a_reported_slice_present`` that a stored matrix which a walker
+       reports is still held.
+     - homography_hold_s1 to s3 (back-to-back latches, early vsync in the
+       hold, first band below slice 0, one eye disabled, no buffer in use,
+       reset in the hold, random frames), homography_s1 to s3. The runs
+       top_first_proof, top_early_vsync, top_step_split and
+       top_p4_first_proof carry the checks at the top level, but none of
+       them delays a walker's first report past t_vsync + 322.
