@@ -472,10 +472,9 @@ void Bench::schedule_poses(uint32_t frames, uint64_t first_vsync) {
       }
       if (scenario_.roll_degrees != 0.0) pose = rolled(pose, scenario_.roll_degrees);
       frame_poses_[frame][slice] = pose;
-      int64_t lead = slice == 0 ? scenario_.latch_lead0 : scenario_.latch_lead;
-      int64_t offset =
-          int64_t(timing.first_active_line + slice * scenario_.slice_lines) * int64_t(period) - lead;
-      uint64_t latch = vsync + uint64_t(std::max<int64_t>(1, offset));
+      uint32_t lead = slice == 0 ? scenario_.latch_lead0 : scenario_.latch_lead;
+      uint64_t latch = vsync + latch_delay(timing.first_active_line, slice, scenario_.slice_lines,
+                                           timing.line_cycles, lead);
       PosePush push;
       push.pose = pose;
       push.timestamp = latch - slice_cycles / 2 - time_offset_;

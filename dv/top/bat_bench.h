@@ -4,6 +4,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <memory>
 #include <string>
@@ -58,6 +59,20 @@ struct Scenario {
   AxiMemConfig memory;
   bool write_buffers = true;
 };
+
+// ===========================================================================
+// Slice latch cycle after its vsync
+// ===========================================================================
+// The lead may pass the slice's first line, so the difference is signed, and
+// the latch never fires before cycle 9 of the frame.
+constexpr int64_t FIRST_LATCH_CYCLE = 9;
+
+inline uint64_t latch_delay(uint32_t first_active, uint32_t slice, uint32_t slice_lines,
+                            uint32_t period, uint32_t lead) {
+  int64_t due = (int64_t(first_active) + int64_t(slice) * slice_lines) * int64_t(period) -
+                int64_t(lead);
+  return uint64_t(std::max<int64_t>(FIRST_LATCH_CYCLE, due));
+}
 
 // ===========================================================================
 // Bench
