@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "bat_bench.h"
+#include "bat_directed_tests.h"
 #include "bat_geom_ref.h"
 #include "bat_regs.h"
 
@@ -415,9 +416,8 @@ void test_early_vsync_midband(Bench& bench, Scenario sc, uint64_t seed) {
     bench.step();
   }
   uint64_t cut_vsync = bench.cycle() - 1;
-  uint64_t latch0 = cut_vsync + std::max<uint64_t>(9, uint64_t(timing.first_active_line) *
-                                                           timing.line_cycles -
-                                                       sc.latch_lead0);
+  uint64_t latch0 = cut_vsync + latch_delay(timing.first_active_line, 0, sc.slice_lines,
+                                            timing.line_cycles, sc.latch_lead0);
   uint64_t first_line = cut_vsync + uint64_t(timing.first_active_line) * timing.line_cycles;
   uint64_t delay = 100 + (seed * 2654435761ull) % 900;
   uint64_t last_cut = first_line - 100;
@@ -516,9 +516,8 @@ void test_pose_in_latch(Bench& bench, Scenario sc, int offset) {
 
   // Push a ninth in the cycle of slice 0's latch: the access phase is that cycle
   uint64_t latch = bench.first_vsync_cycle() +
-                   std::max<uint64_t>(9, uint64_t(sc.timing.first_active_line) *
-                                                 sc.timing.line_cycles -
-                                             sc.latch_lead0);
+                   latch_delay(sc.timing.first_active_line, 0, sc.slice_lines,
+                               sc.timing.line_cycles, sc.latch_lead0);
   uint64_t setup = latch - 1 + offset;
   if (bench.cycle() >= setup) bench.fail("setup overran the latch cycle");
   while (bench.cycle() < setup) bench.step();
@@ -2073,7 +2072,7 @@ int main(int argc, char** argv) {
     test_ignored_late_band(bench, sc);
   } else if (test == "waiting_late_band_vsync") {
     test_waiting_late_band_vsync(bench, sc);
-  } else {
+  } else if (!run_directed_test(test, bench, sc, seed, argc, argv)) {
     bench.fail("unknown test " + test);
   }
   bench.pass();
