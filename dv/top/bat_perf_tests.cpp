@@ -14,6 +14,7 @@
 
 #include "bat_bench.h"
 #include "bat_regs.h"
+#include "bat_release_sets.h"
 
 using namespace bat;
 
@@ -75,6 +76,9 @@ struct Options {
   uint32_t latency_min = LATENCY_MIN;
   uint32_t latency_max = LATENCY_MAX;
   uint64_t max_cycles = 0;  // stop early to measure the simulation rate
+  uint32_t need_sets = 0;   // share of groups that must reach this many sets in one bank
+  double need_share = 0.0;
+  bool sets_only = false;   // count the release sets and stop
 };
 
 // ===========================================================================
@@ -172,6 +176,7 @@ class PerfRun {
   PerfRun(Bench& bench, const Options& options) : bench_(bench), options_(options) {}
 
   void setup();
+  void report_release_sets();
   void run();
   void report_and_check();
 
@@ -425,6 +430,35 @@ void PerfRun::run() {
 // ===========================================================================
 // Results
 // ===========================================================================
+// Sets per bank that each four-pixel group releases into, from the model's
+// sample positions and the set mapping of the specification
+void PerfRun::report_release_sets() {
+  FrameConfig config = bench_.frame_config(0);
+  FrameResult model = bench_.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    ReleaseSets counts = count_release_sets(model.eye[eye], config.buffer.width,
+                                            config.buffer.height, BAT_CACHE_LINES, 4);
+    std::string histogram;
+    for (uint32_t sets = 0; sets < counts.groups.size(); ++sets) {
+      if (counts.groups[sets] == 0) continue;
+      histogram += " " + std::to_string(sets) + ":" + std::to_string(counts.groups[sets]);
+    }
+    std::printf("release sets eye %d: %llu four-pixel groups by most sets in one bank%s, "
+                "%.3f sets in the busiest bank per group\n",
+                eye, (unsigned long long)counts.group_count, histogram.c_str(),
+                counts.group_count ? double(counts.busiest_sets) / counts.group_count : 0.0);
+    if (options_.need_sets != 0) {
+      double share = counts.share_at_least(options_.need_sets);
+      std::printf("release sets eye %d: %.3f of the groups reach %u sets in one bank, %.3f "
+                  "needed\n",
+                  eye, share, options_.need_sets, options_.need_share);
+      bench_.check(share >= options_.need_share,
+                   "eye " + std::to_string(eye) + ": the stimulus reaches " +
+                       std::to_string(options_.need_sets) + " sets in one bank in too few groups");
+    }
+  }
+}
+
 void PerfRun::report_and_check() {
   const std::string& test = options_.test;
   double seconds =
@@ -674,11 +708,17 @@ int main(int argc, char** argv) {
     if (std::strcmp(arg, "+window=top") == 0) options.top_window = true;
     if (std::strcmp(arg, "+in_order") == 0) options.in_order = true;
     if (std::strcmp(arg, "+ramp") == 0) options.ramp = true;
+    if (std::strncmp(arg, "+need_sets=", 11) == 0) {
+      options.need_sets = uint32_t(std::atoi(arg + 11));
+    }
+    if (std::strncmp(arg, "+need_share=", 12) == 0) options.need_share = std::atof(arg + 12);
+    if (std::strcmp(arg, "+sets_only") == 0) options.sets_only = true;
   }
 
   if (options.test == "latch") {
     options.new_buffer = true;
-  } else if (options.test == "overfetch" || options.test == "both") {
+  } else if (options.test == "overfetch" || options.test == "both" ||
+             options.test == "release") {
     if (!frames_given) options.frames = 1;
   } else if (options.test != "throughput") {
     std::printf("FAIL unknown test %s\n", options.test.c_str());
@@ -714,6 +754,11 @@ int main(int argc, char** argv) {
               source_texels, options.format);
   PerfRun run(bench, options);
   run.setup();
+  run.report_release_sets();
+  if (options.sets_only) {
+    bench.pass();
+    return 0;
+  }
   run.run();
   run.report_and_check();
   bench.pass();

@@ -26,10 +26,12 @@ dv/checkers/bat_walk_cov.sv
 dv/checkers/bat_unpack_cov.sv
 --top-module bat_top
 -GCACHE_LINES=4096
+-CFLAGS -DBAT_CACHE_LINES=4096
 -CFLAGS -I../../dv/top
 -CFLAGS -I../../dv/model
 -CFLAGS -I../../sw
 dv/top/bat_perf_tests.cpp
+dv/top/bat_release_sets.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
 dv/top/bat_display.cpp

@@ -32,6 +32,7 @@ dv/checkers/bat_unpack_cov.sv
 -CFLAGS -I../../dv/model
 -CFLAGS -I../../sw
 dv/top/bat_perf_tests.cpp
+dv/top/bat_release_sets.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
 dv/top/bat_display.cpp
