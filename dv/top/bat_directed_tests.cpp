@@ -27,6 +27,9 @@ namespace {
 // The later slices latch when the homography lets them, at cycles that depend
 // on the band progress of both eyes, so each of their poses is pushed once
 // LATCHES shows the latch before it, stamped with the time of that read.
+// With cold_period the display starts one line before the first vsync, so
+// LINE_PERIOD is still zero at that frame start and every slice of frame 0 is
+// due in cycle 9.
 constexpr uint32_t CHAINED_SLICES     = 3;
 constexpr uint64_t HOMOGRAPHY_SPACING = 105;
 constexpr uint64_t DUE_MARGIN         = 8;
@@ -38,7 +41,7 @@ constexpr uint32_t FRAMES             = 3;
 
 class BackToBack {
  public:
-  BackToBack(Bench& bench, const Scenario& scenario);
+  BackToBack(Bench& bench, const Scenario& scenario, bool cold_period);
   void run();
   void check();
 
@@ -79,10 +82,13 @@ class BackToBack {
   uint32_t pushed_ = 0;          // poses pushed, in latch order
   bool motion_staged_ = false;   // quaternion and position of pose pushed_ are staged
   bool stopped_ = false;
+  bool cold_period_ = false;
+  uint64_t seen_vsync_ = 0;      // cycle of the first vsync pulse
   uint32_t late_pushes_ = 0;
 };
 
-BackToBack::BackToBack(Bench& bench, const Scenario& scenario) : bench_(bench), sc_(scenario) {
+BackToBack::BackToBack(Bench& bench, const Scenario& scenario, bool cold_period)
+    : bench_(bench), sc_(scenario), cold_period_(cold_period) {
   const PanelTiming& timing = sc_.timing;
   slices_ = (timing.active_height + sc_.slice_lines - 1) / sc_.slice_lines;
   beats_per_line_ = timing.active_width / BAT_PIX_PER_CLK;
@@ -105,6 +111,11 @@ void BackToBack::run() {
   bench_.start_display();
   bench_.set_watchdog((FRAMES + 3) * bench_.frame_cycles() + 20000);
   first_vsync_ = bench_.first_vsync_cycle();
+  if (cold_period_) {
+    // One line start before the vsync measures no period
+    bench_.display().set_start_line(timing.frame_lines - 1);
+    first_vsync_ = bench_.cycle() + timing.line_cycles;
+  }
   time_offset_ = bench_.cycle() - bench_.time_base();
 
   // Every chained slice must be due no later than its back-to-back cycle
@@ -150,16 +161,21 @@ void BackToBack::run() {
     note_beats(beats, bench_.display().beats(0), cycle, false);
     beats = bench_.display().beats(0);
     cycle = bench_.cycle();
+    uint64_t vsyncs = bench_.display().vsync_count();
     bench_.step();
     note_beats(beats, bench_.display().beats(0), cycle, true);
+    if (vsyncs == 0 && bench_.display().vsync_count() == 1) seen_vsync_ = cycle;
   }
   bench_.steps(64);
 }
 
 bool BackToBack::quiet() const {
+  uint64_t now = bench_.cycle();
+  if (seen_vsync_ == 0 && now + QUIET_BEFORE >= first_vsync_ && now <= first_vsync_ + 1) {
+    return true;
+  }
   for (const Timed& entry : timed_) {
     if (entry.seen) continue;
-    uint64_t now = bench_.cycle();
     if (now + QUIET_BEFORE >= entry.pulse && now <= entry.pulse + sc_.timing.line_cycles) {
       return true;
     }
@@ -278,6 +294,11 @@ void BackToBack::check() {
     }
   }
 
+  // The first vsync must come where the latch cycles assume it
+  bench_.check(seen_vsync_ == first_vsync_,
+               "first vsync seen in cycle " + std::to_string(seen_vsync_) + ", expected " +
+                   std::to_string(first_vsync_));
+
   // Chained latch cycles through LATCH_LAST
   uint32_t chained_max = 0;
   for (uint32_t frame = 0; frame < FRAMES; ++frame) {
@@ -383,8 +404,8 @@ bool run_directed_test(const std::string& test, Bench& bench, Scenario scenario,
       scenario.memory.latency_max = scenario.memory.latency_min;
     }
   }
-  if (test == "latch_back_to_back") {
-    BackToBack run(bench, scenario);
+  if (test == "latch_back_to_back" || test == "latch_cold_period") {
+    BackToBack run(bench, scenario, test == "latch_cold_period");
     run.run();
     run.check();
     return true;
