@@ -368,6 +368,89 @@ Interface Specification section 8.8 states the four-pixel throughput target
 on this window at scale 1.0, so the underflow at scale 1.2 is reported
 against the general target of that section.
 
+2.4 Tag Bank Releases at Four Pixels per Clock
+-----------------------------------------------
+
+A tag bank applies the releases of a request one set per cycle (Interface
+Specification, section 10.1), so a four-pixel group whose references reach
+many sets of one bank costs that bank as many cycles. The runs
+``perf_p4_release_sets3`` and ``perf_p4_release_sets6`` use the build
+``perf_p4`` and choose the spread, scale and roll from the set mapping of
+that section. Before simulating, each run counts the sets per bank of every
+four-pixel group from the model's sample positions and the footprint rule of
+section 9.11, and fails when too few groups reach the intended count.
+
+At scale 1.0 and a 15-degree roll the footprint of a group spans at most
+five texels in x and three in y per channel, so a channel reaches at most two
+by two tiles, one in each bank, and a group at most three sets of one bank. ``perf_p4_release_sets3`` keeps the window, display rate, scale and roll
+of section 2.2 and adds a uniform vertical spread of 16 texels, which puts
+the three channels of 97.0% of the groups in three sets of one bank. It is
+held to both targets of section 8.8. ``perf_p4_release_sets6`` reaches six
+sets in one bank in 93.8% and 93.4% of the groups, the most two pairs can
+reach, with scale 2.5, a 90-degree roll and a 32-texel spread. These lie
+outside the scale and roll of section 8.8, so the run is held to no hang,
+every line exact or black, and the counters. It uses a 256-pixel window on
+1,200-cycle lines. The results per eye are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Three sets, eye 0
+     - Three sets, eye 1
+     - Six sets, eye 0
+     - Six sets, eye 1
+   * - Groups at the intended count
+     - 97.0%
+     - 97.0%
+     - 93.8%
+     - 93.4%
+   * - UNDERFLOW_LINES
+     - 49
+     - 17
+     - 0
+     - 0
+   * - ABANDONED_BANDS
+     - 2
+     - 2
+     - 0
+     - 0
+   * - STEP_STALLS
+     - 0
+     - 0
+     - 32,768
+     - 0
+   * - TAG_STALLS
+     - 40,569
+     - 38,961
+     - 47,333
+     - 27,563
+   * - WALK_IDLE
+     - 1,035
+     - 2,297
+     - 16,593
+     - 16,497
+   * - Overfetch of the cold frame
+     - 1.907
+     - 1.911
+     - 1.000
+     - 1.000
+   * - Result
+     - missed
+     - missed
+     - pass
+     - pass
+
+The three-set columns were measured by ``make test
+TESTS=perf_p4_release_sets3`` and the six-set columns by ``make test
+TESTS=perf_p4_release_sets6``. Every line that is not black is exact in both
+runs. In the three-set run the tag bank checkers report no cycle with a full
+release queue, so its black lines and overfetch do not come from the release
+rate. The cause was not analysed, and the run stays in the test list as a
+known issue. In the six-set run every pair of eye 0 splits, and the checkers
+report a full release queue in 3,172 to 3,744 cycles per bank of eye 0 and
+929 to 1,249 of eye 1.
+
 3. Late Latch
 =============
 

@@ -245,6 +245,31 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
      - 6, 7, 8
      - As top_first_proof in RGBA8 sRGB, RGB10A2 and RGBA16F
      - As top_first_proof
+   * - top_latch_back_to_back, top_latch_back_to_back_l600
+     - 34, 35
+     - As top_first_proof, with LATCH_LEAD0 of 8,000 and LATCH_LEAD of
+       12,981, so slices 0 to 2 are due before cycle 9 and latch back to
+       back at t_vsync + 9, 114 and 219. Each slice has its own pose. The
+       poses of slices 0 to 2 are pushed before the vsync and fall due 8
+       cycles before their latches, and each later pose is pushed once
+       LATCHES shows the latch before it. Latency 200 and 600
+     - Every pixel of 3 frames bit-exact. LATCH_LAST, read after each of
+       slices 0 to 2 has started, equals the cycle of the slice's first
+       left-eye beat minus its latch cycle plus one. LATCHES 24, no stale
+       latch, no underflow, LATCH_MAX at least those LATCH_LAST values
+   * - top_latch_cold_period
+     - 37
+     - As top_latch_back_to_back, with the display started one line before
+       the first vsync, so LINE_PERIOD is still zero at that frame start and
+       every slice of frame 0 is due in cycle 9
+     - As top_latch_back_to_back, and the first vsync in the cycle the latch
+       cycles assume
+   * - top_short_last_slice
+     - 36
+     - As top_first_proof over 2 frames with 12-line slices, so the last
+       of the 6 slices holds band 15 alone
+     - Bit-exact, counters, LATCHES 12, the short slice with a pose of its
+       own
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -315,6 +340,11 @@ listed below.
    * - top_p1_early_vsync, top_p4_early_vsync
      - 10
      - Framing only, the run reads no STEP_STALLS
+   * - top_p4_latch_back_to_back, top_p4_latch_back_to_back_l600,
+       top_p4_latch_cold_period
+     - 34, 35, 37
+     - The checks of top_latch_back_to_back and top_latch_cold_period with
+       three band buffers
    * - top_p1_reset, top_p4_reset
      - 3
      - The resets are taken with both streams between a quarter and three
@@ -536,6 +566,13 @@ rows are those of the earlier design.
      - pass (lines 60 to 63 of frame 0 black on eye 0, no band abandoned, as
        the band model gives)
      - 20.9 s
+   * - top_latch_back_to_back, top_latch_back_to_back_l600
+     - pass (no black line, LATCH_LAST 6,399, 9,494 and 12,589 or 9,501 on
+       slices 0 to 2 as the latch rule gives), measured with ``COVERAGE=0``
+     - 74.5 s, 59.1 s
+   * - top_short_last_slice
+     - pass, measured with ``COVERAGE=0``
+     - 44.7 s
    * - top_model_check
      - pass
      - 0.3 s
