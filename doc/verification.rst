@@ -264,6 +264,12 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        every slice of frame 0 is due in cycle 9
      - As top_latch_back_to_back, and the first vsync in the cycle the latch
        cycles assume
+   * - top_mesh_cell_three
+     - 38
+     - As top_first_proof over 2 frames with 64-pixel barrel meshes with
+       aberration on both eyes, programmed with MESH_CELL 3
+     - Bit-exact against the model with 64-pixel cells, MESH_CELL reads 3,
+       counters
    * - top_short_last_slice
      - 36
      - As top_first_proof over 2 frames with 12-line slices, so the last
@@ -566,13 +572,17 @@ rows are those of the earlier design.
      - pass (lines 60 to 63 of frame 0 black on eye 0, no band abandoned, as
        the band model gives)
      - 20.9 s
-   * - top_latch_back_to_back, top_latch_back_to_back_l600
-     - pass (no black line, LATCH_LAST 6,399, 9,494 and 12,589 or 9,501 on
-       slices 0 to 2 as the latch rule gives), measured with ``COVERAGE=0``
-     - 74.5 s, 59.1 s
+   * - top_latch_back_to_back, top_latch_back_to_back_l600,
+       top_latch_cold_period
+     - pass (no black line, LATCH_LAST on slices 0 to 2 as the latch rule
+       gives), measured with ``COVERAGE=0``
+     - 120.1 s, 125.0 s, 125.6 s
    * - top_short_last_slice
      - pass, measured with ``COVERAGE=0``
-     - 44.7 s
+     - 55.6 s
+   * - top_mesh_cell_three
+     - pass, measured with ``COVERAGE=0``
+     - 59.9 s
    * - top_model_check
      - pass
      - 0.3 s

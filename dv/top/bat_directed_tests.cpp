@@ -390,6 +390,38 @@ void test_short_last_slice(Bench& bench, Scenario sc) {
   bench.check(differs, "the short slice shares its pose with the slice before");
 }
 
+// ===========================================================================
+// Mesh cell code 3
+// ===========================================================================
+// MESH_CELL 3 must act as 2, so 64-pixel meshes are programmed with code 3
+// and the model keeps its 64-pixel cells
+constexpr uint32_t CELL_CODE_THREE = 3;
+constexpr uint32_t CELL_FRAMES     = 2;
+
+void test_mesh_cell_three(Bench& bench, Scenario sc) {
+  sc.eye[0].mesh = "barrel64_ca";
+  sc.eye[1].mesh = "barrel64_ca";
+  sc.frames = CELL_FRAMES;
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_CELL_OFFSET), CELL_CODE_THREE);
+    bench.write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_SWAP_OFFSET), BAT_MESH_SWAP_REQUEST_MASK);
+    uint32_t code = bench.read_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_CELL_OFFSET));
+    bench.check(code == CELL_CODE_THREE, "eye " + std::to_string(eye) + " MESH_CELL reads " +
+                                             std::to_string(code));
+  }
+  bench.start_display();
+  bench.schedule_poses(sc.frames);
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+}
+
 }  // namespace
 
 // ===========================================================================
@@ -412,6 +444,10 @@ bool run_directed_test(const std::string& test, Bench& bench, Scenario scenario,
   }
   if (test == "short_last_slice") {
     test_short_last_slice(bench, scenario);
+    return true;
+  }
+  if (test == "mesh_cell_three") {
+    test_mesh_cell_three(bench, scenario);
     return true;
   }
   return false;
