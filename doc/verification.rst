@@ -583,6 +583,11 @@ rows are those of the earlier design.
    * - top_mesh_cell_three
      - pass, measured with ``COVERAGE=0``
      - 59.9 s
+   * - top_p4_latch_back_to_back, top_p4_latch_back_to_back_l600,
+       top_p4_latch_cold_period
+     - pass, as the runs of ``top`` of the same names, measured with
+       ``COVERAGE=0``
+     - 141.0 s, 141.1 s, 139.5 s
    * - top_model_check
      - pass
      - 0.3 s
