@@ -451,6 +451,12 @@ known issue. In the six-set run every pair of eye 0 splits, and the checkers
 report a full release queue in 3,172 to 3,744 cycles per bank of eye 0 and
 929 to 1,249 of eye 1.
 
+The same count, made by ``build/perf_p4/Vtb`` with the arguments of a run and
+``+sets_only``, gives one set in every group of ``perf_p4_throughput``, two
+sets in 97.5% and three in 2.5% of the groups of ``perf_p4_both_spread8``,
+and three sets in 76.5% and four in 13.2% of the groups of
+``perf_p4_both_spread12_s12``, on both eyes.
+
 3. Late Latch
 =============
 
