@@ -20,6 +20,10 @@
 
 using namespace bat;
 
+namespace bat {
+void test_random_config(Bench& bench, uint64_t seed);
+}
+
 namespace {
 
 // ===========================================================================
@@ -2073,6 +2077,8 @@ int main(int argc, char** argv) {
     test_ignored_late_band(bench, sc);
   } else if (test == "waiting_late_band_vsync") {
     test_waiting_late_band_vsync(bench, sc);
+  } else if (test == "random_config") {
+    test_random_config(bench, seed);
   } else {
     bench.fail("unknown test " + test);
   }

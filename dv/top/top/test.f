@@ -29,6 +29,7 @@ dv/checkers/bat_unpack_cov.sv
 -CFLAGS -I../../dv/model
 -CFLAGS -I../../sw
 dv/top/bat_top_tests.cpp
+dv/top/bat_random_tests.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
 dv/top/bat_display.cpp
