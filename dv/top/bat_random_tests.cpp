@@ -29,7 +29,7 @@ constexpr uint64_t SLIP = 120;
 constexpr uint64_t NONE = ~0ull;
 
 // Simulated cycles of one run, to keep it within a few minutes
-constexpr uint64_t CYCLE_BUDGET = 80000;
+constexpr uint64_t CYCLE_BUDGET = 110000;
 
 // ===========================================================================
 // Drawing
@@ -345,7 +345,8 @@ class RandomConfig {
 // Window, display and leads
 // ===========================================================================
 void RandomConfig::draw_window() {
-  int shape = int(draw_.integer(0, 3));
+  double draw_shape = draw_.real(0, 1);
+  int shape = draw_shape < 0.2 ? 0 : draw_shape < 0.4 ? 1 : draw_shape < 0.8 ? 2 : 3;
   switch (shape) {
     case 0:
       shape_ = "narrow";
@@ -440,7 +441,7 @@ void RandomConfig::draw_window() {
   // Frames within the cycle budget
   frames_ = uint32_t(draw_.integer(2, 4));
   while (frames_ > 2 && (frames_ + 2) * frame_cycles() > CYCLE_BUDGET) --frames_;
-  want_cut_ = !tight_ && frames_ >= 3 && draw_.chance(0.4);
+  want_cut_ = !tight_ && draw_.chance(0.4);
   one_pose_ = tight_ || draw_.chance(0.15);
   max_delta_ = draw_.pick<double>({3.0, 8.0, 15.0});
 
@@ -580,27 +581,31 @@ void RandomConfig::draw_eyes() {
     for (int axis = 0; axis < 2; ++axis) extent[axis] = std::max(extent[axis], high[axis] - low[axis]);
   }
   // Rows for the turn of a wide window, sin(15 degrees) of its width at most
-  double turn_room = draw_.chance(0.85) ? extent[0] * std::sin(max_delta_ * M_PI / 180) * draw_.real(0.6, 1) : 0.0;
-  buffer_width_ = uint32_t(std::min(8191.0, std::ceil(extent[0] * draw_.real(0.85, 1.3)) + 4));
-  buffer_height_ = uint32_t(std::min(8191.0, std::ceil(extent[1] * draw_.real(0.85, 1.3) + turn_room) + 4));
+  // The KMESH offsets, the eye translation and the plane move the image by a few
+  // hundredths of the focal length, so both sides get that much room as well
+  double turn_room = extent[0] * std::sin(max_delta_ * M_PI / 180) * draw_.real(0.6, 1);
+  double shift_room = 0.12 * std::max(eye_[0].focal, eye_[1].focal);
+  buffer_width_ = uint32_t(std::min(8191.0, std::ceil(extent[0] * draw_.real(0.85, 1.3) + shift_room) + 4));
+  buffer_height_ = uint32_t(std::min(8191.0, std::ceil(extent[1] * draw_.real(0.85, 1.3) + turn_room + shift_room) + 4));
   while (uint64_t(buffer_width_) * buffer_height_ > 1500000) buffer_height_ = buffer_height_ * 3 / 4;
 
   for (EyeDraw& eye : eye_) {
     bat_eye_geom_t& g = eye.geom;
     g.src_fx = fixed(eye.focal, 16);
     g.src_fy = fixed(eye.focal * draw_.real(0.97, 1.0), 16);
-    g.src_cx = fixed(buffer_width_ / 2.0 - eye.focal * eye.centre_tangent[0] + eye.shift[0], 16);
-    g.src_cy = fixed(buffer_height_ / 2.0 - eye.focal * eye.centre_tangent[1] + eye.shift[1], 16);
+    double offset_x = draw_.real(-0.02, 0.02), offset_y = draw_.real(-0.02, 0.02);
+    g.src_cx = fixed(buffer_width_ / 2.0 - eye.focal * (eye.centre_tangent[0] + offset_x) + eye.shift[0], 16);
+    g.src_cy = fixed(buffer_height_ / 2.0 - eye.focal * (eye.centre_tangent[1] + offset_y) + eye.shift[1], 16);
     bool left = &eye == &eye_[0];
     g.eye_ofs[0] = fixed((left ? -0.032 : 0.032) + draw_.real(-0.004, 0.004), 24);
     g.eye_ofs[1] = fixed(draw_.real(-0.003, 0.003), 24);
     g.eye_ofs[2] = fixed(draw_.real(-0.003, 0.003), 24);
     g.kmesh[0] = fixed(eye.kdiag[0] / 16384.0, 40);
     g.kmesh[1] = fixed(draw_.real(-0.01, 0.01) / 16384.0, 40);
-    g.kmesh[2] = fixed(draw_.real(-0.02, 0.02), 28);
+    g.kmesh[2] = fixed(offset_x, 28);
     g.kmesh[3] = fixed(draw_.real(-0.01, 0.01) / 16384.0, 40);
     g.kmesh[4] = fixed(eye.kdiag[1] / 16384.0, 40);
-    g.kmesh[5] = fixed(draw_.real(-0.02, 0.02), 28);
+    g.kmesh[5] = fixed(offset_y, 28);
     g.kmesh[6] = fixed(draw_.real(-0.003, 0.003) / 16384.0, 40);
     g.kmesh[7] = fixed(draw_.real(-0.003, 0.003) / 16384.0, 40);
     g.kmesh[8] = fixed(draw_.real(0.98, 1.02), 28);
