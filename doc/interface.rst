@@ -468,8 +468,9 @@ pending entries.
      - RO
      - [31] valid, [15:0] ID of the buffer in use
 
-Both base addresses must be 64-byte aligned and the pitch a multiple of 64
-bytes, or 128 bytes for RGBA16F. A SUB_SUBMIT write that breaks this rule
+Both base addresses must be aligned to the tile size and the pitch must be
+a multiple of it, 64 bytes for the 32-bit formats and 128 bytes for RGBA16F.
+A SUB_SUBMIT write that breaks this rule
 completes with ``apb_pslverr`` high and leaves the queue unchanged.
 
 A submission is retired when the engine will not read it again, and its ID is
