@@ -234,14 +234,23 @@ abandonment of band b the walker restarts at band b + 2, and after a vsync it
 starts the new frame at band 0. Requests already queued for the vertex
 transform still go out, and their results are dropped.
 
+The walker acts on an abandon pulse one clock after it. In the cycle of the
+pulse it claims no band, issues no corner item and does not advance a skip,
+whatever the pulse's band and keep flag. In the next cycle it tests the
+registered band number and keep flag against its front band, which the hold
+has left unchanged, and stops in that cycle when the test restarts it. Groups
+already in the interpolator can still leave in the cycle of the pulse, and
+the reorder buffer drops those of bands b and b + 1 by band number. The
+registers keep the band compare off the paths from the reorder buffer's
+ports to the claim and mesh read outputs.
+
 With three band buffers the walker may already have claimed band b + 2 when
 bands b and b + 1 are abandoned. It then neither stops nor restarts. The
 groups of b and b + 1 still in the walker go out as usual and are dropped by
 the reorder buffer by their band number, and band b + 2 keeps its buffer. The
 reorder buffer sets a keep flag with the abandon pulse when band b + 2 holds a
-buffer or claims one in the cycle of the decision, and the walker runs on when
-the flag is set. The walker therefore needs no band compare of its own on the
-path from the abandon input to its outputs. ``bat_walk_chk`` asserts that the
+buffer or claims one in the cycle of the decision, and the walker runs on
+after its one-clock hold when the flag is set. ``bat_walk_chk`` asserts that the
 flag is set exactly when the walker has claimed band b + 2, which is when it
 is running band b + 2 or stands past it.
 
@@ -250,9 +259,9 @@ group to the tag unit and one of the following holds:
 
 * A band is open. A band opens with its claim and closes in the cycle after
   the tag unit accepts its last group, in the cycle after a frame start or an
-  early vsync, or two cycles after an abandonment that restarts the walker,
-  which acts here from the registered skip target to keep this logic off the
-  path from the abandon inputs to the outputs. Groups
+  early vsync, or three cycles after an abandonment that restarts the walker,
+  because the walker tests the abandonment one cycle after its pulse and this
+  logic acts from the registered skip target one cycle later still. Groups
   of a stopped band can still leave the pair FIFO after the flush, so a group
   closes a band only when its band number and frame epoch match the oldest
   open band.
@@ -260,7 +269,7 @@ group to the tag unit and one of the following holds:
   opens in the cycle after the walker starts it (the cycle after its mesh
   fetch is started) and closes in the cycle after a frame start or an early
   vsync. The next band to claim is band 0 at the start, one past each claimed
-  band, and band b + 2 from two cycles after an abandonment of band b that
+  band, and band b + 2 from three cycles after an abandonment of band b that
   restarts the walker. A band is left while that number is below the frame's
   band count.
 

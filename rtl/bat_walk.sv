@@ -32,9 +32,7 @@ module bat_walk
     input  logic              rob_walk_buf_free,
     input  logic              rob_walk_abandon,
     input  logic [BAND_W-1:0] rob_walk_abandon_band,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              rob_walk_abandon_keep,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Homography buffers
     input  bat_hbuf_t [        1:0] homography_walk_hbuf,
@@ -106,15 +104,46 @@ module bat_walk
   logic                         band_active;
   logic                         abandon_hit;
   logic                         stop_request;
+  logic                         walk_hold;
   logic                         flush_done;
 
   assign band_active = (state_q == WALK_SKIP) || (state_q == WALK_NEXT) || (state_q == WALK_DRAIN)
                     || (state_q == WALK_WAIT) || (state_q == WALK_RUN);
 
+  // Abandon registers
+  // The abandonment is tested one clock after its pulse, from these
+  // registers, to keep the band compare off the paths from the reorder
+  // buffer's ports to the claim and mesh read outputs. In the pulse cycle
+  // the walker holds its claim, corner issue and skip, so the front band
+  // that the registered test reads is the one the pulse saw.
+  logic              abandon_q;
+  logic [BAND_W-1:0] abandon_band_q;
+  // Only three buffers read the keep flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              abandon_keep_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon_q <= 1'b0;
+    end else begin
+      abandon_q <= rob_walk_abandon && (band_active || (state_q == WALK_DONE))
+                && !seq_walk_frame_start && !seq_walk_early_vsync;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon_band_q <= '0;
+      abandon_keep_q <= 1'b0;
+    end else if (rob_walk_abandon) begin
+      abandon_band_q <= rob_walk_abandon_band;
+      abandon_keep_q <= rob_walk_abandon_keep;
+    end
+  end
+
   // The corner path may already wait at band b + 2 while the interpolator
   // still works on band b or b + 1, so that position is also restarted.
-  // The test front <= b + 2 is made as front - 2 <= b, which keeps the adder
-  // off the path from the abandon input to the claim and mesh read outputs.
   logic                  front_band_low;
   logic [BAND_CNT_W-1:0] front_band_back;
   logic                  front_band_behind;
@@ -127,16 +156,15 @@ module bat_walk
   // groups of b + 1 still queued are dropped there by band number.
   if (BAND_BUFFERS > 2) begin : g_keep_third
     assign front_band_behind = (front_band_low
-        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band))) && !rob_walk_abandon_keep;
+        || (front_band_back <= BAND_CNT_W'(abandon_band_q))) && !abandon_keep_q;
   end else begin : g_two_buffers
-    assign front_band_behind = front_band_low
-        || (front_band_back <= BAND_CNT_W'(rob_walk_abandon_band));
+    assign front_band_behind = front_band_low || (front_band_back <= BAND_CNT_W'(abandon_band_q));
   end
 
-  assign abandon_hit = rob_walk_abandon && (band_active || (state_q == WALK_DONE))
-                    && front_band_behind;
+  assign abandon_hit = abandon_q && (band_active || (state_q == WALK_DONE)) && front_band_behind;
 
   assign stop_request = seq_walk_frame_start || seq_walk_early_vsync || abandon_hit;
+  assign walk_hold = stop_request || rob_walk_abandon;
 
   // Frame epoch
   // Every pair carries the parity of its frame, so that the reorder buffer
@@ -171,7 +199,7 @@ module bat_walk
       skip_pending_q <= 1'b0;
     end else if (abandon_hit) begin
       skip_pending_q <= 1'b1;
-      skip_target_q  <= BAND_CNT_W'(rob_walk_abandon_band) + BAND_CNT_W'(2);
+      skip_target_q  <= BAND_CNT_W'(abandon_band_q) + BAND_CNT_W'(2);
     end else if (state_q == WALK_SKIP) begin
       skip_pending_q <= 1'b0;
     end
@@ -231,8 +259,8 @@ module bat_walk
   logic [  SLICE_LINE_W:0] slice_offset_next;
 
   assign slice_offset_next = {1'b0, slice_offset_q} + (SLICE_LINE_W + 1)'(BAND_LINES);
-  assign band_advance = ((state_q == WALK_SKIP) && (front_band_q < skip_target_q))
-                     || band_last_item;
+  assign band_advance = ((state_q == WALK_SKIP) && !rob_walk_abandon
+                      && (front_band_q < skip_target_q)) || band_last_item;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,7 +356,7 @@ module bat_walk
   logic rows_ready;
 
   assign rows_ready = ROW_CNT_W'(mesh_walk_ready_rows) >= row_top_q + ROW_CNT_W'(2);
-  assign claim = (state_q == WALK_WAIT) && !stop_request && rob_walk_buf_free
+  assign claim = (state_q == WALK_WAIT) && !walk_hold && rob_walk_buf_free
               && (|hbuf_match) && rows_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -409,7 +437,7 @@ module bat_walk
   assign flushing = (state_q == WALK_FLUSH);
   assign cell_x_mask = 2'((3'd1 << (cell_log2_q - CELL_LOG2_W'(CELL_LOG2_MIN))) - 3'd1);
   assign column_begin = !corner_row_q && (channel_q == '0);
-  assign item_issue = (state_q == WALK_RUN) && !stop_request
+  assign item_issue = (state_q == WALK_RUN) && !walk_hold
                    && (items_q < ITEMS_W'(REQ_FIFO_DEPTH))
                    && (!column_begin || (column_credit_q != '0));
   assign item_last_of_column = corner_row_q && (channel_q == 2'(NUM_CHANNELS - 1));

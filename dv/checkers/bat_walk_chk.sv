@@ -112,6 +112,14 @@ module bat_walk_chk
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
+  // Abandon timing
+  a_abandon_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_walk_abandon |-> !walk_rob_band_start && !item_issue);
+
+  a_abandon_acts_next :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_hit |-> $past(rob_walk_abandon));
+
   // The reorder buffer keeps band b+2 exactly when the walker has claimed it,
   // running at b+2 or already past it
   if (band_buffers(PIX_PER_CLK) > 2) begin : g_third
@@ -127,7 +135,7 @@ module bat_walk_chk
 
     a_keep_runs_on :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rob_walk_abandon && rob_walk_abandon_keep |-> !abandon_hit);
+      rob_walk_abandon && rob_walk_abandon_keep |=> !abandon_hit);
 
     c_abandon_third_running :
     cover property (@(posedge clk) disable iff (!rst_n)

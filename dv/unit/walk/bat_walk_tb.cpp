@@ -308,8 +308,10 @@ BandCorners band_corners(const Frame& frame, int band) {
 // nothing, and they are told apart by band number and frame parity. A frame
 // has bands left from its mesh start until its last band is claimed, and the
 // next band to claim moves to b + 2 at a restarting abandonment of band b.
-// A restarting abandonment takes effect one cycle after its pulse, as the
-// walker applies it from its registered skip target. The walker registers
+// The walker tests an abandonment one cycle after its pulse, and a restarting
+// abandonment takes effect one cycle later still, as the walker applies it
+// from its registered skip target. A frame start or early vsync in the test
+// cycle wins over the restart. The walker registers
 // the event, so the value seen in a cycle is compared with the bench's value
 // of the cycle before.
 struct IdleCheck {
@@ -321,6 +323,7 @@ struct IdleCheck {
   bool frame_open = false;
   int next_claim = 0;
   int frame_bands = 0;
+  bool restart_tested = false;
   bool restart_due = false;
   int restart_band = 0;
   uint64_t checked_cycles = 0;
@@ -333,6 +336,7 @@ struct IdleCheck {
     have_previous = false;
     open_bands.clear();
     parity = 0;
+    restart_tested = false;
     restart_due = false;
     frame_open = false;
     next_claim = 0;
@@ -388,9 +392,13 @@ struct IdleCheck {
       open_bands.clear();
       next_claim = restart_band + 2;
     }
+    if (restart_tested) {
+      restart_tested = false;
+      restart_due = !top->seq_frame_start && !top->seq_early_vsync;
+    }
     if (top->rob_abandon && !top->rob_abandon_keep && !top->seq_frame_start &&
         !top->seq_early_vsync) {
-      restart_due = true;
+      restart_tested = true;
       restart_band = int(top->rob_abandon_band);
     }
     if (top->seq_frame_start || top->seq_early_vsync) {
