@@ -238,11 +238,15 @@ The walker acts on an abandon pulse one clock after it. In the cycle of the
 pulse it claims no band, issues no corner item and does not advance a skip,
 whatever the pulse's band and keep flag. In the next cycle it tests the
 registered band number and keep flag against its front band, which the hold
-has left unchanged, and stops in that cycle when the test restarts it. Groups
-already in the interpolator can still leave in the cycle of the pulse, and
-the reorder buffer drops those of bands b and b + 1 by band number. The
-registers keep the band compare off the paths from the reorder buffer's
-ports to the claim and mesh read outputs.
+has left unchanged, and stops in that cycle when the test restarts it, so
+its flush begins one clock later than a flush after a vsync. In the cycle of
+the pulse the interpolator can still take a column of band b or b + 1, and
+its groups leave before or during the flush. The reorder buffer drops them
+by band number. The registers keep the band compare off the paths from the
+reorder buffer's ports to the claim and mesh read outputs. The behaviour of
+Interface Specification section 8.5 is unchanged, and every pulse costs the
+walker one clock of claims and corner issue, also a pulse that it then
+ignores because the keep flag is set or its front band is past b + 2.
 
 With three band buffers the walker may already have claimed band b + 2 when
 bands b and b + 1 are abandoned. It then neither stops nor restarts. The

@@ -29,6 +29,8 @@ module bat_walk_chk
     input logic                             rob_walk_abandon,
     input logic            [    BAND_W-1:0] rob_walk_abandon_band,
     input logic                             rob_walk_abandon_keep,
+    input logic                             seq_walk_frame_start,
+    input logic                             seq_walk_early_vsync,
     input bat_hbuf_t       [           1:0] homography_walk_hbuf,
     input logic            [   SLICE_W-1:0] walk_homography_slice,
     input logic                             walk_homography_slice_valid,
@@ -113,12 +115,36 @@ module bat_walk_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_rob_band_start |-> rob_walk_buf_free);
 
   // Abandon timing
+  // The restart test is restated here on the pulse cycle's own values, and
+  // the walker must act on exactly that result one clock later.
+  logic pulse_taken;
+  logic pulse_restarts;
+
+  assign pulse_taken = rob_walk_abandon && walking && !seq_walk_frame_start
+                    && !seq_walk_early_vsync;
+
+  if (band_buffers(PIX_PER_CLK) > 2) begin : g_restart_three
+    assign pulse_restarts = pulse_taken && !rob_walk_abandon_keep
+        && ((front_band_q < (BAND_W + 2)'(2))
+            || (front_band_q - (BAND_W + 2)'(2) <= (BAND_W + 2)'(rob_walk_abandon_band)));
+  end else begin : g_restart_two
+    assign pulse_restarts = pulse_taken
+        && ((front_band_q < (BAND_W + 2)'(2))
+            || (front_band_q - (BAND_W + 2)'(2) <= (BAND_W + 2)'(rob_walk_abandon_band)));
+  end
+
   a_abandon_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
     rob_walk_abandon |-> !walk_rob_band_start && !item_issue);
 
-  a_abandon_acts_next :
-  assert property (@(posedge clk) disable iff (!rst_n) abandon_hit |-> $past(rob_walk_abandon));
+  a_abandon_front_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_taken |=> $stable(front_band_q));
+
+  a_abandon_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_restarts |=> abandon_hit);
+
+  a_abandon_tested :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon_hit |-> $past(pulse_restarts));
 
   // The reorder buffer keeps band b+2 exactly when the walker has claimed it,
   // running at b+2 or already past it
@@ -286,6 +312,8 @@ bind bat_walk bat_walk_chk #(
     .rob_walk_abandon            (rob_walk_abandon),
     .rob_walk_abandon_band       (rob_walk_abandon_band),
     .rob_walk_abandon_keep       (rob_walk_abandon_keep),
+    .seq_walk_frame_start        (seq_walk_frame_start),
+    .seq_walk_early_vsync        (seq_walk_early_vsync),
     .abandon_hit                 (abandon_hit),
     .running                     (state_q == WALK_RUN),
     .walking                     (band_active || (state_q == WALK_DONE)),
