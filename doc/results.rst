@@ -368,6 +368,66 @@ Interface Specification section 8.8 states the four-pixel throughput target
 on this window at scale 1.0, so the underflow at scale 1.2 is reported
 against the general target of that section.
 
+The black lines at the 8-texel spread come from the read port at the frame
+start. A run of ``perf_p4_both_spread8`` with event monitors bound into each
+eye gave the cycles below, counted from the frame start. Its counters were
+those of the table above, except TAG_STALLS of 4,506 and an overfetch of
+1.114 on eye 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Eye 0
+     - Eye 1
+   * - Band 0 claimed
+     - 822
+     - 820
+   * - First group of band 0 taken by the tag unit
+     - 897
+     - 894
+   * - Last group of band 0 taken by the tag unit
+     - 9,473
+     - 9,484
+   * - Line 0 starts
+     - 9,314
+     - 9,314
+   * - Last write of band 0 to the reorder buffer
+     - 10,152
+     - 10,165
+   * - Last group of band 1 taken by the tag unit
+     - 13,594
+     - 13,600
+   * - Line 4 starts
+     - 13,970
+     - 13,970
+   * - Last write of band 1 to the reorder buffer
+     - 14,248
+     - 14,261
+
+Band 0 finds none of its tiles in the cache, also in a later frame, whose
+cache holds the bottom of the window. With the spread its footprint reaches
+about four tile rows, so it takes 4,282 and 4,290 misses, about twice as
+many as without spread, while band 1 adds 1,315 on eye 0. Every miss is a
+single-beat read, and the two eyes share one read port, which issues one
+read per clock. The 8,572 misses of band 0 therefore keep the port busy for
+the whole 8,579 cycles of its walk. The tag unit holds back the walker in
+4,481 and 4,495 of those cycles, because its bank job queues wait for the
+miss path, and these are all but 25 and 20 of the frame's TAG_STALLS. The
+request queue never filled, and the filter never held back the tag unit.
+Band 1's walk can only follow band 0's, and it takes 4,112 cycles for its
+4,096 groups. From band 2 on a band is rendered at one group per clock with
+no gap and gains about 560 cycles on the display, and band 2 completes 282
+cycles before line 8 starts.
+
+Line 0 is therefore bounded by the port, not by the walker or the tag unit.
+The walk cannot start before the first mesh rows return, 300 to 600 cycles
+after the frame start, so the last of band 0's reads issues no earlier than
+about 8,900 cycles after the frame start and returns 300 to 600 cycles
+later. The display of these runs starts its first active line 9,312 cycles
+after the vsync, which is below LATCH_LEAD0, so slice 0 latches at the
+vsync (Interface Specification, section 8.3).
+
 3. Late Latch
 =============
 
