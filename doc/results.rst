@@ -426,7 +426,11 @@ after the frame start, so the last of band 0's reads issues no earlier than
 about 8,900 cycles after the frame start and returns 300 to 600 cycles
 later. The display of these runs starts its first active line 9,312 cycles
 after the vsync, which is below LATCH_LEAD0, so slice 0 latches at the
-vsync (Interface Specification, section 8.3).
+vsync (Interface Specification, section 8.3). The same run with the first
+active line one line later, 10,476 cycles after the vsync, sent no black
+line on either eye, with an overfetch of 1.115 and 1.116, the same
+TAG_STALLS and a LATCH_MAX of 10,008. That run used the perf bench with its
+first active line constant raised from 8 to 9 and is not in the test list.
 
 3. Late Latch
 =============
