@@ -370,9 +370,10 @@ against the general target of that section.
 
 The black lines at the 8-texel spread come from the read port at the frame
 start. A run of ``perf_p4_both_spread8`` with event monitors bound into each
-eye gave the cycles below, counted from the frame start. Its counters were
-those of the table above, except TAG_STALLS of 4,506 and an overfetch of
-1.114 on eye 0.
+eye gave the cycles below, counted from the frame start. The monitors were
+written for this one trace and are not part of the repository. The run's
+counters were those of the table above, except TAG_STALLS of 4,506 and an
+overfetch of 1.114 on eye 0.
 
 .. list-table::
    :header-rows: 1
@@ -420,12 +421,15 @@ Band 1's walk can only follow band 0's, and it takes 4,112 cycles for its
 no gap and gains about 560 cycles on the display, and band 2 completes 282
 cycles before line 8 starts.
 
-Line 0 is therefore bounded by the port, not by the walker or the tag unit.
-The walk cannot start before the first mesh rows return, 300 to 600 cycles
-after the frame start, so the last of band 0's reads issues no earlier than
-about 8,900 cycles after the frame start and returns 300 to 600 cycles
-later. The display of these runs starts its first active line 9,312 cycles
-after the vsync, which is below LATCH_LEAD0, so slice 0 latches at the
+Band 0 is claimed once mesh rows 0 and 1 of its eye have arrived. Both eyes
+fetch their first four mesh rows (33 beats each) through the same port after
+the frame start, and every burst of the run's memory returns 300 to 600
+cycles after its request. The cycle in which the rows were ready was not
+traced. With the claim at 822 the last of band 0's reads cannot issue before
+9,469 cycles, after line 0 at 9,314, and band 0 could complete by line 0
+only with a claim before about 350 cycles and read latencies near 300. The
+display of these runs starts its first active line 9,312 cycles after the
+vsync, which is below LATCH_LEAD0, so slice 0 latches 9 cycles after the
 vsync (Interface Specification, section 8.3). The same run with the first
 active line one line later, 10,476 cycles after the vsync, sent no black
 line on either eye, with an overfetch of 1.115 and 1.116, the same
