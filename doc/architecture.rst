@@ -1265,8 +1265,9 @@ VX_LATENCY, and a shared run takes a request in a random half of the cycles.
 The walker's size follows the pixel rate. ``make synth-unit UNIT=bat_walk``,
 with ``BAT_PARAMS="PIX_PER_CLK 1"`` or ``"PIX_PER_CLK 4"`` for the other
 rates, gave the figures below before placement at the slow corner. The worst
-path at every rate runs from ``rob_walk_abandon_band`` through the abandon
-test to ``walk_rob_band_start`` or ``walk_mesh_rd_en``.
+path runs from the ready mesh rows to ``walk_rob_band_start`` at one and two
+pixels per clock, and from the column FIFO's read pointer to the
+interpolator's setup registers at four.
 
 .. list-table::
    :header-rows: 1
@@ -1277,20 +1278,20 @@ test to ``walk_rob_band_start`` or ``walk_mesh_rd_en``.
      - Worst slack (ps)
      - Worst register-to-register slack (ps)
    * - 1
-     - 81,205
-     - 11,478
-     - -4.2
-     - 766.3
+     - 81,791
+     - 11,525
+     - 427.8
+     - 724.8
    * - 2
-     - 124,977
-     - 17,634
-     - 108.4
-     - 641.0
+     - 123,943
+     - 17,523
+     - 499.4
+     - 543.0
    * - 4
-     - 220,521
-     - 30,902
-     - 33.0
-     - 405.3
+     - 216,875
+     - 30,638
+     - 380.2
+     - 380.2
 
 9.3 Tag Unit
 ------------

@@ -117,13 +117,13 @@ no other setting, unless noted below the table.
      - Output ``mesh_axi_req_ready[0]``
      - 5
    * - ``bat_walk``
-     - 126,642
-     - 17,916
+     - 123,943
+     - 17,523
      - None
-     - 97.2
-     - Input ``rob_walk_abandon_band[0]``
-     - Output ``walk_mesh_rd_en``
-     - 19
+     - 499.4
+     - Input ``mesh_walk_ready_rows[0]``
+     - Output ``walk_rob_band_start``
+     - 8
    * - ``bat_mesh``
      - 10,365
      - 5,354
@@ -231,12 +231,13 @@ unit's own default is 4,096. Its rows at one and four pixels per clock add
 ``bat_filter`` were run with ``BAT_PARAMS="PIX_PER_CLK 1"`` or
 ``BAT_PARAMS="PIX_PER_CLK 4"``.
 
-The ``bat_walk`` row predates the third band buffer. The walker whose
-WALK_IDLE count follows a band to its last group gave the figures below, each
-on the abandon path from the input ``rob_walk_abandon_band`` through the test
-of the front band to an output. The earlier figures were measured on the
-walker with the keep flag of the reorder buffer and the earlier WALK_IDLE
-count.
+The ``bat_walk`` rows are of the walker that tests an abandonment from
+registers one clock after its pulse (Belfort-ATW Microarchitecture, section
+3), so no band compare lies between the reorder buffer's ports and the
+walker's outputs. The table below gives it at each pixel rate, each run in a
+work folder of its own. The earlier figures are of the walker that made the
+test in the pulse cycle, whose worst path at every rate ran from the input
+``rob_walk_abandon_band`` through the test of the front band to an output.
 
 .. list-table::
    :header-rows: 1
@@ -246,35 +247,36 @@ count.
      - Earlier (ps)
      - Cells
      - Levels
-     - Worst path end
+     - Worst path
    * - ``BAT_PARAMS="PIX_PER_CLK 1"``
+     - 427.8
      - 170.4
-     - 68.9
-     - 81,226
-     - 19
-     - Output ``walk_rob_band_start``
+     - 81,791
+     - 10
+     - Input ``mesh_walk_ready_rows[1]`` to output ``walk_rob_band_start``
    * - Default (PIX_PER_CLK 2)
+     - 499.4
      - 89.0
-     - 170.6
-     - 124,202
-     - 18
-     - Output ``walk_rob_band_start``
+     - 123,943
+     - 8
+     - Input ``mesh_walk_ready_rows[0]`` to output ``walk_rob_band_start``
    * - ``BAT_PARAMS="PIX_PER_CLK 4"``
+     - 380.2
      - 14.1
-     - 50.1
-     - 218,814
-     - 20
-     - Output ``walk_mesh_rd_en``
+     - 216,875
+     - 38
+     - ``u_column_fifo`` read pointer to ``u_interp.top_diff_s1[132]``
 
-The runs used ``make synth-unit UNIT=bat_walk`` with a work folder of their
-own for each setting. The new logic of the count does not lie on these
-paths. It takes a restarting abandonment from the registered skip target one
-clock late, and a first version that took it from the abandon test itself
-gave 9.1 ps at four pixels per clock and 219.8 ps at two. The spread between
-the runs comes from the mapping of the whole netlist, as with the -4.2 ps of
-an earlier run at one pixel per clock on a path of the same logic, and was
-not analysed further. The slack at four pixels per clock is the smallest of
-the unit's three settings and has little margin for the wires of a layout.
+The runs used ``make synth-unit UNIT=bat_walk`` with ``NUM_CORES=2``. At one
+and two pixels per clock the worst path is the test of the ready mesh rows
+in front of the band start. At four pixels per clock it runs from the column
+FIFO's read pointer through 30 buffers of its fan-out to the interpolator's
+setup registers, and the worst paths from an input to an output and from a
+register to an output have 384.4 ps and 435.9 ps. The same netlists, timed
+with the settings of ``syn/sta_unit.tcl`` and a report of the paths that
+start at the abandon inputs only, gave 590.9 ps, 596.6 ps and 587.3 ps at
+one, two and four pixels per clock, each from ``rob_walk_abandon`` to
+``walk_mesh_rd_en``.
 
 The ``bat_rob`` rows were run on the unit that claims the lowest free band
 buffer, frees the buffer of an ended band and tests an ignored start of a
