@@ -322,7 +322,7 @@ an overfetch of at most 1.25. The results per eye are listed below.
      - 28
      - 26
    * - TAG_STALLS
-     - 4,510
+     - 4,506
      - 4,515
      - 91,759
      - 90,723
@@ -332,7 +332,7 @@ an overfetch of at most 1.25. The results per eye are listed below.
      - 1,881
      - 1,948
    * - Overfetch of the cold frame
-     - 1.115
+     - 1.114
      - 1.116
      - 1.453
      - 1.467
@@ -363,7 +363,15 @@ band (Interface Specification, section 8.5). Every figure was the same
 except WALK_IDLE at 12 texels, whose definition changed with the walker and
 which read 1,777 and 1,812 before, and the table gives the second
 measurement. On the second design ``perf_p4_throughput`` and
-``perf_p4_throughput_s12`` gave the figures of section 2.2 again.
+``perf_p4_throughput_s12`` gave the figures of section 2.2 again. The spread
+8 columns were measured a third time, on the walker that tests an
+abandonment one clock after its pulse (Belfort-ATW Microarchitecture,
+section 3). Eye 0 then gave 4,506 TAG_STALLS and an overfetch of 1.114
+against 4,510 and 1.115, and every other figure was the same. That run has
+no abandonment, so the walker's change does not act in it, and the
+difference was not traced to a change. On the same design
+``perf_p4_throughput`` and ``perf_p4_throughput_s12`` again gave the figures
+of section 2.2.
 Interface Specification section 8.8 states the four-pixel throughput target
 on this window at scale 1.0, so the underflow at scale 1.2 is reported
 against the general target of that section.
@@ -371,9 +379,8 @@ against the general target of that section.
 The black lines at the 8-texel spread come from the read port at the frame
 start. A run of ``perf_p4_both_spread8`` with event monitors bound into each
 eye gave the cycles below, counted from the frame start. The monitors were
-written for this one trace and are not part of the repository. The run's
-counters were those of the table above, except TAG_STALLS of 4,506 and an
-overfetch of 1.114 on eye 0.
+written for this one trace and are not part of the repository, and the
+run's counters were those of the table above.
 
 .. list-table::
    :header-rows: 1
