@@ -309,33 +309,33 @@ an overfetch of at most 1.25. The results per eye are listed below.
    * - UNDERFLOW_LINES
      - 2
      - 2
-     - 208
-     - 209
+     - 206
+     - 215
    * - Black lines seen by the display
      - 2
      - 2
-     - 208
-     - 209
+     - 206
+     - 215
    * - ABANDONED_BANDS
      - 0
      - 0
-     - 28
      - 26
+     - 28
    * - TAG_STALLS
      - 4,506
      - 4,515
-     - 91,759
-     - 90,723
+     - 90,618
+     - 89,901
    * - WALK_IDLE
      - 7,050
      - 7,101
-     - 1,881
-     - 1,948
+     - 1,892
+     - 1,943
    * - Overfetch of the cold frame
      - 1.114
      - 1.116
      - 1.453
-     - 1.467
+     - 1.449
    * - Result
      - missed
      - missed
@@ -351,10 +351,10 @@ two-frame run of the same case outside the test list (``build/perf_p4/Vtb``
 with the run's arguments and ``+frames=2``) sent lines 0 and 4 black again
 in its second frame, whose overfetch was 1.115 and 1.117, so the loss comes
 with every frame start and not only with a cleared cache. With the 12-texel spread at scale 1.2 the tag unit holds back
-a ready pixel group in about 91,000 cycles per eye, about a third of the
-frame's 262,144 clocks of rendering, so most bands are late. 208 and 209
-lines per eye are sent black, 14 and 13 abandonments occur, and the
-overfetch of 1.453 and 1.467 misses its target. How the extra reads divide
+a ready pixel group in about 90,000 cycles per eye, about a third of the
+frame's 262,144 clocks of rendering, so most bands are late. 206 and 215
+lines per eye are sent black, 13 and 14 abandonments occur, and the
+overfetch of 1.453 and 1.449 misses its target. How the extra reads divide
 between abandoned bands and the cache was not analysed. Every line that is
 not black is exact. Both runs stay in the test list as known issues.
 The figures were measured twice, before and after the band buffers were
@@ -363,13 +363,18 @@ band (Interface Specification, section 8.5). Every figure was the same
 except WALK_IDLE at 12 texels, whose definition changed with the walker and
 which read 1,777 and 1,812 before, and the table gives the second
 measurement. On the second design ``perf_p4_throughput`` and
-``perf_p4_throughput_s12`` gave the figures of section 2.2 again. The spread
-8 columns were measured a third time, on the walker that tests an
-abandonment one clock after its pulse (Belfort-ATW Microarchitecture,
-section 3). Eye 0 then gave 4,506 TAG_STALLS and an overfetch of 1.114
-against 4,510 and 1.115, and every other figure was the same. That run has
-no abandonment, so the walker's change does not act in it, and the
-difference was not traced to a change. On the same design
+``perf_p4_throughput_s12`` gave the figures of section 2.2 again. Both runs
+were measured a third time, on the walker that tests an abandonment one
+clock after its pulse (Belfort-ATW Microarchitecture, section 3), and the
+table gives that measurement. At the 8-texel spread eye 0 then gave 4,506
+TAG_STALLS and an overfetch of 1.114 against 4,510 and 1.115, and every
+other figure was the same. That run has no abandonment, so the walker's
+change does not act in it, and the difference was not traced to a change.
+At the 12-texel spread the second measurement gave 208 and 209 black lines,
+28 and 26 abandoned bands, 91,759 and 90,723 TAG_STALLS, a WALK_IDLE of
+1,881 and 1,948 and an overfetch of 1.453 and 1.467. Its abandonments now
+act one clock later, and the outcome of a run with this many late bands
+moves with such timing. On the same design
 ``perf_p4_throughput`` and ``perf_p4_throughput_s12`` again gave the figures
 of section 2.2.
 Interface Specification section 8.8 states the four-pixel throughput target
