@@ -373,8 +373,7 @@ change does not act in it, and the difference was not traced to a change.
 At the 12-texel spread the second measurement gave 208 and 209 black lines,
 28 and 26 abandoned bands, 91,759 and 90,723 TAG_STALLS, a WALK_IDLE of
 1,881 and 1,948 and an overfetch of 1.453 and 1.467. Its abandonments now
-act one clock later, and the outcome of a run with this many late bands
-moves with such timing. On the same design
+act one clock later, and how that moves the figures was not analysed. On the same design
 ``perf_p4_throughput`` and ``perf_p4_throughput_s12`` again gave the figures
 of section 2.2.
 Interface Specification section 8.8 states the four-pixel throughput target
