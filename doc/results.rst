@@ -366,16 +366,50 @@ measurement. On the second design ``perf_p4_throughput`` and
 ``perf_p4_throughput_s12`` gave the figures of section 2.2 again. Both runs
 were measured a third time, on the walker that tests an abandonment one
 clock after its pulse (Belfort-ATW Microarchitecture, section 3), and the
-table gives that measurement. At the 8-texel spread eye 0 then gave 4,506
-TAG_STALLS and an overfetch of 1.114 against 4,510 and 1.115, and every
-other figure was the same. That run has no abandonment, so the walker's
-change does not act in it, and the difference was not traced to a change.
-At the 12-texel spread the second measurement gave 208 and 209 black lines,
-28 and 26 abandoned bands, 91,759 and 90,723 TAG_STALLS, a WALK_IDLE of
-1,881 and 1,948 and an overfetch of 1.453 and 1.467. Its abandonments now
-act one clock later, and how that moves the figures was not analysed. On the same design
-``perf_p4_throughput`` and ``perf_p4_throughput_s12`` again gave the figures
-of section 2.2.
+table gives that measurement. The same make target on the design just
+before that change gave the figures below. At the 8-texel spread, which has no
+abandonment, every figure is the same, so the 4,510 TAG_STALLS and the
+overfetch of 1.115 of eye 0 in the earlier measurement come from changes
+made before the walker's. At the 12-texel spread the abandonments act one
+clock later, and eye 1 sends two more lines black and abandons two more
+bands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Spread 8, eye 0
+     - Spread 8, eye 1
+     - Spread 12, eye 0
+     - Spread 12, eye 1
+   * - UNDERFLOW_LINES
+     - 2
+     - 2
+     - 206
+     - 213
+   * - ABANDONED_BANDS
+     - 0
+     - 0
+     - 26
+     - 26
+   * - TAG_STALLS
+     - 4,506
+     - 4,515
+     - 91,570
+     - 90,967
+   * - WALK_IDLE
+     - 7,050
+     - 7,101
+     - 1,918
+     - 1,947
+   * - Overfetch of the cold frame
+     - 1.114
+     - 1.116
+     - 1.452
+     - 1.459
+
+On the walker with the registered test ``perf_p4_throughput`` and
+``perf_p4_throughput_s12`` again gave the figures of section 2.2.
 Interface Specification section 8.8 states the four-pixel throughput target
 on this window at scale 1.0, so the underflow at scale 1.2 is reported
 against the general target of that section.
