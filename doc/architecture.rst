@@ -238,14 +238,27 @@ abandonment of band b the walker restarts at band b + 2, and after a vsync it
 starts the new frame at band 0. Requests already queued for the vertex
 transform still go out, and their results are dropped.
 
+The walker acts on an abandon pulse one clock after it. In the cycle of the
+pulse it claims no band, issues no corner item and does not advance a skip,
+whatever the pulse's band and keep flag. In the next cycle it tests the
+registered band number and keep flag against its front band, which the hold
+has left unchanged, and stops in that cycle when the test restarts it, so
+its flush begins one clock later than a flush after a vsync. In the cycle of
+the pulse the interpolator can still take a column of band b or b + 1, and
+its groups leave before or during the flush. The reorder buffer drops them
+by band number. The registers keep the band compare off the paths from the
+reorder buffer's ports to the claim and mesh read outputs. The behaviour of
+Interface Specification section 8.5 is unchanged, and every pulse costs the
+walker one clock of claims and corner issue, also a pulse that it then
+ignores because the keep flag is set or its front band is past b + 2.
+
 With three band buffers the walker may already have claimed band b + 2 when
 bands b and b + 1 are abandoned. It then neither stops nor restarts. The
 groups of b and b + 1 still in the walker go out as usual and are dropped by
 the reorder buffer by their band number, and band b + 2 keeps its buffer. The
 reorder buffer sets a keep flag with the abandon pulse when band b + 2 holds a
-buffer or claims one in the cycle of the decision, and the walker runs on when
-the flag is set. The walker therefore needs no band compare of its own on the
-path from the abandon input to its outputs. ``bat_walk_chk`` asserts that the
+buffer or claims one in the cycle of the decision, and the walker runs on
+after its one-clock hold when the flag is set. ``bat_walk_chk`` asserts that the
 flag is set exactly when the walker has claimed band b + 2, which is when it
 is running band b + 2 or stands past it.
 
@@ -254,9 +267,9 @@ group to the tag unit and one of the following holds:
 
 * A band is open. A band opens with its claim and closes in the cycle after
   the tag unit accepts its last group, in the cycle after a frame start or an
-  early vsync, or two cycles after an abandonment that restarts the walker,
-  which acts here from the registered skip target to keep this logic off the
-  path from the abandon inputs to the outputs. Groups
+  early vsync, or three cycles after an abandonment that restarts the walker,
+  because the walker tests the abandonment one cycle after its pulse and this
+  logic acts from the registered skip target one cycle later still. Groups
   of a stopped band can still leave the pair FIFO after the flush, so a group
   closes a band only when its band number and frame epoch match the oldest
   open band.
@@ -264,7 +277,7 @@ group to the tag unit and one of the following holds:
   opens in the cycle after the walker starts it (the cycle after its mesh
   fetch is started) and closes in the cycle after a frame start or an early
   vsync. The next band to claim is band 0 at the start, one past each claimed
-  band, and band b + 2 from two cycles after an abandonment of band b that
+  band, and band b + 2 from three cycles after an abandonment of band b that
   restarts the walker. A band is left while that number is below the frame's
   band count.
 
@@ -1256,8 +1269,9 @@ VX_LATENCY, and a shared run takes a request in a random half of the cycles.
 The walker's size follows the pixel rate. ``make synth-unit UNIT=bat_walk``,
 with ``BAT_PARAMS="PIX_PER_CLK 1"`` or ``"PIX_PER_CLK 4"`` for the other
 rates, gave the figures below before placement at the slow corner. The worst
-path at every rate runs from ``rob_walk_abandon_band`` through the abandon
-test to ``walk_rob_band_start`` or ``walk_mesh_rd_en``.
+path runs from the ready mesh rows to ``walk_rob_band_start`` at one and two
+pixels per clock, and from the column FIFO's read pointer to the
+interpolator's setup registers at four.
 
 .. list-table::
    :header-rows: 1
@@ -1268,20 +1282,20 @@ test to ``walk_rob_band_start`` or ``walk_mesh_rd_en``.
      - Worst slack (ps)
      - Worst register-to-register slack (ps)
    * - 1
-     - 81,205
-     - 11,478
-     - -4.2
-     - 766.3
+     - 81,791
+     - 11,525
+     - 427.8
+     - 724.8
    * - 2
-     - 124,977
-     - 17,634
-     - 108.4
-     - 641.0
+     - 123,943
+     - 17,523
+     - 499.4
+     - 543.0
    * - 4
-     - 220,521
-     - 30,902
-     - 33.0
-     - 405.3
+     - 216,875
+     - 30,638
+     - 380.2
+     - 380.2
 
 9.3 Tag Unit
 ------------

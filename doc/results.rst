@@ -309,33 +309,33 @@ an overfetch of at most 1.25. The results per eye are listed below.
    * - UNDERFLOW_LINES
      - 2
      - 2
-     - 208
-     - 209
+     - 206
+     - 215
    * - Black lines seen by the display
      - 2
      - 2
-     - 208
-     - 209
+     - 206
+     - 215
    * - ABANDONED_BANDS
      - 0
      - 0
-     - 28
      - 26
+     - 28
    * - TAG_STALLS
-     - 4,510
+     - 4,506
      - 4,515
-     - 91,759
-     - 90,723
+     - 90,618
+     - 89,901
    * - WALK_IDLE
      - 7,050
      - 7,101
-     - 1,881
-     - 1,948
+     - 1,892
+     - 1,943
    * - Overfetch of the cold frame
-     - 1.115
+     - 1.114
      - 1.116
      - 1.453
-     - 1.467
+     - 1.449
    * - Result
      - missed
      - missed
@@ -351,10 +351,10 @@ two-frame run of the same case outside the test list (``build/perf_p4/Vtb``
 with the run's arguments and ``+frames=2``) sent lines 0 and 4 black again
 in its second frame, whose overfetch was 1.115 and 1.117, so the loss comes
 with every frame start and not only with a cleared cache. With the 12-texel spread at scale 1.2 the tag unit holds back
-a ready pixel group in about 91,000 cycles per eye, about a third of the
-frame's 262,144 clocks of rendering, so most bands are late. 208 and 209
-lines per eye are sent black, 14 and 13 abandonments occur, and the
-overfetch of 1.453 and 1.467 misses its target. How the extra reads divide
+a ready pixel group in about 90,000 cycles per eye, about a third of the
+frame's 262,144 clocks of rendering, so most bands are late. 206 and 215
+lines per eye are sent black, 13 and 14 abandonments occur, and the
+overfetch of 1.453 and 1.449 misses its target. How the extra reads divide
 between abandoned bands and the cache was not analysed. Every line that is
 not black is exact. Both runs stay in the test list as known issues.
 The figures were measured twice, before and after the band buffers were
@@ -363,10 +363,123 @@ band (Interface Specification, section 8.5). Every figure was the same
 except WALK_IDLE at 12 texels, whose definition changed with the walker and
 which read 1,777 and 1,812 before, and the table gives the second
 measurement. On the second design ``perf_p4_throughput`` and
-``perf_p4_throughput_s12`` gave the figures of section 2.2 again.
+``perf_p4_throughput_s12`` gave the figures of section 2.2 again. Both runs
+were measured a third time, on the walker that tests an abandonment one
+clock after its pulse (Belfort-ATW Microarchitecture, section 3), and the
+table gives that measurement. The same make target on the design just
+before that change gave the figures below. At the 8-texel spread, which has no
+abandonment, every figure is the same, so the 4,510 TAG_STALLS and the
+overfetch of 1.115 of eye 0 in the earlier measurement come from changes
+made before the walker's. At the 12-texel spread the abandonments act one
+clock later, and eye 1 sends two more lines black and abandons two more
+bands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Spread 8, eye 0
+     - Spread 8, eye 1
+     - Spread 12, eye 0
+     - Spread 12, eye 1
+   * - UNDERFLOW_LINES
+     - 2
+     - 2
+     - 206
+     - 213
+   * - ABANDONED_BANDS
+     - 0
+     - 0
+     - 26
+     - 26
+   * - TAG_STALLS
+     - 4,506
+     - 4,515
+     - 91,570
+     - 90,967
+   * - WALK_IDLE
+     - 7,050
+     - 7,101
+     - 1,918
+     - 1,947
+   * - Overfetch of the cold frame
+     - 1.114
+     - 1.116
+     - 1.452
+     - 1.459
+
+On the walker with the registered test ``perf_p4_throughput`` and
+``perf_p4_throughput_s12`` again gave the figures of section 2.2.
 Interface Specification section 8.8 states the four-pixel throughput target
 on this window at scale 1.0, so the underflow at scale 1.2 is reported
 against the general target of that section.
+
+The black lines at the 8-texel spread come from the read port at the frame
+start. A run of ``perf_p4_both_spread8`` with event monitors bound into each
+eye gave the cycles below, counted from the frame start. The monitors were
+written for this one trace and are not part of the repository, and the
+run's counters were those of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Eye 0
+     - Eye 1
+   * - Band 0 claimed
+     - 822
+     - 820
+   * - First group of band 0 taken by the tag unit
+     - 897
+     - 894
+   * - Last group of band 0 taken by the tag unit
+     - 9,473
+     - 9,484
+   * - Line 0 starts
+     - 9,314
+     - 9,314
+   * - Last write of band 0 to the reorder buffer
+     - 10,152
+     - 10,165
+   * - Last group of band 1 taken by the tag unit
+     - 13,594
+     - 13,600
+   * - Line 4 starts
+     - 13,970
+     - 13,970
+   * - Last write of band 1 to the reorder buffer
+     - 14,248
+     - 14,261
+
+Band 0 finds none of its tiles in the cache, also in a later frame, whose
+cache holds the bottom of the window. With the spread its footprint reaches
+about four tile rows, so it takes 4,282 and 4,290 misses, about twice as
+many as without spread, while band 1 adds 1,315 on eye 0. Every miss is a
+single-beat read, and the two eyes share one read port, which issues one
+read per clock. The 8,572 misses of band 0 therefore keep the port busy for
+the whole 8,579 cycles of its walk. The tag unit holds back the walker in
+4,481 and 4,495 of those cycles, because its bank job queues wait for the
+miss path, and these are all but 25 and 20 of the frame's TAG_STALLS. The
+request queue never filled, and the filter never held back the tag unit.
+Band 1's walk can only follow band 0's, and it takes 4,112 cycles for its
+4,096 groups. From band 2 on a band is rendered at one group per clock with
+no gap and gains about 560 cycles on the display, and band 2 completes 282
+cycles before line 8 starts.
+
+Band 0 is claimed once mesh rows 0 and 1 of its eye have arrived. Both eyes
+fetch their first four mesh rows (33 beats each) through the same port after
+the frame start, and every burst of the run's memory returns 300 to 600
+cycles after its request. The cycle in which the rows were ready was not
+traced. With the claim at 822 the last of band 0's reads cannot issue before
+9,469 cycles, after line 0 at 9,314, and band 0 could complete by line 0
+only with a claim before about 350 cycles and read latencies near 300. The
+display of these runs starts its first active line 9,312 cycles after the
+vsync, which is below LATCH_LEAD0, so slice 0 latches 9 cycles after the
+vsync (Interface Specification, section 8.3). The same run with the first
+active line one line later, 10,476 cycles after the vsync, sent no black
+line on either eye, with an overfetch of 1.115 and 1.116, the same
+TAG_STALLS and a LATCH_MAX of 10,008. That run used the perf bench with its
+first active line constant raised from 8 to 9 and is not in the test list.
 
 2.4 Tag Bank Releases at Four Pixels per Clock
 -----------------------------------------------
