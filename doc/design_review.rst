@@ -414,13 +414,13 @@ issue of the homography's buffer rule at the frame start.
      - Not changed. Eight tag banks would change the slot map, the set index
        and the texel-store sub-banks. The limit is listed in the README's
        known issues.
-     - perf_p4_both_spread8 (8-texel spread at scale 1.0, lines 0 and 4
-       black on both eyes, overfetch 1.115 and 1.116) and perf_p4_both_spread12_s12
-       (12-texel spread at scale 1.2, 208 and 209 underflow lines, 28 and 26
-       bands abandoned, overfetch 1.453 and 1.467, TAG_STALLS about 91,000
-       per eye), both known issues. At 12 texels the tag unit holds back a
-       group in about a third of the frame's rendering clocks, far more than
-       the lookup model's 3.9 pixels per clock implies
+     - perf_p4_both_spread12_s12 (12-texel spread at scale 1.2, 206 and 215
+       underflow lines, 26 and 28 bands abandoned, overfetch 1.453 and
+       1.449), a known issue. At 12 texels the tag unit holds back a group in
+       about a third of the frame's rendering clocks, far more than the
+       lookup model's 3.9 pixels per clock implies. The black lines of
+       perf_p4_both_spread8 come from the read port at the frame start, not
+       from this limit (Results, section 2.3)
    * - F4
      - Counting a split group once gave half the STEP_STALLS of two pixels
        per clock for a frame whose pairs all split.
@@ -526,7 +526,10 @@ issue of the homography's buffer rule at the frame start.
      - The reorder buffer sends a keep flag with the abandon pulse, and the
        walker takes that flag instead of testing band b+2 itself.
      - ``make synth-unit UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 4"`` (50.1 ps,
-       and 14.1 ps after WALK_IDLE came to follow a band to its last group)
+       and 14.1 ps after WALK_IDLE came to follow a band to its last group).
+       The walker now tests the abandon pulse one clock later from
+       registers, which gives 380.2 ps at PIX_PER_CLK 4 and 499.4 ps at the
+       default (Synthesis Timing, section 3)
    * - B9
      - Nothing checked that the walker runs on exactly when the reorder
        buffer keeps band b+2, and two of the new assertions could not fail.
