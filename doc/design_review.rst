@@ -420,7 +420,7 @@ issue of the homography's buffer rule at the frame start.
        about a third of the frame's rendering clocks, far more than the
        lookup model's 3.9 pixels per clock implies. The black lines of
        perf_p4_both_spread8 come from the read port at the frame start, not
-       from this limit (Results, section 2.3)
+       from this limit (Measured Results, section 2.3)
    * - F4
      - Counting a split group once gave half the STEP_STALLS of two pixels
        per clock for a frame whose pairs all split.
