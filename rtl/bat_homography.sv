@@ -470,9 +470,9 @@ module bat_homography
   logic [NUM_EYES-1:0] first_report;
 
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_render
-    assign eye_render[eye] = regs_homography_frame_cfg.enable && regs_homography_mesh_valid[eye]
-                             && regs_homography_eye_buf[eye].valid
-                             && ((regs_homography_frame_cfg.active_height >> 2) != '0);
+    assign eye_render[eye] = eye_renders(
+        regs_homography_frame_cfg, regs_homography_mesh_valid[eye], regs_homography_eye_buf[eye]
+    );
   end
 
   assign first_report = first_hold_q & walk_homography_slice_valid;

@@ -177,6 +177,14 @@ package bat_pkg;
     bat_format_e           format;
   } bat_eye_buf_t;
 
+  // An eye renders a frame with the frame enable, a valid mesh, a buffer in
+  // use and at least one band of lines, as tested at the frame start
+  function automatic logic eye_renders(bat_frame_cfg_t frame_cfg, logic mesh_valid,
+                                       bat_eye_buf_t eye_buf);
+    return frame_cfg.enable && mesh_valid && eye_buf.valid
+        && ((frame_cfg.active_height >> 2) != '0);
+  endfunction
+
   // ===========================================================================
   // Homography and corner transform
   // ===========================================================================
