@@ -471,7 +471,10 @@ module bat_homography
 
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_render
     assign eye_render[eye] = eye_renders(
-        regs_homography_frame_cfg, regs_homography_mesh_valid[eye], regs_homography_eye_buf[eye]
+        regs_homography_frame_cfg.enable,
+        regs_homography_mesh_valid[eye],
+        regs_homography_eye_buf[eye].valid,
+        regs_homography_frame_cfg.active_height
     );
   end
 

@@ -179,10 +179,9 @@ package bat_pkg;
 
   // An eye renders a frame with the frame enable, a valid mesh, a buffer in
   // use and at least one band of lines, as tested at the frame start
-  function automatic logic eye_renders(bat_frame_cfg_t frame_cfg, logic mesh_valid,
-                                       bat_eye_buf_t eye_buf);
-    return frame_cfg.enable && mesh_valid && eye_buf.valid
-        && ((frame_cfg.active_height >> 2) != '0);
+  function automatic logic eye_renders(logic enable, logic mesh_valid, logic buf_valid,
+                                       logic [LINE_W-1:0] active_height);
+    return enable && mesh_valid && buf_valid && ((active_height >> 2) != '0);
   endfunction
 
   // ===========================================================================

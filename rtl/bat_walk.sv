@@ -232,7 +232,7 @@ module bat_walk
     if (start_blocks == '0) begin
       start_blocks = COLUMN_W'(1);
     end
-    start_run = eye_renders(frame_cfg, mesh_valid, eye_buf);
+    start_run = eye_renders(frame_cfg.enable, mesh_valid, eye_buf.valid, frame_cfg.active_height);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
