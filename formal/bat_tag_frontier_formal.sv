@@ -14,7 +14,7 @@ module bat_tag_frontier_formal
     input logic [ALLOC_W-1:0] alloc_count,
     input logic               fill_valid,
     input logic [INDEX_W-1:0] fill_index,
-    input logic [ MISS_W-1:0] newest_q,
+    input logic [ MISS_W-1:0] newest,
     input logic [ MISS_W-1:0] frontier_q,
     input logic               window_open,
     input logic [ WINDOW-1:0] done_q
@@ -39,14 +39,14 @@ module bat_tag_frontier_formal
   // ===========================================================================
   // Environment
   // ===========================================================================
-  // Banks allocate only while the window is open, at most one miss each, and
-  // a fill answers a miss that is still outstanding. The outstanding map is
-  // kept here from allocations and fills alone.
+  // Banks allocate only while the window is open, and a fill answers a miss
+  // that is still outstanding. The outstanding map is kept here from
+  // allocations and fills alone.
   logic [ WINDOW-1:0] outstanding_q;
   logic [ WINDOW-1:0] alloc_map;
   logic [INDEX_W-1:0] newest_index;
 
-  assign newest_index = newest_q[INDEX_W-1:0];
+  assign newest_index = newest[INDEX_W-1:0];
 
   always_comb begin
     alloc_map = '0;
@@ -67,10 +67,6 @@ module bat_tag_frontier_formal
   end
 
   always_comb begin
-    assume (alloc_count <= ALLOC_W'(TAG_BANKS));
-  end
-
-  always_comb begin
     assume (!checks_on || alloc_count == '0 || window_open);
   end
 
@@ -82,7 +78,7 @@ module bat_tag_frontier_formal
   // Window
   // ===========================================================================
   always_comb begin
-    a_window_bound : assert (!checks_on || newest_q - frontier_q <= MISS_W'(WINDOW));
+    a_window_bound : assert (!checks_on || newest - frontier_q <= MISS_W'(WINDOW));
   end
 
   // A new miss never shares its bitmap place with a miss still outstanding
@@ -97,7 +93,7 @@ module bat_tag_frontier_formal
   // nothing is set. These also make the window properties inductive.
   logic [MISS_W-1:0] in_flight;
 
-  assign in_flight = newest_q - frontier_q;
+  assign in_flight = newest - frontier_q;
 
   for (genvar index = 0; index < WINDOW; index++) begin : g_map
     logic [INDEX_W-1:0] offset;
@@ -135,7 +131,7 @@ module bat_tag_frontier_formal
       watch_alloc_q <= 1'b0;
       watch_fill_q  <= 1'b0;
     end else begin
-      if (watch_seq - newest_q - MISS_W'(1) < MISS_W'(alloc_count)) begin
+      if (watch_seq - newest - MISS_W'(1) < MISS_W'(alloc_count)) begin
         watch_alloc_q <= 1'b1;
       end
       if (watch_open && fill_valid && fill_index == watch_seq[INDEX_W-1:0]) begin
@@ -151,9 +147,7 @@ module bat_tag_frontier_formal
 
   always_comb begin
     a_frontier_below_open_miss :
-    assert (!checks_on || !watch_open
-                                         || watch_seq - frontier_q - MISS_W'(1)
-                                         < newest_q - frontier_q);
+    assert (!checks_on || !watch_open || watch_seq - frontier_q - MISS_W'(1) < newest - frontier_q);
   end
 
 endmodule
@@ -166,7 +160,7 @@ bind bat_tag_frontier bat_tag_frontier_formal #(
     .alloc_count(alloc_count),
     .fill_valid (fill_valid),
     .fill_index (fill_index),
-    .newest_q   (newest_q),
+    .newest     (newest),
     .frontier_q (frontier_q),
     .window_open(window_open),
     .done_q     (done_q)

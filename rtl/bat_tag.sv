@@ -35,7 +35,6 @@ module bat_tag
   localparam int WINDOW = (CACHE_LINES < 1024) ? CACHE_LINES : 1024;
   localparam int WINDOW_W = $clog2(WINDOW);
   localparam int PENDING_DEPTH = 16;
-  localparam int ALLOC_W = $clog2(TAG_BANKS + 1);
   localparam int LANE_PIXELS = lane_pixels(PIX_PER_CLK);
   localparam int REFS = NUM_CHANNELS * PAIR_LANES;
 
@@ -271,7 +270,6 @@ module bat_tag
   bat_tag_bank_miss_t [TAG_BANKS-1:0] bank_miss;
   logic [TAG_BANKS-1:0] alloc;
   logic [TAG_BANKS-1:0][MISS_W-1:0] alloc_seq;
-  logic [ALLOC_W-1:0] alloc_count;
   logic window_open;
   logic [MISS_W-1:0] newest;
   logic [MISS_W-1:0] frontier;
@@ -279,26 +277,6 @@ module bat_tag
   logic [TAG_BANKS-1:0] release_ready;
   logic fill_valid_q;
   bat_fill_done_t fill_q;
-
-  // Misses are numbered in bank order within a cycle. The candidate numbers
-  // are added ahead, so an allocation only selects one.
-  logic [TAG_BANKS-1:0][MISS_W-1:0] newest_ahead;
-
-  always_comb begin
-    for (int rank = 0; rank < TAG_BANKS; rank++) begin
-      newest_ahead[rank] = newest + MISS_W'(rank + 1);
-    end
-  end
-
-  always_comb begin
-    logic [ALLOC_W-1:0] earlier;
-    earlier = '0;
-    for (int bank = 0; bank < TAG_BANKS; bank++) begin
-      alloc_seq[bank] = newest_ahead[earlier[1:0]];
-      earlier = earlier + ALLOC_W'(alloc[bank]);
-    end
-    alloc_count = earlier;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,7 +327,8 @@ module bat_tag
   ) u_frontier (
       .clk        (clk),
       .rst_n      (rst_n),
-      .alloc_count(alloc_count),
+      .alloc      (alloc),
+      .alloc_seq  (alloc_seq),
       .fill_valid (fill_valid_q),
       .fill_index (fill_q.miss_seq[WINDOW_W-1:0]),
       .newest     (newest),

@@ -9,14 +9,15 @@ module bat_tag_frontier
     localparam int ALLOC_W = $clog2(TAG_BANKS + 1),
     localparam int INDEX_W = $clog2(WINDOW)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic [ALLOC_W-1:0] alloc_count,
-    input  logic               fill_valid,
-    input  logic [INDEX_W-1:0] fill_index,
-    output logic [ MISS_W-1:0] newest,
-    output logic [ MISS_W-1:0] frontier,
-    output logic               window_open
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [TAG_BANKS-1:0]             alloc,
+    output logic [TAG_BANKS-1:0][MISS_W-1:0] alloc_seq,
+    input  logic                             fill_valid,
+    input  logic [  INDEX_W-1:0]             fill_index,
+    output logic [   MISS_W-1:0]             newest,
+    output logic [   MISS_W-1:0]             frontier,
+    output logic                             window_open
 );
 
   localparam int WORD_W = 8;
@@ -24,32 +25,91 @@ module bat_tag_frontier
   localparam int WORD_INDEX_W = $clog2(WORDS);
   localparam int BIT_W = $clog2(WORD_W);
   localparam int RUN_W = $clog2(WORD_W + 1);
+  localparam int OPEN_MAX = WINDOW - TAG_BANKS;
+  localparam int COUNT_CASES = 1 << ALLOC_W;
 
   if (WINDOW < 2 * WORD_W || (1 << INDEX_W) != WINDOW || WINDOW > (1 << (MISS_W - 2)))
   begin : g_bad_window
     $fatal(1, "bat_tag_frontier: WINDOW must be a power of two from 16 to 2^14");
   end
 
-  logic [MISS_W-1:0] newest_q;
-  logic [MISS_W-1:0] frontier_q;
-  logic [WINDOW-1:0] done_q;
+  logic [ MISS_W-1:0] newest_q;
+  logic [ MISS_W-1:0] frontier_q;
+  logic [ WINDOW-1:0] done_q;
 
   // ===========================================================================
   // Miss numbering
   // ===========================================================================
+  // The allocation count goes through a register before it is added, because
+  // alloc arrives late from the banks' victim choice. newest_q then trails by
+  // the registered count, and newest adds it back, so newest holds the same
+  // number in every cycle as a count that took the allocations directly.
+  logic [ALLOC_W-1:0] alloc_count;
+  logic [ALLOC_W-1:0] alloc_count_q;
+
+  assign alloc_count = ALLOC_W'($countones(alloc));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      newest_q <= '0;
-    end else if (alloc_count != '0) begin
-      newest_q <= newest_q + MISS_W'(alloc_count);
+      alloc_count_q <= '0;
+    end else begin
+      alloc_count_q <= alloc_count;
     end
   end
 
-  // Misses in flight stay inside the bitmap, with room for one cycle of banks
-  logic [MISS_W-1:0] in_flight;
+  assign newest = newest_q + MISS_W'(alloc_count_q);
 
-  assign in_flight   = newest_q - frontier_q;
-  assign window_open = in_flight <= MISS_W'(WINDOW - TAG_BANKS);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_q <= '0;
+    end else if (alloc_count_q != '0) begin
+      newest_q <= newest;
+    end
+  end
+
+  // Candidate numbers, formed from registers only
+  logic [TAG_BANKS-1:0][MISS_W-1:0] candidate;
+
+  always_comb begin
+    for (int rank = 0; rank < TAG_BANKS; rank++) begin
+      candidate[rank] = newest_q + MISS_W'(alloc_count_q + (ALLOC_W + 1)'(rank + 1));
+    end
+  end
+
+  // Misses are numbered in bank order within a cycle. The candidate is picked
+  // with an AND-OR select rather than an indexed one, because synthesis merges
+  // adders that feed a multiplexer back into one add after the select.
+  always_comb begin
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      logic [ALLOC_W-1:0] earlier;
+      earlier = '0;
+      for (int other = 0; other < bank; other++) begin
+        earlier = earlier + ALLOC_W'(alloc[other]);
+      end
+      alloc_seq[bank] = '0;
+      for (int rank = 0; rank <= bank; rank++) begin
+        alloc_seq[bank] = alloc_seq[bank] | (candidate[rank] & {MISS_W{earlier == ALLOC_W'(rank)}});
+      end
+    end
+  end
+
+  // Misses in flight stay inside the bitmap, with room for one cycle of banks.
+  // The registered count is taken in by selecting one of the compares, so the
+  // test stays a subtract and a compare. The second range of each compare
+  // covers a difference that wraps when the count is added.
+  logic [MISS_W-1:0] base_in_flight;
+  logic [COUNT_CASES-1:0] open_by_count;
+
+  assign base_in_flight = newest_q - frontier_q;
+
+  always_comb begin
+    for (int count = 0; count < COUNT_CASES; count++) begin
+      open_by_count[count] = (base_in_flight <= MISS_W'(OPEN_MAX - count))
+          || (count != 0 && base_in_flight >= MISS_W'((1 << MISS_W) - count));
+    end
+  end
+
+  assign window_open = open_by_count[alloc_count_q];
 
   // ===========================================================================
   // Frontier advance over the word of the next miss
@@ -106,7 +166,6 @@ module bat_tag_frontier
     end
   end
 
-  assign newest   = newest_q;
   assign frontier = frontier_q;
 
 endmodule

@@ -14,20 +14,20 @@ module bat_tag_frontier_chk
     input logic [ALLOC_W-1:0] alloc_count,
     input logic               fill_valid,
     input logic [INDEX_W-1:0] fill_index,
-    input logic [ MISS_W-1:0] newest_q,
+    input logic [ MISS_W-1:0] newest,
     input logic [ MISS_W-1:0] frontier_q,
     input logic               window_open,
     input logic [ WINDOW-1:0] done_q
 );
 
   // Misses numbered after newest, one per allocating bank
-  function automatic logic [WINDOW-1:0] alloc_map_of(logic [INDEX_W-1:0] newest,
+  function automatic logic [WINDOW-1:0] alloc_map_of(logic [INDEX_W-1:0] last,
                                                      logic [ALLOC_W-1:0] count);
     logic [WINDOW-1:0] map;
     map = '0;
     for (int rank = 0; rank < TAG_BANKS; rank++) begin
       if (ALLOC_W'(rank) < count) begin
-        map[newest+INDEX_W'(rank+1)] = 1'b1;
+        map[last+INDEX_W'(rank+1)] = 1'b1;
       end
     end
     return map;
@@ -55,7 +55,7 @@ module bat_tag_frontier_chk
       outstanding_q <= '0;
     end else begin
       outstanding_q <= (outstanding_q & ~(fill_valid ? (WINDOW'(1) << fill_index) : '0))
-          | alloc_map_of(newest_q[INDEX_W-1:0], alloc_count);
+          | alloc_map_of(newest[INDEX_W-1:0], alloc_count);
     end
   end
 
@@ -65,9 +65,6 @@ module bat_tag_frontier_chk
   a_alloc_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_count != '0 |-> window_open);
 
-  a_alloc_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_count <= ALLOC_W'(TAG_BANKS));
-
   a_fill_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> outstanding_q[fill_index]);
 
@@ -75,23 +72,23 @@ module bat_tag_frontier_chk
   // Window and completion map
   // ===========================================================================
   a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) newest_q - frontier_q <= MISS_W'(WINDOW));
+  assert property (@(posedge clk) disable iff (!rst_n) newest - frontier_q <= MISS_W'(WINDOW));
 
   a_alloc_fresh_index :
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_map_of(
-      newest_q[INDEX_W-1:0], alloc_count
+      newest[INDEX_W-1:0], alloc_count
   ) & outstanding_q) == '0);
 
   a_done_inside :
   assert property (@(posedge clk) disable iff (!rst_n) (done_q & span_map_of(
-      frontier_q[INDEX_W-1:0], newest_q - frontier_q
+      frontier_q[INDEX_W-1:0], newest - frontier_q
   )) == (~outstanding_q & span_map_of(
-      frontier_q[INDEX_W-1:0], newest_q - frontier_q
+      frontier_q[INDEX_W-1:0], newest - frontier_q
   )));
 
   a_clear_outside :
   assert property (@(posedge clk) disable iff (!rst_n) ((done_q | outstanding_q) & ~span_map_of(
-      frontier_q[INDEX_W-1:0], newest_q - frontier_q
+      frontier_q[INDEX_W-1:0], newest - frontier_q
   )) == '0);
 
   // The misses the frontier stepped over had all been filled
@@ -127,7 +124,7 @@ bind bat_tag_frontier bat_tag_frontier_chk #(
     .alloc_count(alloc_count),
     .fill_valid (fill_valid),
     .fill_index (fill_index),
-    .newest_q   (newest_q),
+    .newest     (newest),
     .frontier_q (frontier_q),
     .window_open(window_open),
     .done_q     (done_q)
