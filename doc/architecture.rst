@@ -285,6 +285,15 @@ number at its creation. The fill path marks completed misses in a bitmap,
 and a frontier advances over them in order. The filter pops a request only
 once the frontier has passed its number.
 
+Within a clock the misses are numbered in bank order. The allocations of a
+clock are counted into a register, and the newest miss number is the sum of
+that register and a base that takes the count one clock later. The number is
+therefore the same in every clock as that of a count loaded directly, while
+the late allocation decision of the banks only loads the 3-bit count and
+selects one of four candidate numbers formed from registers. The window test
+compares the distance between the base and the frontier with one limit for
+each value of the registered count.
+
 A bank queues the lookups of each request and reads a set's eight tags from
 one word of its tag RAM, deciding hit or miss in the next cycle (section
 4.4). The reference count of a line is the difference of two 6-bit counters

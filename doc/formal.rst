@@ -35,7 +35,9 @@ that the assertions checked along the way are not vacuous.
 
 Two rows of the mutation table are proved equivalent to the product by
 miters of their own, which ``make mutants`` and ``make equiv`` run. The
-Mutation Table document describes them in its section 3.
+Mutation Table document describes them in its section 3. The frontier's
+registered allocation count is proved equivalent to a count loaded directly
+by a miter of its own in ``make formal`` (section 4.5).
 
 2. Running
 ==========
@@ -49,9 +51,9 @@ depth), read from the task's options, and then the summary line
 time-out, an error or an undecided result counts as a failure. Each task
 stops at its time limit, which is 600 seconds for the tag bank proof, 180
 seconds for the other tag bank tasks and the shared-ID tracker proof, 120
-seconds for the other tracker proof and the shared-ID bounded check, and 60
-seconds for the others, so a run ends within 30 minutes even when every task
-runs out of time. The tag bank proof is the one task with a limit above 180
+seconds for the other tracker proof, the shared-ID bounded check and the wide
+frontier miter, and 60 seconds for the others, so a run ends within 31
+minutes even when every task runs out of time. The tag bank proof is the one task with a limit above 180
 seconds, because its induction step takes several minutes.
 
 3. Results
@@ -101,6 +103,16 @@ not finish.
      - ``bat_tag_frontier``, WINDOW 16
      - smtbmc yices
      - Unbounded, k-induction of depth 4
+     - Proved
+   * - ``bat_tag_frontier_equiv_prove``
+     - ``bat_tag_frontier`` against ``bat_tag_frontier_ref``, WINDOW 16
+     - smtbmc yices
+     - Unbounded, k-induction of depth 2
+     - Proved
+   * - ``bat_tag_frontier_equiv_wide``
+     - As ``bat_tag_frontier_equiv_prove``, WINDOW 256
+     - smtbmc yices
+     - Unbounded, k-induction of depth 2
      - Proved
    * - ``bat_axi_tracker_prove``
      - ``bat_axi_tracker``, OUTSTANDING 4, ENTRY_W 1, BEAT_CNT_W 2, one
@@ -279,10 +291,11 @@ checker covers every miss through ``a_done_inside`` and
    * - ``a_frontier_below_open_miss``
      - The frontier never reaches a miss whose fill has not arrived
 
-The environment assumes at most TAG_BANKS allocations in a cycle, allocations
-only while ``window_open`` is set and fills only of outstanding misses. The
-checker asserts these as ``a_alloc_count_range``, ``a_alloc_in_window`` and
-``a_fill_outstanding``.
+The environment assumes allocations only while ``window_open`` is set and
+fills only of outstanding misses. The checker asserts these as
+``a_alloc_in_window`` and ``a_fill_outstanding``. The newest miss number in
+these properties is the frontier's ``newest`` output, the base plus the
+registered allocation count.
 
 4.3 Read tracker
 ----------------
@@ -374,6 +387,41 @@ properties are listed below.
      - The followed push leaves in order and with its own data
      - ``a_pop_order``
 
+4.5 Miss Numbering Miter
+------------------------
+
+The frontier registers the banks' allocation count and adds it to the newest
+miss number one clock later (Microarchitecture, section 4). The
+reference ``bat_tag_frontier_ref`` holds the earlier numbering, in which the
+count is added directly, together with the same frontier and completion map.
+The miter binds it into ``bat_tag_frontier`` and drives both from the same
+inputs. Reset is asserted in the first step and is free afterwards, and
+``alloc``, ``fill_valid`` and ``fill_index`` are free in every step, with no
+window or outstanding-miss assumption. The assertions are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_same_newest``
+     - The newest miss numbers are equal
+   * - ``a_same_frontier``
+     - The frontiers are equal
+   * - ``a_same_window_open``
+     - ``window_open`` is equal
+   * - ``a_same_alloc_seq``
+     - The miss number given to each bank is equal, one assertion per bank
+   * - ``a_same_done``
+     - The completion maps are equal, an induction lemma
+
+Copies of the frontier with one planted fault each make the ``prove`` task
+fail. These are deliberate test faults in copies outside the repository, and
+the product carries none of them. The faults were the wrap range of the
+window test removed, a window limit one too high, each candidate number one
+too low, the candidates taken in reverse bank order, the base not loaded for
+a single allocation, and the window test selected by the unregistered count.
+
 5. Limits of the reduced sizes
 ==============================
 
@@ -410,3 +458,8 @@ points below are not covered by the proofs and rest on simulation alone.
    of the RAM branch is not reached. A bound of 20 cycles did not finish
    within 150 seconds, and pdr did not finish within 400 seconds.
 6. ``bat_axi_rd`` around the tracker is not covered.
+7. The frontier miter uses windows of 16 and 256 misses. At 1,024 misses it
+   did not finish within 120 seconds. Its reference is a copy of the
+   numbering kept in ``formal/``, so it shows that the change of structure
+   kept the behaviour and not that the behaviour is right, which the frontier
+   proof and the tag unit tests check.

@@ -4,9 +4,9 @@ wide
 
 [options]
 mode prove
-prove: depth 2
-wide: depth 2
-timeout 120
+depth 2
+prove: timeout 60
+wide: timeout 120
 
 [engines]
 smtbmc yices
