@@ -471,9 +471,11 @@ instances and the shared units, so ``bat_eye`` is run first. Runs 1 and 2
 used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, and runs 3 and 4 used
 ``PNR_WORK=/tmp/synth_eye`` or ``PNR_WORK=/tmp/synth_top`` and
 ``NUM_CORES=4`` on commit 326d8e9. Run 5 used ``PNR_WORK=/tmp/synth_eye2``
-and ``NUM_CORES=2`` on commit 07cf7d8, beside other jobs. Every run was
-started under ``ulimit -v 14000000`` (run 5 under 10000000) and measured with
-``/usr/bin/time -v``.
+and ``NUM_CORES=2`` on commit 07cf7d8, beside other jobs. Run 6 used
+``PNR_WORK=/tmp/pnr_alloc`` and ``NUM_CORES=2`` on commit b55fdd8, on a
+machine loaded to a load average of about 30 on 8 cores for most of its
+time. Every run was started under ``ulimit -v 14000000`` (run 5 under
+10000000, run 6 under 6000000) and measured with ``/usr/bin/time -v``.
 
 .. list-table::
    :header-rows: 1
@@ -520,6 +522,14 @@ started under ``ulimit -v 14000000`` (run 5 under 10000000) and measured with
      - As run 3, with the frontier's sums formed ahead
      - Netlist and timing report, -68.7 ps of setup slack (section 5.3)
      - 59 min 54 s
+     - 2.3 GB (largest process)
+   * - 6
+     - ``bat_eye``
+     - ``make synth-unit UNIT=bat_eye SYNTH_KEEP=1000``
+     - As run 3, with the allocation count registered ahead of the
+       frontier's add
+     - Netlist and timing report, 58.9 ps of setup slack (section 5.3)
+     - 121 min 6 s
      - 2.3 GB (largest process)
 
 An earlier run of ``bat_top`` with ``SYNTH_HIERARCHICAL=1`` and
@@ -599,43 +609,56 @@ about 4 minutes to time the netlist. Yosys peaked at 2.0 GB.
 5.3 Eye Results
 ---------------
 
-The figures of run 3 are given in the table below. The cells are the total
-of the statistics report over the whole hierarchy, macros included, and the
-area is the report's chip area of ``bat_eye``, submodules included.
+The figures of runs 3 and 6 are given in the table below. The cells are the
+total of the statistics report over the whole hierarchy, macros included, and
+the area is the report's chip area of ``bat_eye``, submodules included. Both
+runs hold the same macros (204 fakeram7_2048x39, 56 fakeram7_64x28, 32
+fakeregfile_128x64, 24 fakeram7_128x64 and 8 fakeram7_256x256).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - ``bat_eye``, eye 0
+     - Run 3
+     - Run 6
    * - Cells
      - 554,420
+     - 553,038
    * - Area (um\ :sup:`2`)
      - 802,434
-   * - Macros
-     - 204 fakeram7_2048x39, 56 fakeram7_64x28, 32 fakeregfile_128x64, 24
-       fakeram7_128x64, 8 fakeram7_256x256
+     - 802,389
    * - Worst setup slack (ps)
      - -62.4
+     - 58.9
    * - Total negative slack (ps)
      - -89.4, on 2 endpoints
+     - 0.0
    * - Worst path start
      - Read data of a use RAM macro of tag bank 0
        (``u_tag/g_bank[0].u_bank/u_use_ram``, ``rdata_out[23]``)
+     - Registered set of stage 1 in tag bank 1
+       (``u_tag/g_bank[1].u_bank/set_s1[0]``)
    * - Worst path end
      - ``u_tag/u_frontier/newest[15]``
+     - Miss queue entry of tag bank 3
+       (``u_tag/g_bank[3].u_bank/u_miss_fifo``, ``store_q[113]``)
    * - Levels
      - 41
+     - 45
    * - Register to register (ps)
      - -62.4
+     - 58.9
    * - Input to register (ps)
      - 271.8
+     - 218.6
    * - Register to output (ps)
      - 509.0
+     - 589.5
    * - Input to output (ps)
      - 817.4
+     - 817.4
 
-The next table splits the netlist by unit. The cells are the leaf cells
+The next table splits the netlist of run 3 by unit. The cells are the leaf cells
 below each unit's instance, macros included, and nine more cells sit at the
 top of the eye. The slack is that of the worst path that ends in the unit,
 from a register of any unit or from an input of the eye.
@@ -679,8 +702,8 @@ from a register of any unit or from an input of the eye.
      - 884.6
      - ``buf_band_q[15]``
 
-``bat_eye`` misses 450 MHz before placement. Both failing endpoints are in
-the tag unit, ``newest[15]`` at -62.4 ps and ``newest[14]`` at -27.1 ps, and
+In run 3 ``bat_eye`` missed 450 MHz before placement. Both failing endpoints
+were in the tag unit, ``newest[15]`` at -62.4 ps and ``newest[14]`` at -27.1 ps, and
 the next endpoint, ``newest[13]``, has 14.6 ps. All three start at the use
 RAM of tag bank 0. The path runs from the line counts through the bank's
 victim choice and stage 1 decision to its ``alloc`` output, which it leaves
@@ -700,14 +723,47 @@ count would only select one) gave -68.7 ps on the same endpoint, from the
 registered set of stage 1 in tag bank 1, with 554 thousand cells, 2.3 GB and
 60 minutes. Synthesis merged the sums back into one 16-bit add, so the
 change did not shorten the path, and the frontier was returned to its plain
-add. The path is to be fixed by taking the allocation count through a
-register before the add, or by registering ``alloc`` in the bank.
+add.
+
+Run 6 registers the allocation count ahead of the add (Microarchitecture,
+section 4). The late ``alloc`` bits only load the 3-bit count and select one
+of four candidate miss numbers, which are formed from registers. The select
+is an AND-OR, because the indexed form was folded back into an add by
+synthesis. ``bat_eye`` then meets 450 MHz before placement with 58.9 ps of
+slack and no failing endpoint. The worst path now runs from the registered
+set of stage 1 in tag bank 1 through the bank's victim choice to its
+``alloc`` output, then through the candidate select of the frontier into the
+miss queue of tag bank 3, whose entry stores the selected number. The next
+table gives the worst path through each frontier output, measured by OpenSTA
+on the netlist of run 6 with ``report_checks -through`` on the output pins of
+``u_tag/u_frontier``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frontier output
+     - Worst endpoint
+     - Slack (ps)
+   * - ``alloc_seq``
+     - Miss queue entry of tag bank 3 (``store_q[113]``)
+     - 58.9
+   * - ``window_open``
+     - Miss queue entry of tag bank 3 (``store_q[164]``), through the
+       victim choice of tag bank 1
+     - 187.2
+   * - ``newest``
+     - Request queue prefetch register (``u_queue``, ``prefetch_q[0][437]``)
+     - 1,409.7
+
+The candidate select is therefore the critical path of the eye. It has the
+smallest margin of the eye and is the first path to watch once wires and
+the clock tree are in.
 
 The unit figures of section 3 give every port a budget of 30 percent of the
 period. A path between units with logic on both sides of the boundary meets
-timing at the top level only if each side fits its budget. Run 3 times the
-paths between the units of the eye as a whole, and the path above is its
-only failure. The paths between ``bat_eye`` and the shared units of
+timing at the top level only if each side fits its budget. Runs 3 and 6 time
+the paths between the units of the eye as a whole. The path above was the
+only failure of run 3, and run 6 has none. The paths between ``bat_eye`` and the shared units of
 ``bat_top`` have not been timed as a whole.
 
 5.4 Top Level
@@ -1320,9 +1376,9 @@ and the layout runs of section 6.2 used the netlist after it.
 8. Misses and Runs Not Made
 ===========================
 
-``bat_eye`` misses 450 MHz before placement by 62.4 ps, on two endpoints of
-the tag unit (section 5.3). No unit that was timed on its own misses. The list
-below gives the misses and what was not measured.
+``bat_eye`` meets 450 MHz before placement with 58.9 ps of slack (run 6 of
+section 5), after it missed by 62.4 ps in run 3. No unit that was timed on its
+own misses. The list below gives the misses and what was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -1333,12 +1389,10 @@ below gives the misses and what was not measured.
      - Not measured. The synthesis at the default size (run 4 of section 5)
        was stopped in ABC mapping after 22 minutes
    * - ``bat_eye``
-     - Misses by 62.4 ps before placement (run 3 of section 5). The paths
-       from the use RAM of tag bank 0 through its ``alloc`` output and the
-       allocation count to the frontier's ``newest`` count failed on
-       ``newest[15]`` (-62.4 ps) and ``newest[14]`` (-27.1 ps). A second
-       run on a frontier with the sums formed ahead gave -68.7 ps on the same
-       endpoint, because synthesis merged them back into one add
+     - Meets with 58.9 ps before placement (run 6 of section 5), once the
+       allocation count is registered ahead of the frontier's add. Runs 3
+       and 5 missed by 62.4 ps and 68.7 ps on the frontier's ``newest``
+       count
    * - ``bat_tag_bank``, version with a registered copy of the set
      - Not part of the design, because it slowed every simulation with tag
        banks five to ten times. It updated every line's count with its own
