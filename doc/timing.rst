@@ -755,16 +755,16 @@ on the netlist of run 6 with ``report_checks -through`` on the output pins of
      - Request queue prefetch register (``u_queue``, ``prefetch_q[0][437]``)
      - 1,409.7
 
-The candidate select is therefore the critical path of the eye. It has the
-smallest margin of the eye and is the first path to watch once wires and
-the clock tree are in.
+The candidate select is therefore the critical path of the eye, and it is
+the first path to check once wires and the clock tree are in.
 
 The unit figures of section 3 give every port a budget of 30 percent of the
 period. A path between units with logic on both sides of the boundary meets
 timing at the top level only if each side fits its budget. Runs 3 and 6 time
-the paths between the units of the eye as a whole. The path above was the
-only failure of run 3, and run 6 has none. The paths between ``bat_eye`` and the shared units of
-``bat_top`` have not been timed as a whole.
+the paths between the units of the eye as a whole. The path into the
+frontier's ``newest`` count was the only failure of run 3, and run 6 has
+none. The paths between ``bat_eye`` and the shared units of ``bat_top`` have
+not been timed as a whole.
 
 5.4 Top Level
 -------------
