@@ -33,16 +33,16 @@ module bat_tag_frontier_chk
     return map;
   endfunction
 
-  // Places of the misses after start, up to and including start + span
+  // Places of the misses after start, up to and including start + span. The
+  // run of ones is rotated into place with word-wide shifts, because a loop
+  // over every place was the largest single cost of a tag unit simulation.
   function automatic logic [WINDOW-1:0] span_map_of(logic [INDEX_W-1:0] start,
                                                     logic [MISS_W-1:0] span);
-    logic [ WINDOW-1:0] map;
-    logic [INDEX_W-1:0] offset;
-    for (int index = 0; index < WINDOW; index++) begin
-      offset = INDEX_W'(index) - start - INDEX_W'(1);
-      map[index] = MISS_W'(offset) < span;
-    end
-    return map;
+    logic [  WINDOW-1:0] run;
+    logic [2*WINDOW-1:0] doubled;
+    run = (span >= MISS_W'(WINDOW)) ? '1 : ((WINDOW'(1) << span) - WINDOW'(1));
+    doubled = {run, run} << (start + INDEX_W'(1));
+    return doubled[2*WINDOW-1:WINDOW];
   endfunction
 
   // ===========================================================================
@@ -79,17 +79,17 @@ module bat_tag_frontier_chk
       newest[INDEX_W-1:0], alloc_count
   ) & outstanding_q) == '0);
 
+  logic [WINDOW-1:0] window_map;
+
+  assign window_map = span_map_of(frontier_q[INDEX_W-1:0], newest - frontier_q);
+
   a_done_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) (done_q & span_map_of(
-      frontier_q[INDEX_W-1:0], newest - frontier_q
-  )) == (~outstanding_q & span_map_of(
-      frontier_q[INDEX_W-1:0], newest - frontier_q
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_q & window_map) == (~outstanding_q & window_map));
 
   a_clear_outside :
-  assert property (@(posedge clk) disable iff (!rst_n) ((done_q | outstanding_q) & ~span_map_of(
-      frontier_q[INDEX_W-1:0], newest - frontier_q
-  )) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((done_q | outstanding_q) & ~window_map) == '0);
 
   // The misses the frontier stepped over had all been filled
   logic [MISS_W-1:0] frontier_last;
