@@ -68,10 +68,13 @@ export GDS_ALLOW_EMPTY  = fake.*
 # bat_mesh holds 56 short macros (fakeram7_64x28, 14.6 um by 6.0 um) and
 # little logic. With the 6 um halo each macro needs 266 um2, and all of them
 # about the whole core at 40 percent utilisation, so the macro placer finds no
-# room (MPL-0065). A 2 um halo keeps one row between short neighbours, and a
-# 30 percent utilisation leaves room for the cells between the macro rows.
+# room (MPL-0065). The macros are stacked at twice the halo, and rows stop
+# 2 um from a macro, so a 2 um halo above and below left no row between
+# stacked macros, and a clock buffer placed among them could not be legalized
+# (DPL-0036). A 3 um halo above and below leaves 2 um of rows there. The 30
+# percent utilisation leaves room for the cells between the macro rows.
 ifeq ($(BAT_DESIGN),bat_mesh)
-export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACE_HALO  = 2 3
 BAT_CORE_UTILIZATION    := 30
 endif
 BAT_CORE_UTILIZATION ?= 40
