@@ -845,6 +845,10 @@ given in section 6.4.
      - 20 ps
      - 0 ps
 
+``bat_mesh`` is the one unit with settings of its own. Its macros have a halo
+of 2 um beside them and 3 um above and below, and its core is filled to 30
+percent, for the reasons given in section 6.7.
+
 The layout is done unit by unit, because the whole design is far larger than
 what routes in this machine's memory. ``bat_rob`` (the smallest unit with RAM
 macros) and ``bat_seq`` (a small unit of logic only) were chosen.
@@ -1182,10 +1186,105 @@ with MPL-0065 (the movable cells do not fit in the macro placement area). Its
 with the halo of section 6.1 (6 um on each side and 2 um above and below) each
 needs 266 um\ :sup:`2`, 14,913 um\ :sup:`2` in all, against a core of
 15,074.9 um\ :sup:`2` at 40 percent utilisation. That halo was chosen for the
-tall band-store macros of ``bat_rob``. A second run needs a halo that suits
-both units, or a halo per unit in ``syn/config.mk``, and was not made because
-it could not finish in the time that was left. The larger units were not
-started for the same reason.
+tall band-store macros of ``bat_rob``, so ``bat_mesh`` was given a halo of its
+own for the runs of section 6.7.
+
+6.7 ``bat_mesh`` Runs
+---------------------
+
+The second and third ``bat_mesh`` runs were each made by ``make pnr
+UNIT=bat_mesh PNR_WORK=<folder> NUM_CORES=3`` on a clone of the repository at
+the commit given below, outside the work tree, one layout at a time, on a
+machine shared with other jobs at a load average of about 20 to 35. The
+second run was made in a shell limited to 14 GB of virtual memory and the
+third in one limited to 12 GB. Both synthesized the same netlist of 10,184
+cells (the two files differ only in the source paths of their attributes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - ``bat_mesh`` settings
+     - Work folder
+   * - 2
+     - 974e159
+     - Halo 2 um by 2 um, 30 percent utilisation
+     - ``/tmp/pnr_bat_mesh2``
+   * - 3
+     - bab00aa
+     - Halo 2 um beside and 3 um above and below, 30 percent utilisation
+     - ``/tmp/pnr_bat_mesh3``
+
+The second run placed its macros and stopped in clock tree synthesis after 532
+s, with DPL-0036 on one cell. The macro placer stacked the macros in columns
+with 4 um between neighbours, which is twice the halo, and the platform ends
+every row 2 um from a macro, so no row was left between two stacked macros.
+Clock tree synthesis put the leaf buffer of a group of macro clock pins
+(``clkbuf_leaf_11_clk``, a BUFx24) at the centre of those pins, on the upper
+edge of a macro at 157.9 um by 10.2 um, and the legalizer found no free site
+within its reach of 500 sites and 100 rows (27 um). The 3 um halo above and
+below places stacked macros 6 um apart, which leaves 2 um of rows between
+them, and the third run was checked after tap-cell insertion to place its
+macros that way.
+
+The third run placed its macros 6 um apart in each column and passed
+clock tree synthesis, which inserted 1,430 hold buffers, and global routing,
+after which the flow's metrics gave 509.2 ps of setup slack and 20.5 ps of
+hold slack over 15,463 instances. Its detailed routing ended its first pass
+after 39 minutes with 4,686 violations and a peak of 7.4 GB, and it was still
+routing when the time for these runs ran out, so the run has no result.
+
+6.8 Routing Memory of the Next Units
+------------------------------------
+
+Detailed routing has set the peak memory of every layout that reached it. The
+table below gives those peaks from the stage logs of the runs of sections 6.5
+and 6.7, with the instances after filling and the core area from the flow's
+metrics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Core area (um\ :sup:`2`)
+     - Threads
+     - Peak memory
+   * - ``bat_seq``
+     - 11,656
+     - 2,997
+     - 4
+     - 4.0 GB
+   * - ``bat_recip``
+     - 17,321
+     - 5,015
+     - 4
+     - 5.5 GB
+   * - ``bat_rob``
+     - 25,122
+     - 102,693
+     - 4
+     - 12.5 GB
+   * - ``bat_mesh``, run 3
+     - 15,463 after global routing
+     - 20,025
+     - 3
+     - 7.4 GB after the first pass, not finished
+
+The two units without macros lie on a line of about 0.26 GB per 1,000
+instances above 0.9 GB. Those two units have 1.10 (``bat_recip``) and 1.31
+(``bat_seq``) instances per synthesized cell, so ``bat_homography``,
+``bat_filter``, ``bat_regs`` and ``bat_vxform`` (58,242 to 67,769 cells) can
+be expected to have 64,000 to 89,000 instances, and the line gives 18 to 24
+GB for them with 4 threads. That is above the 12 GB limit of the layout
+shell now in use (the runs of section 6.5 had 14 GB, and the 12.5 GB of
+``bat_rob`` would not fit in 12 GB). ``bat_filter`` at PIX_PER_CLK 1 (32,841 cells) gives 10.4 to 12.3 GB on
+the same line. The line rests on two runs of at most 17,321 instances, so
+these figures are an estimate and no measurement of the units themselves.
+``bat_rob`` and ``bat_mesh`` lie above the line, because macros and a larger
+core add to the memory. ``bat_texstore`` holds 192 fakeram7_2048x39 macros at its
+default size and 96 at PIX_PER_CLK 1, against 12 in ``bat_rob``.
 
 7. Netlist Checks
 =================
@@ -1218,6 +1317,16 @@ each of the 32 cycles after release. ``bat_recip`` has no such outputs and its
 data flops are not reset, so its testbench sends one known operand on every
 cycle from release and checks the result on the 32 cycles after the first
 operand has passed the 15-cycle pipeline.
+
+The testbenches of ``bat_homography``, ``bat_filter``, ``bat_regs`` and
+``bat_vxform`` were run on the netlists of ``make synth-unit`` at commit
+974e159, because those units have not been laid out. Their flags are the
+busy and buffer valid outputs, the request ready, read enable and write valid
+outputs, the APB ready and error, the enable, valid, change and interrupt
+outputs of the register bank, and the corner ready and valid outputs. In
+``bat_filter`` the write valid flag comes through an 8-stage shift register
+that the idle request input fills with zeros, so in the copy with the reset
+tied high it was known from the 9th clock on.
 
 The table below gives the results.
 
@@ -1301,6 +1410,25 @@ The table below gives the results.
      - Pass, every flag known on all 32 cycles
      - ``make synth-unit UNIT=bat_mesh PNR_WORK=/tmp/integ_mesh_syn``, then
        ``make gate-reset UNIT=bat_mesh PNR_WORK=/tmp/integ_mesh_syn``
+   * - ``top_first_proof`` with the ``bat_mesh`` netlist of its second run of
+       section 6.7 in both eyes
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_mesh PNR_WORK=/tmp/pnr_bat_mesh2``
+   * - ``bat_mesh`` netlists of its second and third runs of section 6.7 from
+       X through reset
+     - Pass, every flag known on all 32 cycles
+     - ``make gate-reset UNIT=bat_mesh PNR_WORK=/tmp/pnr_bat_mesh2``, and the
+       same with ``PNR_WORK=/tmp/pnr_bat_mesh3``
+   * - ``bat_homography``, ``bat_filter``, ``bat_regs`` and ``bat_vxform``
+       netlists from X through reset
+     - Pass, every flag known on all 32 cycles in each
+     - ``make synth-unit UNIT=<unit> PNR_WORK=/tmp/pnr_<unit>``, then ``make
+       gate-reset UNIT=<unit> PNR_WORK=/tmp/pnr_<unit>``
+   * - The same four netlists with a deliberate test bug in a copy of each
+       testbench (the unit's reset input tied high)
+     - Fail in each. Unknown flags on 32, 4, 32 and 26 of the 32 cycles
+     - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
 
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
 in the cycle after a read, and from its hold register in the other cycles.
@@ -1345,9 +1473,13 @@ below gives the misses and what was not measured.
        adder, took about 100 minutes with ``BAT_PARAMS="PAIR_LANES 2"`` and
        gave 265,950 cells, 37,674 square micrometres and 508.0 ps of slack
    * - ``bat_mesh``
-     - Has not passed ``make pnr``. Its one run stopped in macro placement,
-       because the macro halo leaves no room in the core (section 6.6)
+     - Has not passed ``make pnr``. Its first run stopped in macro placement
+       (section 6.6) and its second in clock tree synthesis, and its third was
+       still in detailed routing when the time ran out (section 6.7)
    * - ``bat_regs``, ``bat_homography``, ``bat_vxform``, ``bat_walk``,
        ``bat_tag``, ``bat_texstore``, ``bat_filter`` and ``bat_axi_rd``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
-       hold timing
+       hold timing. The smallest of them could not finish in the time that was
+       left on a machine at a load average of about 30, and the estimate of
+       section 6.8 puts their detailed routing above the 12 GB limit of the
+       layout shell
