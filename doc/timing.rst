@@ -1225,23 +1225,24 @@ Clock tree synthesis put the leaf buffer of a group of macro clock pins
 edge of a macro at 157.9 um by 10.2 um, and the legalizer found no free site
 within its reach of 500 sites and 100 rows (27 um). The 3 um halo above and
 below places stacked macros 6 um apart, which leaves 2 um of rows between
-them, and the third run was checked after tap-cell insertion to place its
-macros that way.
+them, and the macro positions in the third run's database after tap-cell
+insertion have that spacing.
 
-The third run placed its macros 6 um apart in each column and passed
-clock tree synthesis, which inserted 1,430 hold buffers, and global routing,
-after which the flow's metrics gave 509.2 ps of setup slack and 20.5 ps of
-hold slack over 15,463 instances. Its detailed routing ended its first pass
-after 39 minutes with 4,686 violations and a peak of 7.4 GB, and it was still
-routing when the time for these runs ran out, so the run has no result.
+The third run passed clock tree synthesis, which inserted 1,430 hold
+buffers, and global routing, after which the flow's metrics gave 509.2 ps of
+setup slack and 20.5 ps of hold slack over 15,463 instances. Its detailed
+routing ended its first pass after 39 minutes with 4,686 violations and a
+peak of 7.4 GB, and it was still routing when the time for these runs ran
+out, so the run has no result.
 
 6.8 Routing Memory of the Next Units
 ------------------------------------
 
 Detailed routing has set the peak memory of every layout that reached it. The
 table below gives those peaks from the stage logs of the runs of sections 6.5
-and 6.7, with the instances after filling and the core area from the flow's
-metrics.
+and 6.7, with the instances after filling. The core area of ``bat_mesh`` comes
+from the flow's metrics, and that of the other units is their instance area
+over their utilisation in section 6.5.
 
 .. list-table::
    :header-rows: 1
@@ -1278,13 +1279,14 @@ instances above 0.9 GB. Those two units have 1.10 (``bat_recip``) and 1.31
 ``bat_filter``, ``bat_regs`` and ``bat_vxform`` (58,242 to 67,769 cells) can
 be expected to have 64,000 to 89,000 instances, and the line gives 18 to 24
 GB for them with 4 threads. That is above the 12 GB limit of the layout
-shell now in use (the runs of section 6.5 had 14 GB, and the 12.5 GB of
-``bat_rob`` would not fit in 12 GB). ``bat_filter`` at PIX_PER_CLK 1 (32,841 cells) gives 10.4 to 12.3 GB on
-the same line. The line rests on two runs of at most 17,321 instances, so
-these figures are an estimate and no measurement of the units themselves.
-``bat_rob`` and ``bat_mesh`` lie above the line, because macros and a larger
-core add to the memory. ``bat_texstore`` holds 192 fakeram7_2048x39 macros at its
-default size and 96 at PIX_PER_CLK 1, against 12 in ``bat_rob``.
+shell now in use. The runs of section 6.5 had 14 GB, and the 12.5 GB of
+``bat_rob`` would not fit in 12 GB. ``bat_filter`` at PIX_PER_CLK 1 (32,841
+cells) gives 10.4 to 12.3 GB on the same line. The line rests on two runs of
+at most 17,321 instances, so these figures are an estimate and no
+measurement of the units themselves. ``bat_rob`` and ``bat_mesh`` lie above
+the line, because macros and a larger core add to the memory.
+``bat_texstore`` holds 192 fakeram7_2048x39 macros at its default size and 96
+at PIX_PER_CLK 1, against 12 in ``bat_rob``.
 
 7. Netlist Checks
 =================
