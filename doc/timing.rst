@@ -1228,12 +1228,54 @@ below places stacked macros 6 um apart, which leaves 2 um of rows between
 them, and the macro positions in the third run's database after tap-cell
 insertion have that spacing.
 
-The third run passed clock tree synthesis, which inserted 1,430 hold
-buffers, and global routing, after which the flow's metrics gave 509.2 ps of
-setup slack and 20.5 ps of hold slack over 15,463 instances. Its detailed
-routing ended its first pass after 39 minutes with 4,686 violations and a
-peak of 7.4 GB, and it was still routing when the time for these runs ran
-out, so the run has no result.
+The third run passed ``make pnr`` (rc 0 after 8,180 s). The table below
+gives its figures, taken as in section 6.5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_mesh``, run 3
+   * - Cells from synthesis
+     - 10,184
+   * - Instances
+     - 15,463
+   * - Instance area (um\ :sup:`2`)
+     - 6,393.4 (4,915.7 in macros)
+   * - Utilisation
+     - 31.9 percent
+   * - Macros
+     - 56 fakeram7_64x28
+   * - Hold buffers
+     - 1,431 (1,430 and 1)
+   * - WC setup slack (ps)
+     - 529.6
+   * - WC hold slack (ps)
+     - 67.1
+   * - BC setup slack (ps)
+     - 1,027.2
+   * - BC hold slack (ps)
+     - 16.3
+   * - Port reference pin
+     - ``base_q[0]``
+   * - Data ports with both delays in the final SDC
+     - 1,322
+   * - Reference latency, WC and BC (ps)
+     - 241.6 and 147.2
+   * - Flop latency, WC (ps)
+     - 181.3 to 252.6
+   * - Flop latency, BC (ps)
+     - 112.0 to 165.7
+   * - Router DRC violations
+     - 0 (4,686, 493, 296, 6 and 0 after the five passes)
+   * - Unrouted nets
+     - 0 of 16,186
+   * - Run time
+     - 136 min, 84 of them in detailed routing
+   * - Peak memory
+     - 8.4 GB
+   * - ``make pnr``
+     - Pass
 
 6.8 Routing Memory of the Next Units
 ------------------------------------
@@ -1268,10 +1310,10 @@ over their utilisation in section 6.5.
      - 4
      - 12.5 GB
    * - ``bat_mesh``, run 3
-     - 15,463 after global routing
+     - 15,463
      - 20,025
      - 3
-     - 7.4 GB after the first pass, not finished
+     - 8.4 GB
 
 The two units without macros lie on a line of about 0.26 GB per 1,000
 instances above 0.9 GB. Those two units have 1.10 (``bat_recip``) and 1.31
@@ -1474,10 +1516,6 @@ below gives the misses and what was not measured.
        banks five to ten times. It updated every line's count with its own
        adder, took about 100 minutes with ``BAT_PARAMS="PAIR_LANES 2"`` and
        gave 265,950 cells, 37,674 square micrometres and 508.0 ps of slack
-   * - ``bat_mesh``
-     - Has not passed ``make pnr``. Its first run stopped in macro placement
-       (section 6.6) and its second in clock tree synthesis, and its third was
-       still in detailed routing when the time ran out (section 6.7)
    * - ``bat_regs``, ``bat_homography``, ``bat_vxform``, ``bat_walk``,
        ``bat_tag``, ``bat_texstore``, ``bat_filter`` and ``bat_axi_rd``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
