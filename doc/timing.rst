@@ -476,8 +476,11 @@ used ``PNR_WORK=/tmp/pnr_synth`` and ``NUM_CORES=3``, and runs 3 and 4 used
 and ``NUM_CORES=2`` on commit 07cf7d8, beside other jobs. Run 6 used
 ``PNR_WORK=/tmp/pnr_alloc`` and ``NUM_CORES=2`` on commit b55fdd8, on a
 machine loaded to a load average of about 30 on 8 cores for most of its
-time. Every run was started under ``ulimit -v 14000000`` (run 5 under
-10000000, run 6 under 6000000) and measured with ``/usr/bin/time -v``.
+time. Run 7 used ``PNR_WORK=/tmp/bat_pnr_top`` and ``NUM_CORES=4`` on
+commit 974e159, which has the frontier of runs 3 and 4, at the same load.
+Every run was started under ``ulimit -v 14000000`` (run 5 under 10000000,
+run 6 under 6000000, run 7 under 16000000) and measured with
+``/usr/bin/time -v``.
 
 .. list-table::
    :header-rows: 1
@@ -533,6 +536,14 @@ time. Every run was started under ``ulimit -v 14000000`` (run 5 under
      - Netlist and timing report, 58.9 ps of setup slack (section 5.3)
      - 121 min 6 s
      - 2.3 GB (largest process)
+   * - 7
+     - ``bat_top``
+     - ``make synth SYNTH_KEEP=1000``
+     - As run 3
+     - Netlist and timing report, -143.1 ps of setup slack on data pins
+       (section 5.4)
+     - 171 min 22 s, and 11 min 35 s of timing
+     - 4.7 GB (yosys), 5.6 GB (OpenSTA)
 
 An earlier run of ``bat_top`` with ``SYNTH_HIERARCHICAL=1`` and
 ``SYNTH_MOCK_LARGE_MEMORIES=1`` was stopped after 18 minutes in the first
@@ -771,16 +782,51 @@ not been timed as a whole.
 5.4 Top Level
 -------------
 
-Run 4 synthesizes ``bat_top`` at the default size (PIX_PER_CLK 2, MAX_WIDTH
-2,880, OUTSTANDING 512, CACHE_LINES 8,192) with the same hierarchical option
-as run 3. It was started once run 3 had finished and was stopped after 22
-minutes, when the shell that ran it ended, so the top-level requirement is
-still not measured. Its design holds 923 modules after the hierarchy was
-chosen, and it reached ABC mapping after about 20 minutes, against 6 minutes
-for run 3. When it stopped, ABC was at the 35th module (the filter of eye
-0), and yosys held 4.7 GB. With both eyes and the shared units, ABC is expected to take
-more than twice as long as in run 3, because every instance is mapped on its
-own.
+Run 7 synthesizes ``bat_top`` at the default size (PIX_PER_CLK 2, MAX_WIDTH
+2,880, OUTSTANDING 512, CACHE_LINES 8,192) with the hierarchical option of
+run 3, on the RTL of that run. Run 4, on the same RTL, was stopped after 22
+minutes when the shell that ran it ended. ABC took 141 minutes of run 7, and
+each of the eight tag banks took 8 to 10 minutes of it. The netlist and its
+timing are given below, from the run's ``sta_setup.log``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,428,027
+   * - Area (um\ :sup:`2`)
+     - 1,650,198
+   * - Macros
+     - 408 fakeram7_2048x39, 112 fakeram7_64x28, 64 fakeregfile_128x64,
+       48 fakeram7_128x64, 16 fakeram7_256x256, 12 fakeram7_256x32
+   * - Worst setup slack on a data pin (ps)
+     - -143.1, from ``frontier[4]`` to ``newest[15]`` of the frontier of eye 1
+   * - Worst input to register (ps)
+     - 398.7, from ``apb_penable`` to a counter of ``bat_regs``
+   * - Worst register to output (ps)
+     - 1,113.3, from the output FIFO of eye 0 to ``vid0_tdata``
+   * - Worst input to output (ps)
+     - 654.0, from ``apb_penable`` to ``apb_prdata``
+   * - Worst recovery slack (ps)
+     - -305,257.8, on the asynchronous reset pins
+   * - ``check_setup``
+     - No unconstrained endpoint, missing clock or loop
+
+The only failing data path is the one that run 6 removes. It runs from the
+frontier's count through the window test, a bank's allocation and the
+allocation count into the 16-bit add of ``newest``. Run 7 was made on the
+RTL from before that change, and ``bat_top`` has not been synthesized with
+it. The worst path into ``newest[15]`` has 80.7 ps less slack here than in
+run 3, so the 58.9 ps of run 6 is not certain to hold at the top level.
+
+The recovery slack is that of the synchronized reset, which drives every
+asynchronous reset pin of the design through one inverter before placement.
+The resulting transition time is not a timing figure of the design, because
+the flow buffers such a net in placement, and ``bat_top`` has not been laid
+out. The requirement concerns setup slack on data pins, and the recovery
+and removal checks of the run were not read further.
 
 5.5 Hierarchical Synthesis
 --------------------------
@@ -1560,8 +1606,10 @@ own misses. The list below gives the misses and what was not measured.
    * - Design
      - Status
    * - ``bat_top``
-     - Not measured. The synthesis at the default size (run 4 of section 5)
-       was stopped in ABC mapping after 22 minutes
+     - Misses by 143.1 ps before placement (run 7 of section 5), on the
+       frontier path that run 6 removes from ``bat_eye``. It has not been
+       synthesized on the RTL with the registered allocation count, because
+       a run takes about three hours
    * - ``bat_eye``
      - Meets with 58.9 ps before placement (run 6 of section 5), once the
        allocation count is registered ahead of the frontier's add. Runs 3
