@@ -4,6 +4,7 @@
 
 #include "bat_frame_model.h"
 
+#include <algorithm>
 #include <cstring>
 
 namespace bat {
@@ -112,8 +113,11 @@ void FrameModel::render_eye(const FrameConfig& config, int eye, EyeResult& out) 
             ? buffer.render_pose
             : config.slice_pose[slice < config.slice_pose.size() ? slice
                                                                  : config.slice_pose.size() - 1];
+    const std::vector<bat_eye_geom_t>& slice_geom = config.slice_geom[eye];
+    const bat_eye_geom_t& geom =
+        slice_geom.empty() ? ec.geom : slice_geom[std::min<size_t>(slice, slice_geom.size() - 1)];
     int32_t h[9];
-    bat_homography(&buffer.render_pose, &pose, &ec.geom, h, nullptr);
+    bat_homography(&buffer.render_pose, &pose, &geom, h, nullptr);
 
     // Band corners
     for (uint32_t i = 0; i <= blocks; ++i) {

@@ -48,6 +48,8 @@ struct FrameConfig {
   EyeConfig eye[NUM_EYES];
   EyeBuffer buffer;
   std::vector<bat_pose_t> slice_pose;   // latched pose of each slice
+  // Slice-shadowed values of each slice, when they change within the frame
+  std::vector<bat_eye_geom_t> slice_geom[NUM_EYES];
 };
 
 // Memory read callback: one byte at a byte address

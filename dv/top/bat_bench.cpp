@@ -599,6 +599,7 @@ FrameConfig Bench::frame_config(uint32_t frame) const {
   for (const auto& swap : mesh_swaps_) {
     if (frame >= swap.first_frame) config.eye[swap.eye] = swap.config;
   }
+  if (frame_adjust_) frame_adjust_(frame, config);
   return config;
 }
 

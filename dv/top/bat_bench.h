@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -108,6 +109,10 @@ class Bench {
   // Direct pose pushes, for cycle-exact cases
   void stage_pose(const bat_pose_t& pose, uint64_t timestamp);
   void set_frame_poses(const std::vector<std::vector<bat_pose_t>>& poses) { frame_poses_ = poses; }
+  // Changes to the configuration of a frame, applied after the poses and mesh swaps
+  void set_frame_adjust(std::function<void(uint32_t, FrameConfig&)> adjust) {
+    frame_adjust_ = std::move(adjust);
+  }
   uint64_t first_vsync_cycle() const {
     return display_start_cycle_ +
            uint64_t(scenario_.timing.frame_lines - display_start_line_) * scenario_.timing.line_cycles;
@@ -186,6 +191,7 @@ class Bench {
   std::map<std::string, MeshParams> mesh_set_;
   FrameConfig base_config_;
   std::vector<std::vector<bat_pose_t>> frame_poses_;
+  std::function<void(uint32_t, FrameConfig&)> frame_adjust_;
   std::vector<PosePush> pose_pushes_;
   struct MeshSwap {
     uint32_t first_frame;

@@ -42,6 +42,7 @@ void Display::clear_history() {
   line_cycle_ = 0;
   for (int eye = 0; eye < EYES; ++eye) {
     frames_[eye].clear();
+    first_beats_[eye].clear();
     frames_done_[eye] = 0;
   }
 }
@@ -131,6 +132,10 @@ void Display::sample(const VideoPins (&video)[EYES]) {
                       line_in_frame_[eye], line_);
         violation(eye, text);
       }
+    }
+
+    if (beat_in_line_[eye] == 0) {
+      first_beats_[eye].push_back(LineBeat{frames_done_[eye], line_in_frame_[eye], cycle_});
     }
 
     // Store pixels

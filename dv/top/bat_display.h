@@ -38,6 +38,13 @@ struct Frame {
   uint32_t at(uint32_t x, uint32_t y) const { return pixels[size_t(y) * width + x]; }
 };
 
+// Cycle in which the first beat of a line was taken
+struct LineBeat {
+  uint64_t frame = 0;   // frames completed on the stream before this line
+  uint32_t line = 0;
+  uint64_t cycle = 0;
+};
+
 // ===========================================================================
 // Stream pins of one eye
 // ===========================================================================
@@ -92,6 +99,7 @@ class Display {
   const std::vector<std::string>& violations() const { return violations_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t last_beat_cycle(int eye) const { return last_beat_cycle_[eye]; }
+  const std::vector<LineBeat>& first_beats(int eye) const { return first_beats_[eye]; }
 
  private:
   void violation(int eye, const std::string& text);
@@ -124,6 +132,7 @@ class Display {
   Frame current_[EYES];
   Frame last_frame_[EYES];
   std::vector<Frame> frames_[EYES];
+  std::vector<LineBeat> first_beats_[EYES];
   bool keep_frames_ = true;
   std::vector<std::string> violations_;
 };

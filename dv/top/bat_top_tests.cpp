@@ -17,6 +17,7 @@
 #include "bat_bench.h"
 #include "bat_directed_tests.h"
 #include "bat_geom_ref.h"
+#include "bat_shadow_tests.h"
 #include "bat_regs.h"
 
 using namespace bat;
@@ -2078,7 +2079,8 @@ int main(int argc, char** argv) {
     test_waiting_late_band_vsync(bench, sc);
   } else if (test == "random_config") {
     test_random_config(bench, seed);
-  } else if (!run_directed_test(test, bench, sc, seed, argc, argv)) {
+  } else if (!run_directed_test(test, bench, sc, seed, argc, argv) &&
+             !run_shadow_test(test, bench, sc, seed, argc, argv)) {
     bench.fail("unknown test " + test);
   }
   bench.pass();
