@@ -30,7 +30,8 @@ below, and all of them advance together on each clock.
    * - Display
      - ``dv/top/bat_display.*``
      - Vsync and line-start pulses from a programmed timing, tready at the
-       panel pixel rate with random stalls, framing checks, frame capture
+       panel pixel rate with random stalls, framing checks, frame capture,
+       the cycle of the first beat of every line
    * - Stimulus
      - ``dv/top/bat_stimulus.*``
      - Tiled eye buffers in every format, distortion meshes, case files
@@ -41,9 +42,11 @@ below, and all of them advance together on each clock.
    * - Reference model
      - ``dv/model/``
      - Fixed-point functions, frame renderer, double-precision geometry,
-       and a band model that gives the lines sent black and the underflow,
+       a band model that gives the lines sent black and the underflow,
        abandonment and timing counters from the pulses and the last beats of
-       lines seen at the ports
+       lines seen at the ports, and a shadow model that gives the register
+       values copied at each frame start and slice latch from the cycles of
+       the APB writes
 
 1.1 Checks Made on Every Run
 ----------------------------
@@ -276,6 +279,57 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        of the 6 slices holds band 15 alone
      - Bit-exact, counters, LATCHES 12, the short slice with a pose of its
        own
+   * - top_shadow_registers
+     - 39
+     - As top_first_proof, with the principal points shifted so that both
+       eyes show the border. Over 3 frames 21 register writes have their
+       access phase one cycle before or after the latch or frame start that
+       copies them, or in the middle of a slice or frame. They cover SRC_CX,
+       SRC_CY, KMESH_00, EYE_OFS_X and PLANE_INV_DIST (slice-shadowed),
+       BORDER_COLOR, FADE_GAIN and LATCH_LEAD (frame-shadowed), the mesh
+       registers of eye 0 with no swap, those of eye 1 with a swap pending
+       and changed again before the frame start, and a swap of eye 0
+       requested in the frame-start cycle
+     - Every pixel of 3 frames bit-exact against the frame model with the
+       values that the shadow model copies for each slice. Each write must
+       change the model's pixels when it is moved across its copy (LATCH_LEAD
+       excepted). LATCH_LAST of slices 1 to 7 of frames 1 and 2 equals the
+       first left-eye beat minus the latch cycle under the lead in effect,
+       plus one. Counters
+   * - top_late_latch
+     - 40
+     - As top_first_proof with FIRST_ACTIVE 0, FRAME_LEAD 0 and lines of
+       1,600 cycles, so the latch of slice 0 fires in cycle 9 of each frame,
+       after its first line has started. Three poses are stamped one cycle
+       apart around that latch. Both streams hold tready low until 40 cycles
+       after the vsync of frame 1
+     - Slice 0 takes the pose stamped with the time base of its latch cycle,
+       counted from zero in the first cycle after the reset release. Line 0
+       black on both eyes, every other line bit-exact. LATCHES 20 cycles
+       after each vsync counts the late latch. LATCH_LAST, read after the
+       first line of every slice, equals the first left-eye beat minus the
+       latch plus one when the beat follows the latch, and keeps its value
+       when the beat comes first. LATCH_MAX is the largest such value,
+       UNDERFLOW_LINES 3 per eye, UNDERFLOW0 and UNDERFLOW1 the only enabled
+       status bits set, STALE_LATCHES, TIMING_ERRORS and ABANDONED_BANDS 0
+   * - top_counter_clear, top_counter_clear_counts
+     - 41
+     - As top_first_proof. Frame 0 starts its first line one cycle short of
+       FRAME_LEAD, fails one fill of eye 0, has no pose due at slices 5 and
+       6, and drops two poses and one of five submissions. COUNTER_CLEAR is
+       written in the blanking after frame 0, in the frame-start cycle of
+       frame 1, one cycle before the frame start of frame 2, and in the
+       cycle of the latch of slice 3 of frame 2, which has no pose due
+     - Every counter of the Interface Specification, section 5.7, before and
+       after each clear, against counts from the stimulus, the frame model
+       and the first beats seen. A clear in the cycle of the event leaves
+       FRAMES, the byte snapshots, LATCHES and STALE_LATCHES at zero. A clear
+       one cycle before the frame start leaves FRAMES at 1 and the snapshots
+       at the bytes of frame 1 (MESH_BYTES 1,920, FRAME_BYTES from the unique
+       tile bytes to 1.25 times them). STATUS, IRQ_STATUS, ``irq``,
+       LINE_PERIOD, CURRENT_ID, the time base and the retire FIFO keep their
+       values. ``top_counter_clear_counts`` leaves out the snapshot check
+       after the third clear
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -380,6 +434,17 @@ listed below.
      - The early vsync in the blanking of frame 1 of the runs of the same
        name on the build ``top``, with the fills of bands 0 and 1 in flight.
        No check depends on PIX_PER_CLK
+   * - top_p1_shadow_registers, top_p4_shadow_registers
+     - 39
+     - As top_shadow_registers. No check depends on PIX_PER_CLK
+   * - top_p1_late_latch, top_p4_late_latch
+     - 40
+     - As top_late_latch. STEP_STALLS from the model at each setting
+   * - top_p1_counter_clear_counts, top_p4_counter_clear_counts
+     - 41
+     - As top_counter_clear_counts. After the clear in the latch cycle,
+       STEP_STALLS lies between the split pairs of bands 6 to 15 and those
+       of bands 5 to 15 with PIX_PER_CLK 2 and 4, and is 0 with 1
 
 2.2 Tag Unit Victim Order
 -------------------------

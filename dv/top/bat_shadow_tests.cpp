@@ -958,7 +958,6 @@ void CounterClear::run() {
     }
     return BAT_PIX_PER_CLK > 1 ? count : 0;
   };
-  bool four = BAT_PIX_PER_CLK == 4;
 
   auto rows = [&](const CounterSet& c, const Want (&global)[13], const Want (&eyes)[NUM_EYES][8]) {
     std::vector<std::pair<std::string, std::pair<uint64_t, Want>>> list = {
@@ -1101,11 +1100,8 @@ void CounterClear::run() {
                        zero, zero, exactly(slices - CLEAR_LATCH_SLICE - 1), zero};
     Want eyes[NUM_EYES][8];
     for (int eye = 0; eye < NUM_EYES; ++eye) {
-      Want step = any;
-      if (!four) {
-        uint32_t slice_band = CLEAR_LATCH_SLICE * sc_.slice_lines / 4;
-        step = between(stalls(2, eye, slice_band), stalls(2, eye, slice_band - 1));
-      }
+      uint32_t slice_band = CLEAR_LATCH_SLICE * sc_.slice_lines / 4;
+      Want step = between(stalls(2, eye, slice_band), stalls(2, eye, slice_band - 1));
       Want row[8] = {zero, zero, step, any, any, any, zero,
                      exactly(timing.active_height - first_line)};
       std::copy(row, row + 8, eyes[eye]);
