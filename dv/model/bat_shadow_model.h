@@ -171,7 +171,8 @@ class ShadowModel {
   }
 
   void apply_swaps_at(uint64_t cycle) {
-    while (next_ < writes_.size() && writes_[next_].cycle == cycle && is_swap(writes_[next_].addr)) {
+    while (next_ < writes_.size() && writes_[next_].cycle == cycle &&
+           is_swap(writes_[next_].addr)) {
       take(writes_[next_++]);
     }
   }

@@ -205,14 +205,14 @@ class ShadowRun {
                                       slice == 0 ? sc_.latch_lead0 : lead);
   }
   uint64_t pulse(uint32_t frame, uint32_t slice) const {
-    return vsync(frame) +
-           uint64_t(sc_.timing.first_active_line + slice * sc_.slice_lines) * sc_.timing.line_cycles;
+    uint64_t line = sc_.timing.first_active_line + slice * sc_.slice_lines;
+    return vsync(frame) + line * sc_.timing.line_cycles;
   }
   void plan(const std::string& name, uint64_t cycle, uint32_t addr, uint32_t value,
             uint64_t moved_cycle);
   Resolved resolve(const std::vector<ShadowModel::Write>& writes) const;
   std::vector<FrameResult> render(const ShadowModel& model) const;
-  void write_mesh_at(uint64_t base, const std::string& name, int eye_for_timing);
+  void write_mesh_at(uint64_t base, const std::string& name);
 
   Bench& bench_;
   Scenario sc_;
@@ -267,8 +267,7 @@ std::vector<FrameResult> ShadowRun::render(const ShadowModel& model) const {
   return frames;
 }
 
-void ShadowRun::write_mesh_at(uint64_t base, const std::string& name, int eye_for_timing) {
-  (void)eye_for_timing;
+void ShadowRun::write_mesh_at(uint64_t base, const std::string& name) {
   const MeshParams& params = bench_.mesh_set().at(name);
   const PanelTiming& timing = sc_.timing;
   uint32_t stride = mesh_stride(timing.active_width, params.cell_log2);
@@ -278,7 +277,6 @@ void ShadowRun::write_mesh_at(uint64_t base, const std::string& name, int eye_fo
 }
 
 void ShadowRun::run() {
-  const PanelTiming& timing = sc_.timing;
   start_engine(bench_, sc_);
   bench_.schedule_poses(SHADOW_FRAMES);
   first_vsync_ = bench_.first_vsync_cycle();
@@ -290,9 +288,9 @@ void ShadowRun::run() {
   const bat_eye_geom_t& g1 = programmed_.eye[1].geom;
 
   // Meshes that later writes point at
-  write_mesh_at(MESH_D_BASE, "identity", 0);
-  write_mesh_at(MESH_B_BASE, "barrel32_ca", 1);
-  write_mesh_at(MESH_C_BASE, "barrel16", 1);
+  write_mesh_at(MESH_D_BASE, "identity");
+  write_mesh_at(MESH_B_BASE, "barrel32_ca");
+  write_mesh_at(MESH_C_BASE, "barrel16");
 
   // Frame 0
   plan("SRC_CX eye 0 before the latch of slice 2", planned_latch(0, 2, lead) - 1,
@@ -393,7 +391,8 @@ void ShadowRun::run() {
     }
   }
   std::shared_ptr<ShadowModel> model = expected.model;
-  bench_.set_frame_adjust([model](uint32_t frame, FrameConfig& config) { model->apply(frame, config); });
+  bench_.set_frame_adjust(
+      [model](uint32_t frame, FrameConfig& config) { model->apply(frame, config); });
 
   // Every write must show when moved across its copy
   std::vector<FrameResult> rendered = render(*model);
@@ -450,7 +449,6 @@ void ShadowRun::run() {
                      ": LATCH_LAST " + std::to_string(latch_last[i]) + ", expected " +
                      std::to_string(want));
   }
-  (void)timing;
 }
 
 // ===========================================================================
@@ -544,7 +542,8 @@ void test_late_latch(Bench& bench, Scenario sc) {
   }
 
   // Held streams in frame 1, and the counters around each late latch
-  schedule.loose(vsync(LATE_HELD_FRAME) - 100, "hold", [&bench]() { bench.display().set_hold(true); });
+  schedule.loose(vsync(LATE_HELD_FRAME) - 100, "hold",
+                 [&bench]() { bench.display().set_hold(true); });
   schedule.at(vsync(LATE_HELD_FRAME) + LATE_HOLD_END, "release",
               [&bench]() { bench.display().set_hold(false); });
   std::vector<uint32_t> latches_after(LATE_FRAMES, 0);
@@ -765,7 +764,7 @@ class CounterClear {
     uint64_t fired = latch(frame, slice);
     return beat > fired ? beat - fired + 1 : 0;
   }
-  void compare(const std::string& when, const CounterSet& got,
+  void compare(const std::string& when,
                const std::vector<std::pair<std::string, std::pair<uint64_t, Want>>>& rows);
 
   Bench& bench_;
@@ -775,9 +774,9 @@ class CounterClear {
   uint64_t first_vsync_ = 0;
 };
 
-void CounterClear::compare(const std::string& when, const CounterSet& got,
-                           const std::vector<std::pair<std::string, std::pair<uint64_t, Want>>>& rows) {
-  (void)got;
+void CounterClear::compare(
+    const std::string& when,
+    const std::vector<std::pair<std::string, std::pair<uint64_t, Want>>>& rows) {
   std::printf("%s:\n", when.c_str());
   for (const auto& row : rows) {
     uint64_t value = row.second.first;
@@ -834,7 +833,8 @@ void CounterClear::run() {
 
   // Frame 0 events
   FrameResult model0 = bench_.model_frame(0);
-  uint64_t error_tile = *std::next(model0.eye[0].tiles.begin(), long(model0.eye[0].tiles.size() / 2));
+  const std::set<uint64_t>& tiles = model0.eye[0].tiles;
+  uint64_t error_tile = *std::next(tiles.begin(), long(tiles.size() / 2));
   bench_.mem().add_error(AxiErrorRange{error_tile, 64, 2u, -1, 1});
   bench_.model().set_error_tiles({error_tile});
   schedule_.loose(latch(0, 1) + 200, "frame lead back", [this]() {
@@ -926,7 +926,9 @@ void CounterClear::run() {
 
   // Independent counts
   FrameResult frame_model[CLEAR_FRAMES];
-  for (uint32_t frame = 0; frame < CLEAR_FRAMES; ++frame) frame_model[frame] = bench_.model_frame(frame);
+  for (uint32_t frame = 0; frame < CLEAR_FRAMES; ++frame) {
+    frame_model[frame] = bench_.model_frame(frame);
+  }
   auto max_latch_last = [&](uint32_t frame, uint32_t first, uint32_t last) {
     uint64_t most = 0;
     for (uint32_t slice = first; slice <= last; ++slice) {
@@ -994,7 +996,8 @@ void CounterClear::run() {
   // Frame 0 before clear 1
   {
     Want global[13] = {exactly(1), exactly(2), exactly(1), exactly(2), exactly(1), zero,
-                       exactly(latch_last_of(0, slices - 1)), exactly(max_latch_last(0, 0, slices - 1)),
+                       exactly(latch_last_of(0, slices - 1)),
+                       exactly(max_latch_last(0, 0, slices - 1)),
                        zero, exactly(error_first), zero, exactly(slices), zero};
     Want eyes[NUM_EYES][8];
     for (int eye = 0; eye < NUM_EYES; ++eye) {
@@ -1002,17 +1005,18 @@ void CounterClear::run() {
                      exactly(eye == 0 ? 1 : 0), exactly(timing.active_height)};
       std::copy(row, row + 8, eyes[eye]);
     }
-    compare("frame 0, before clear 1", before1, rows(before1, global, eyes));
+    compare("frame 0, before clear 1", rows(before1, global, eyes));
   }
 
   // Right after clear 1, with nothing counting in the blanking
   {
-    Want global[13] = {zero, zero, zero, zero, zero, zero, zero, zero, zero, zero, zero, zero, zero};
+    Want global[13];
+    for (Want& w : global) w = zero;
     Want eyes[NUM_EYES][8];
     for (int eye = 0; eye < NUM_EYES; ++eye) {
       for (Want& w : eyes[eye]) w = zero;
     }
-    compare("right after clear 1", after1, rows(after1, global, eyes));
+    compare("right after clear 1", rows(after1, global, eyes));
   }
 
   // What clear 1 leaves alone
@@ -1022,7 +1026,8 @@ void CounterClear::run() {
               status_before, status_after, irq_status_before, irq_status_after, period_after,
               current_before, current_after, (unsigned long long)time_before,
               (unsigned long long)time_after, (unsigned long long)(cycle_after - cycle_before));
-  uint32_t pose_entries = (status_after & BAT_STATUS_POSE_ENTRIES_MASK) >> BAT_STATUS_POSE_ENTRIES_SHIFT;
+  uint32_t pose_entries =
+      (status_after & BAT_STATUS_POSE_ENTRIES_MASK) >> BAT_STATUS_POSE_ENTRIES_SHIFT;
   uint32_t pending = (status_after & BAT_STATUS_SUB_PENDING_MASK) >> BAT_STATUS_SUB_PENDING_SHIFT;
   uint32_t waiting =
       (status_after & BAT_STATUS_RETIRE_WAITING_MASK) >> BAT_STATUS_RETIRE_WAITING_SHIFT;
@@ -1034,8 +1039,9 @@ void CounterClear::run() {
   uint32_t events = BAT_IRQ_TIMING_ERROR | BAT_IRQ_FILL_ERROR | BAT_IRQ_POSE_DROP |
                     BAT_IRQ_STALE_LATCH | BAT_IRQ_SUB_DROP | BAT_IRQ_SUB_RETIRE |
                     BAT_IRQ_FRAME_START;
-  bench_.check(irq_status_before == events, "IRQ_STATUS before clear 1 is " +
-                                                hex(irq_status_before) + ", expected " + hex(events));
+  bench_.check(irq_status_before == events,
+               "IRQ_STATUS before clear 1 is " + hex(irq_status_before) + ", expected " +
+                   hex(events));
   bench_.check(irq_status_after == irq_status_before, "IRQ_STATUS changed across clear 1");
   bench_.check(irq_after1, "irq low after clear 1 with enabled status bits set");
   bench_.check(period_after == timing.line_cycles, "LINE_PERIOD changed by clear 1");
@@ -1046,19 +1052,21 @@ void CounterClear::run() {
 
   // Clear 2 in the frame-start cycle leaves FRAMES and the byte snapshots at zero
   {
-    Want global[13] = {zero, zero, zero, zero, zero, zero, zero, zero, zero, zero, zero, zero, zero};
+    Want global[13];
+    for (Want& w : global) w = zero;
     Want eyes[NUM_EYES][8];
     for (int eye = 0; eye < NUM_EYES; ++eye) {
       Want row[8] = {zero, zero, zero, zero, any, zero, zero, zero};
       std::copy(row, row + 8, eyes[eye]);
     }
-    compare("after clear 2, in the frame-start cycle of frame 1", after2, rows(after2, global, eyes));
+    compare("after clear 2, in the frame-start cycle of frame 1", rows(after2, global, eyes));
   }
 
   // Frame 1 before clear 3
   {
     Want global[13] = {zero, zero, zero, zero, zero, zero,
-                       exactly(latch_last_of(1, slices - 1)), exactly(max_latch_last(1, 0, slices - 1)),
+                       exactly(latch_last_of(1, slices - 1)),
+                       exactly(max_latch_last(1, 0, slices - 1)),
                        zero, zero, zero, exactly(slices), zero};
     Want eyes[NUM_EYES][8];
     for (int eye = 0; eye < NUM_EYES; ++eye) {
@@ -1066,7 +1074,7 @@ void CounterClear::run() {
                      exactly(timing.active_height)};
       std::copy(row, row + 8, eyes[eye]);
     }
-    compare("frame 1, before clear 3", before3, rows(before3, global, eyes));
+    compare("frame 1, before clear 3", rows(before3, global, eyes));
   }
 
   // Clear 3 one cycle before the frame start: FRAMES 1 and frame 1's bytes
@@ -1076,12 +1084,13 @@ void CounterClear::run() {
     Want eyes[NUM_EYES][8];
     for (int eye = 0; eye < NUM_EYES; ++eye) {
       // Frame 1 took a new buffer and started with a cleared cache
-      uint64_t unique = uint64_t(frame_model[1].eye[eye].tiles.size()) * frame_model[1].eye[eye].tile_bytes;
+      const EyeResult& frame1 = frame_model[1].eye[eye];
+      uint64_t unique = uint64_t(frame1.tiles.size()) * frame1.tile_bytes;
       Want bytes = snapshots_ ? between(unique, unique * 5 / 4) : any;
       Want row[8] = {zero, zero, zero, zero, any, bytes, zero, zero};
       std::copy(row, row + 8, eyes[eye]);
     }
-    compare("after clear 3, one cycle before the frame start of frame 2", after3,
+    compare("after clear 3, one cycle before the frame start of frame 2",
             rows(after3, global, eyes));
   }
 
@@ -1106,7 +1115,7 @@ void CounterClear::run() {
                      exactly(timing.active_height - first_line)};
       std::copy(row, row + 8, eyes[eye]);
     }
-    compare("end of run, after clear 4 in the latch cycle of slice 3 of frame 2", final_set,
+    compare("end of run, after clear 4 in the latch cycle of slice 3 of frame 2",
             rows(final_set, global, eyes));
   }
 
@@ -1116,7 +1125,8 @@ void CounterClear::run() {
                                    CLEAR_FIRST_ID + 3, CLEAR_RENDER_ID};
   for (uint32_t id : retired) {
     uint32_t got = bench_.read_reg(BAT_RETIRE_ID_OFFSET);
-    bench_.check(got == (0x80000000u | id), "RETIRE_ID " + hex(got) + ", expected " + hex(0x80000000u | id));
+    uint32_t want = 0x80000000u | id;
+    bench_.check(got == want, "RETIRE_ID " + hex(got) + ", expected " + hex(want));
   }
   uint32_t empty = bench_.read_reg(BAT_RETIRE_ID_OFFSET);
   bench_.check(empty == 0, "RETIRE_ID " + hex(empty) + " after five entries");
