@@ -608,7 +608,9 @@ any bit of IRQ_STATUS and IRQ_ENABLE are both set.
 
 Counters are 32 bits, read-only, saturate at their maximum, and are cleared
 by reset and by COUNTER_CLEAR, which also clears LATCH_LAST, LATCH_MAX and
-FIRST_ERR_ADDR. Byte counts are 64 bits as a LO and HI pair,
+FIRST_ERR_ADDR. COUNTER_CLEAR also empties the byte counts of the frame in
+progress, so the next snapshot holds only the beats that reach their counter
+after the cycle of the clear. Byte counts are 64 bits as a LO and HI pair,
 read LO first. The global counters are listed below.
 
 .. list-table::

@@ -312,7 +312,7 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        when the beat comes first. LATCH_MAX is the largest such value,
        UNDERFLOW_LINES 3 per eye, UNDERFLOW0 and UNDERFLOW1 the only enabled
        status bits set, STALE_LATCHES, TIMING_ERRORS and ABANDONED_BANDS 0
-   * - top_counter_clear, top_counter_clear_counts
+   * - top_counter_clear
      - 41
      - As top_first_proof. Frame 0 starts its first line one cycle short of
        FRAME_LEAD, fails one fill of eye 0, has no pose due at slices 5 and
@@ -324,12 +324,11 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        after each clear, against counts from the stimulus, the frame model
        and the first beats seen. A clear in the cycle of the event leaves
        FRAMES, the byte snapshots, LATCHES and STALE_LATCHES at zero. A clear
-       one cycle before the frame start leaves FRAMES at 1 and the snapshots
-       at the bytes of frame 1 (MESH_BYTES 1,920, FRAME_BYTES from the unique
-       tile bytes to 1.25 times them). STATUS, IRQ_STATUS, ``irq``,
+       one cycle before the frame start leaves FRAMES at 1 and the byte
+       snapshots at zero, because it also empties the counts of the frame in
+       progress (Interface Specification, section 5.7). STATUS, IRQ_STATUS, ``irq``,
        LINE_PERIOD, CURRENT_ID, the time base and the retire FIFO keep their
-       values. ``top_counter_clear_counts`` leaves out the snapshot check
-       after the third clear
+       values
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -440,9 +439,9 @@ listed below.
    * - top_p1_late_latch, top_p4_late_latch
      - 40
      - As top_late_latch. STEP_STALLS from the model at each setting
-   * - top_p1_counter_clear_counts, top_p4_counter_clear_counts
+   * - top_p1_counter_clear, top_p4_counter_clear
      - 41
-     - As top_counter_clear_counts. After the clear in the latch cycle,
+     - As top_counter_clear. After the clear in the latch cycle,
        STEP_STALLS lies between the split pairs of bands 6 to 15 and those
        of bands 5 to 15 with PIX_PER_CLK 2 and 4, and is 0 with 1
 

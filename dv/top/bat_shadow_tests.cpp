@@ -740,8 +740,7 @@ Want between(uint64_t low, uint64_t high) { return Want{true, low, high}; }
 
 class CounterClear {
  public:
-  CounterClear(Bench& bench, Scenario sc, bool snapshots)
-      : bench_(bench), sc_(sc), schedule_(bench), snapshots_(snapshots) {
+  CounterClear(Bench& bench, Scenario sc) : bench_(bench), sc_(sc), schedule_(bench) {
     sc_.frames = CLEAR_FRAMES;
     // Frame 0's first active line comes one cycle short of the frame lead
     sc_.frame_lead = sc_.timing.first_active_line * sc_.timing.line_cycles + 1;
@@ -770,7 +769,6 @@ class CounterClear {
   Bench& bench_;
   Scenario sc_;
   Schedule schedule_;
-  bool snapshots_ = true;
   uint64_t first_vsync_ = 0;
 };
 
@@ -907,15 +905,6 @@ void CounterClear::run() {
     bench_.write_reg(BAT_COUNTER_CLEAR_OFFSET, BAT_COUNTER_CLEAR_CLEAR_MASK);
   });
   schedule_.loose(latch(2, 1), "stop", [this]() { bench_.stop_engine(); });
-
-  // Mesh bytes of one frame from the layout of the specification
-  uint64_t mesh_bytes = 0;
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    uint32_t cell = 1u << base.eye[eye].mesh_cell_log2;
-    uint64_t columns = (timing.active_width + cell - 1) / cell + 1;
-    uint64_t rows = (timing.active_height + cell - 1) / cell + 1;
-    mesh_bytes += rows * ((columns * 16 + 63) / 64 * 64);
-  }
 
   run_out(bench_, schedule_, CLEAR_FRAMES);
   final_set = read_counters(bench_);
@@ -1077,17 +1066,15 @@ void CounterClear::run() {
     compare("frame 1, before clear 3", rows(before3, global, eyes));
   }
 
-  // Clear 3 one cycle before the frame start: FRAMES 1 and frame 1's bytes
+  // Clear 3 one cycle before the frame start: FRAMES 1, and byte snapshots of
+  // zero, because the clear also empties the counts of the frame in progress
+  // and no beat can reach its counter between the clear and the frame start
   {
     Want global[13] = {exactly(1), zero, zero, zero, zero, zero, zero, zero,
-                       snapshots_ ? exactly(mesh_bytes) : any, zero, zero, zero, zero};
+                       zero,       zero, zero, zero, zero};
     Want eyes[NUM_EYES][8];
     for (int eye = 0; eye < NUM_EYES; ++eye) {
-      // Frame 1 took a new buffer and started with a cleared cache
-      const EyeResult& frame1 = frame_model[1].eye[eye];
-      uint64_t unique = uint64_t(frame1.tiles.size()) * frame1.tile_bytes;
-      Want bytes = snapshots_ ? between(unique, unique * 5 / 4) : any;
-      Want row[8] = {zero, zero, zero, zero, any, bytes, zero, zero};
+      Want row[8] = {zero, zero, zero, zero, any, zero, zero, zero};
       std::copy(row, row + 8, eyes[eye]);
     }
     compare("after clear 3, one cycle before the frame start of frame 2",
@@ -1153,12 +1140,7 @@ bool run_shadow_test(const std::string& test, Bench& bench, Scenario scenario, u
     return true;
   }
   if (test == "counter_clear") {
-    // +snapshots=0 leaves out the byte snapshots of the frame before a clear
-    bool snapshots = true;
-    for (int i = 1; i < argc; ++i) {
-      if (std::string(argv[i]) == "+snapshots=0") snapshots = false;
-    }
-    CounterClear run(bench, scenario, snapshots);
+    CounterClear run(bench, scenario);
     run.run();
     return true;
   }
