@@ -302,6 +302,94 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
      - Model arithmetic alone
      - Reciprocal, half, 10-bit and sRGB conversion, flat filter, identity
        homography and corner projection against double precision
+   * - top_gap_apb_rules
+     - 41
+     - Before the display starts: SUB_SUBMIT and POSE_PUSH with no strobes,
+       a full submission queue with one drop, then reads and writes of every
+       unlisted word address, of the three misaligned addresses next to
+       every listed register, reads of every write-only register, writes to
+       every read-only register, four strobe patterns on every read-write
+       register and COUNTER_CLEAR with bit 0 clear and with no strobes. One
+       frame follows
+     - PSLVERR and zero read data on unlisted and misaligned addresses, no
+       PSLVERR elsewhere, zero from write-only registers, no wait state,
+       every readable register unchanged after each group (snapshot of all
+       listed registers but RETIRE_ID and the time base), each byte lane
+       following its strobe within the register's field, commands acting
+       without strobes, RETIRE_ID still holding its ID, then a bit-exact
+       frame of the newest submission
+   * - top_gap_w1c_same_cycle
+     - 42
+     - As top_first_proof over 5 frames with only FRAME_START enabled. In
+       each frame a W1C of FRAME_START has its access phase 1, 2, 0, 1 and 3
+       cycles after the vsync pulse
+     - FRAME_START set after a write in the frame-start cycle (1) or before
+       it, clear after a later one, irq following it, bit-exact frames,
+       counters
+   * - top_gap_retire_pop_before, _same, _after
+     - 43
+     - Twelve submissions before frame 0, so nine drops fill the retire FIFO
+       and lose one ID, and four entries are pending at the frame start. A
+       RETIRE_ID read has its access phase in the cycle before, in, or after
+       the frame-start cycle
+     - SUB_DROPS 9, RETIRE_LOST 1 before the frame and 3, 3 or 4 after it,
+       the first retired ID popped, the FIFO order (the oldest discarded
+       entry enters only when the pop is not later than the frame start),
+       CURRENT_ID, a bit-exact frame
+   * - top_gap_frame_lead
+     - 44
+     - As top_first_proof over 3 frames, FRAME_LEAD equal to the 6,400
+       cycles from the vsync to the first active line in frames 0 and 2, and
+       6,401 in frame 1
+     - TIMING_ERRORS 0 after frame 0's first line, still 0 shortly before
+       frame 1's and 1 after it, TIMING_ERROR and irq, W1C, lines exact or
+       (frame 1 only) black and counted in UNDERFLOW_LINES
+   * - top_gap_byte_boundary_o4, _o6
+     - 45, 46
+     - As top_first_proof with one pose over 4 frames, with a second
+       submission taken at frame 1, so its cache starts cold. Reads accepted
+       during the 300 cycles after frame 1's first texel beat return back to
+       back 500 cycles after it, and a vsync is forced 4 or 6 cycles after
+       the first texel beat among them
+     - FRAME_BYTES of both eyes and MESH_BYTES at every frame start equal to
+       the bench's count of beats accepted from three cycles before the
+       previous frame-start cycle to four cycles before the new one, with a
+       texel beat in each of the two cycles at the boundary, bit-exact
+       frames after the restart
+   * - top_gap_idle_eye
+     - 47
+     - As top_first_proof over 2 frames with no mesh swap for eye 1
+     - Eye 0 bit-exact, eye 1 black with full framing, counters (no
+       underflow on eye 1), STATUS mesh valid bits, eye 1 FRAME_BYTES 0 and
+       MESH_BYTES of eye 0's mesh rows alone
+   * - top_gap_no_height
+     - 48
+     - As top_first_proof over 2 frames with ACTIVE_HEIGHT 0 in frame 0
+     - No beat and no latch in frame 0, frame 1 bit-exact, LATCHES 8,
+       LINES_SENT 64, no underflow or timing error
+   * - top_gap_latch_slots
+     - 49
+     - No submission, LATCH_LEAD0 6,400 and LATCH_LEAD 22,400, so slices 0
+       to 5 latch at cycles 9 to 534 and slices 6 and 7 at 3,200 and 6,400,
+       all before slice 0's first beat
+     - LATCH_LAST after each slice's first left-eye beat equal to that beat's
+       cycle minus the latch cycle plus one for slices 0 to 3 and unchanged
+       for slices 4 to 7, LATCH_MAX, LATCHES and STALE_LATCHES 8, black
+       lines, no read issued
+   * - top_gap_vsync_homography_o1, _o60
+     - 50
+     - Warped panel with LATCH_LEAD 2,600. A vsync is forced 1 or 60 cycles
+       after the latch of slice 3. The new frame latches slices 0 and 1 at
+       cycles 9 and 114 on poses pushed before the cut, due too late for
+       the old latch
+     - New frame bit-exact with its own poses, FRAME_RESTARTS and
+       TIMING_ERRORS 1, LATCHES 12, STALE_LATCHES 5, LINES_SENT 82, no
+       underflow
+   * - top_gap_vsync_alone
+     - 51
+     - As top_first_proof over 3 frames with disp_line_start low in every
+       vsync cycle
+     - Bit-exact frames, counters, LINE_PERIOD 400
 
 2.1 One and Four Pixels per Clock
 ---------------------------------
@@ -380,6 +468,10 @@ listed below.
      - The early vsync in the blanking of frame 1 of the runs of the same
        name on the build ``top``, with the fills of bands 0 and 1 in flight.
        No check depends on PIX_PER_CLK
+   * - top_p4_gap_idle_eye, top_p4_gap_vsync_homography_o60
+     - 47, 50
+     - The checks of the runs of the same names, with three band buffers
+       for the rendering eye
 
 2.2 Tag Unit Victim Order
 -------------------------

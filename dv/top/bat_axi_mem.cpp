@@ -211,6 +211,7 @@ void AxiMem::sample(const AxiPins& pins) {
     Burst* burst = active_;
     uint64_t beat_addr = burst->addr + uint64_t(burst->next_beat) * BEAT_BYTES;
     lines_read_.insert(beat_addr / BEAT_BYTES);
+    if (log_beats_) beat_log_.push_back(BeatRecord{cycle_, beat_addr});
     ++beats_;
     if (r_hold_.rresp != 0) ++error_beats_;
     ++burst->next_beat;

@@ -122,6 +122,14 @@ class AxiMem {
   const std::vector<std::string>& violations() const { return violations_; }
   bool idle() const { return outstanding_ == 0; }
 
+  // Accepted R beats with their cycle and address, kept while logging is on
+  struct BeatRecord {
+    uint64_t cycle;
+    uint64_t addr;
+  };
+  void set_beat_log(bool on) { log_beats_ = on; }
+  const std::vector<BeatRecord>& beat_log() const { return beat_log_; }
+
  private:
   struct Burst {
     uint64_t order;
@@ -164,6 +172,8 @@ class AxiMem {
   uint32_t max_outstanding_ = 0;
   std::unordered_set<uint64_t> lines_read_;
   std::vector<std::string> violations_;
+  bool log_beats_ = false;
+  std::vector<BeatRecord> beat_log_;
 };
 
 }  // namespace bat

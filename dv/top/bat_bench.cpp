@@ -359,7 +359,11 @@ void Bench::build(const Scenario& scenario) {
   mem_.configure(scenario.memory);
 }
 
-void Bench::program() {
+void Bench::program(bool submit, uint32_t mesh_eyes) {
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    if (!(mesh_eyes >> eye & 1)) base_config_.eye[eye].mesh_valid = false;
+  }
+  if (!submit) base_config_.buffer.valid = false;
   const FrameConfig& config = base_config_;
   const Scenario& sc = scenario_;
 
@@ -407,7 +411,9 @@ void Bench::program() {
     write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_BASE_HI_OFFSET), uint32_t(ec.mesh_base >> 32));
     write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_STRIDE_OFFSET), ec.mesh_stride);
     write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_CELL_OFFSET), ec.mesh_cell_log2 - 4);
-    write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_SWAP_OFFSET), BAT_MESH_SWAP_REQUEST_MASK);
+    if (ec.mesh_valid) {
+      write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_SWAP_OFFSET), BAT_MESH_SWAP_REQUEST_MASK);
+    }
     write_reg(BAT_EYE_REG(eye, BAT_EYE_BORDER_COLOR_OFFSET), ec.border_color);
     write_reg(BAT_EYE_REG(eye, BAT_EYE_FADE_GAIN_OFFSET), ec.fade_gain);
   }
@@ -428,10 +434,12 @@ void Bench::program() {
                                  BAT_SUB_TZ_OFFSET};
   for (int i = 0; i < 4; ++i) write_reg(pose_regs[i], uint32_t(buffer.render_pose.q[i]));
   for (int i = 0; i < 3; ++i) write_reg(pose_regs[4 + i], uint32_t(buffer.render_pose.t[i]));
-  write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
-  uint32_t status = read_reg(BAT_STATUS_OFFSET);
-  check(((status & BAT_STATUS_SUB_PENDING_MASK) >> BAT_STATUS_SUB_PENDING_SHIFT) == 1,
-        "STATUS does not show one pending submission");
+  if (submit) {
+    write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
+    uint32_t status = read_reg(BAT_STATUS_OFFSET);
+    check(((status & BAT_STATUS_SUB_PENDING_MASK) >> BAT_STATUS_SUB_PENDING_SHIFT) == 1,
+          "STATUS does not show one pending submission");
+  }
 
   // Interrupts and enable
   write_reg(BAT_IRQ_ENABLE_OFFSET, BAT_IRQ_ALL & ~BAT_IRQ_FRAME_START & ~BAT_IRQ_SUB_RETIRE);

@@ -100,7 +100,8 @@ class Bench {
 
   // Scenario
   void build(const Scenario& scenario);
-  void program();
+  // Without submit no buffer is pushed, and only eyes in mesh_eyes get a mesh swap
+  void program(bool submit = true, uint32_t mesh_eyes = 3);
   void start_display();
   // Frame 0 of the schedule starts at first_vsync, or at the display's first vsync
   void schedule_poses(uint32_t frames, uint64_t first_vsync = 0);

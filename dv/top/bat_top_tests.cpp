@@ -16,6 +16,7 @@
 
 #include "bat_bench.h"
 #include "bat_directed_tests.h"
+#include "bat_gap_tests.h"
 #include "bat_geom_ref.h"
 #include "bat_regs.h"
 
@@ -2026,6 +2027,7 @@ int main(int argc, char** argv) {
 
   if (test == "smoke") {
     test_smoke(bench, sc);
+  } else if (run_gap_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {

@@ -31,6 +31,7 @@ dv/checkers/bat_unpack_cov.sv
 -CFLAGS -I../../sw
 dv/top/bat_top_tests.cpp
 dv/top/bat_directed_tests.cpp
+dv/top/bat_gap_tests.cpp
 dv/top/bat_random_tests.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
