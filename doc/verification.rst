@@ -309,13 +309,14 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        unlisted word address, of the three misaligned addresses next to
        every listed register, reads of every write-only register, writes to
        every read-only register, four strobe patterns on every read-write
-       register and COUNTER_CLEAR with bit 0 clear and with no strobes. One
-       frame follows
+       register, PPROT 1 to 7 and COUNTER_CLEAR with bit 0 clear and with no
+       strobes. One frame follows
      - PSLVERR and zero read data on unlisted and misaligned addresses, no
        PSLVERR elsewhere, zero from write-only registers, no wait state,
        every readable register unchanged after each group (snapshot of all
        listed registers but RETIRE_ID and the time base), each byte lane
-       following its strobe within the register's field, commands acting
+       following its strobe within the register's field, PPROT without
+       effect, commands acting
        without strobes, RETIRE_ID still holding its ID, then a bit-exact
        frame of the newest submission
    * - top_gap_w1c_same_cycle
@@ -376,10 +377,11 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        cycle minus the latch cycle plus one for slices 0 to 3 and unchanged
        for slices 4 to 7, LATCH_MAX, LATCHES and STALE_LATCHES 8, black
        lines, no read issued
-   * - top_gap_vsync_homography_o1, _o60
+   * - top_gap_vsync_homography_o1, _o60, _o102, _o103
      - 50
-     - Warped panel with LATCH_LEAD 2,600. A vsync is forced 1 or 60 cycles
-       after the latch of slice 3. The new frame latches slices 0 and 1 at
+     - Warped panel with LATCH_LEAD 2,600. A vsync is forced 1, 60, 102 or
+       103 cycles after the latch of slice 3, so the frame start falls in
+       the homography or, with 103, in the cycle its matrices are ready. The new frame latches slices 0 and 1 at
        cycles 9 and 114 on poses pushed before the cut, due too late for
        the old latch
      - New frame bit-exact with its own poses, FRAME_RESTARTS and

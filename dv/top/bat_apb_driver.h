@@ -42,6 +42,9 @@ class ApbDriver {
     return data;
   }
 
+  // PPROT driven on every later transfer
+  void set_prot(uint32_t prot) { prot_ = prot; }
+
   uint64_t transfers() const { return transfers_; }
   uint64_t timeouts() const { return timeouts_; }
   uint32_t last_wait_cycles() const { return last_wait_; }
@@ -55,7 +58,7 @@ class ApbDriver {
     pins_.paddr = addr;
     pins_.pwdata = is_write ? data : 0;
     pins_.pstrb = is_write ? strb : 0;
-    pins_.pprot = 0;
+    pins_.pprot = prot_;
     step_();
 
     // Access phase
@@ -97,6 +100,7 @@ class ApbDriver {
   bool sampled_error_ = false;
   uint32_t sampled_rdata_ = 0;
   uint32_t last_wait_ = 0;
+  uint32_t prot_ = 0;
   uint64_t transfers_ = 0;
   uint64_t timeouts_ = 0;
 };

@@ -249,6 +249,7 @@ class ApbRules {
   void read_write_only();
   void write_read_only();
   void check_strobes();
+  void check_protection();
   void check_counter_clear();
 
   Bench& bench_;
@@ -427,6 +428,27 @@ void ApbRules::check_strobes() {
   std::printf("byte strobes: %u read-write registers\n", tested);
 }
 
+// Every PPROT value is ignored
+void ApbRules::check_protection() {
+  const uint32_t addr = BAT_POSE_QW_OFFSET;
+  const uint32_t original = access(false, addr, 0).data;
+  for (uint32_t prot = 1; prot < 8; ++prot) {
+    bench_.apb().set_prot(prot);
+    Result write = access(true, addr, 0x5A000000u | prot);
+    Result read = access(false, addr, 0);
+    bench_.check(!write.error && !read.error && read.data == (0x5A000000u | prot),
+                 "POSE_QW write and read with PPROT " + std::to_string(prot) + " gave " +
+                     hex(read.data));
+    Result unmapped = access(false, 0xFFC, 0);
+    bench_.check(unmapped.error && unmapped.data == 0,
+                 "unmapped read with PPROT " + std::to_string(prot) + " without PSLVERR");
+  }
+  bench_.apb().set_prot(7);
+  access(true, addr, original);
+  compare_snapshot("reads with PPROT 7");
+  bench_.apb().set_prot(0);
+}
+
 void ApbRules::check_counter_clear() {
   access(true, BAT_COUNTER_CLEAR_OFFSET, 0);
   expect_reg(bench_, BAT_SUB_DROPS_OFFSET, 1, "SUB_DROPS after COUNTER_CLEAR with bit 0 clear");
@@ -453,6 +475,7 @@ void ApbRules::run() {
   read_write_only();
   write_read_only();
   check_strobes();
+  check_protection();
   check_counter_clear();
 
   // The retired ID is still the first one, and the FIFO then reads empty
