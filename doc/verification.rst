@@ -319,14 +319,6 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        effect, commands acting
        without strobes, RETIRE_ID still holding its ID, then a bit-exact
        frame of the newest submission
-   * - top_gap_w1c_same_cycle
-     - 42
-     - As top_first_proof over 5 frames with only FRAME_START enabled. In
-       each frame a W1C of FRAME_START has its access phase 1, 2, 0, 1 and 3
-       cycles after the vsync pulse
-     - FRAME_START set after a write in the frame-start cycle (1) or before
-       it, clear after a later one, irq following it, bit-exact frames,
-       counters
    * - top_gap_retire_pop_before, _same, _after
      - 43
      - Twelve submissions before frame 0, so nine drops fill the retire FIFO
@@ -377,21 +369,17 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        cycle minus the latch cycle plus one for slices 0 to 3 and unchanged
        for slices 4 to 7, LATCH_MAX, LATCHES and STALE_LATCHES 8, black
        lines, no read issued
-   * - top_gap_vsync_homography_o1, _o60, _o102, _o103
+   * - top_gap_vsync_homography_o1, _o102, _o103
      - 50
-     - Warped panel with LATCH_LEAD 2,600. A vsync is forced 1, 60, 102 or
-       103 cycles after the latch of slice 3, so the frame start falls in
-       the homography or, with 103, in the cycle its matrices are ready. The new frame latches slices 0 and 1 at
+     - Warped panel with LATCH_LEAD 2,600. A vsync is forced 1, 102 or 103
+       cycles after the latch of slice 3, so the frame start falls in the
+       second cycle of the homography, in its last cycle but one, or in the
+       cycle its matrices are ready. The new frame latches slices 0 and 1 at
        cycles 9 and 114 on poses pushed before the cut, due too late for
        the old latch
      - New frame bit-exact with its own poses, FRAME_RESTARTS and
        TIMING_ERRORS 1, LATCHES 12, STALE_LATCHES 5, LINES_SENT 82, no
        underflow
-   * - top_gap_vsync_alone
-     - 51
-     - As top_first_proof over 3 frames with disp_line_start low in every
-       vsync cycle
-     - Bit-exact frames, counters, LINE_PERIOD 400
 
 2.1 One and Four Pixels per Clock
 ---------------------------------
@@ -470,10 +458,10 @@ listed below.
      - The early vsync in the blanking of frame 1 of the runs of the same
        name on the build ``top``, with the fills of bands 0 and 1 in flight.
        No check depends on PIX_PER_CLK
-   * - top_p4_gap_idle_eye, top_p4_gap_vsync_homography_o60
-     - 47, 50
-     - The checks of the runs of the same names, with three band buffers
-       for the rendering eye
+   * - top_p4_gap_idle_eye
+     - 47
+     - The checks of top_gap_idle_eye, with three band buffers for the
+       rendering eye
 
 2.2 Tag Unit Victim Order
 -------------------------

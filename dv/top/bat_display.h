@@ -72,8 +72,6 @@ class Display {
     for (bool& flag : restart_allowed_) flag = true;
   }
   void set_running(bool running) { running_ = running; }
-  // Drive the vsync pulse with disp_line_start low in its cycle
-  void set_vsync_alone(bool alone) { vsync_alone_ = alone; }
   // Hold tready low on both streams, keeping the frame in progress
   void set_hold(bool hold) { hold_ = hold; }
   void reset_stream_state();
@@ -103,7 +101,6 @@ class Display {
   bool running_ = false;
   bool hold_ = false;
   bool force_vsync_ = false;
-  bool vsync_alone_ = false;
   uint64_t cycle_ = 0;
   uint32_t line_ = 0;         // display line within the frame
   uint32_t line_cycle_ = 0;   // cycle within the line

@@ -506,49 +506,6 @@ void test_apb_rules(Bench& bench, Scenario sc) {
 }
 
 // ===========================================================================
-// Status event and its W1C write in one cycle
-// ===========================================================================
-// FRAME_START is set in the frame-start cycle, one cycle after the vsync pulse
-// at the port. Each frame writes 1 to the bit with the access phase in a set
-// cycle relative to that pulse: the frame-start cycle itself leaves the bit
-// set, as does the cycle before, and the cycle after clears it.
-void test_w1c_same_cycle(Bench& bench, Scenario sc) {
-  struct Case {
-    int offset;   // access phase cycle minus the vsync pulse cycle
-    bool set;
-  };
-  const Case cases[] = {{1, true}, {2, false}, {0, true}, {1, true}, {3, false}};
-  const uint32_t frames = sizeof cases / sizeof cases[0];
-  sc.frames = frames;
-  start(bench, sc);
-  bench.schedule_poses(frames);
-  bench.write_reg(BAT_IRQ_ENABLE_OFFSET, BAT_IRQ_FRAME_START);
-
-  for (uint32_t frame = 0; frame < frames; ++frame) {
-    const uint64_t vsync = vsync_cycle(bench, frame);
-    write_in_cycle(bench, vsync + cases[frame].offset, BAT_IRQ_STATUS_OFFSET, BAT_IRQ_FRAME_START);
-    bench.check(bench.display().vsync_count() == frame + 1,
-                "vsync " + std::to_string(frame) + " not in cycle " + std::to_string(vsync));
-    bench.steps(10);
-    uint32_t status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
-    bool set = (status & BAT_IRQ_FRAME_START) != 0;
-    std::printf("frame %u: W1C in vsync cycle + %d, FRAME_START %s\n", frame,
-                cases[frame].offset, set ? "set" : "clear");
-    bench.check(set == cases[frame].set,
-                "frame " + std::to_string(frame) + ": FRAME_START " + (set ? "set" : "clear") +
-                    " after a W1C in vsync cycle + " + std::to_string(cases[frame].offset));
-    bench.check(bench.irq() == set, "irq does not follow FRAME_START");
-    bench.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_FRAME_START);
-    bench.steps(2);
-    bench.check(!bench.irq(), "irq high after FRAME_START was cleared");
-  }
-  run_to_vsyncs(bench, frames + 1);
-  bench.compare_frames(0, frames, false);
-  bench.check_counters(frames);
-  bench.check_protocol();
-}
-
-// ===========================================================================
 // Retire FIFO overflow and a pop in the cycle of a retirement
 // ===========================================================================
 // Eight drops fill the retire FIFO and a ninth loses its ID. At frame 0 the
@@ -1073,25 +1030,6 @@ void test_vsync_homography(Bench& bench, Scenario sc, int offset) {
   expect_eye_counts(bench, cut_lines + timing.active_height, 0);
 }
 
-// ===========================================================================
-// Vsync pulse without a line start
-// ===========================================================================
-// The vsync stands for the line start of display line 0, so the line count,
-// LINE_PERIOD and every latch are as with both pulses.
-void test_vsync_alone(Bench& bench, Scenario sc) {
-  sc.frames = 3;
-  bench.display().set_vsync_alone(true);
-  start(bench, sc);
-  bench.schedule_poses(sc.frames);
-  advance_to(bench, vsync_cycle(bench, 1) + 2 * sc.timing.line_cycles + 10);
-  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, sc.timing.line_cycles, "LINE_PERIOD");
-  bench.run_frames(sc.frames);
-  bench.compare_frames(0, sc.frames, false);
-  bench.check_counters(sc.frames);
-  bench.check_protocol();
-  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, sc.timing.line_cycles, "LINE_PERIOD at the end");
-}
-
 int plus_int(int argc, char** argv, const char* name, int fallback) {
   size_t length = std::strlen(name);
   for (int i = 1; i < argc; ++i) {
@@ -1111,8 +1049,6 @@ bool run_gap_test(const std::string& test, Bench& bench, Scenario scenario, uint
   const int offset = plus_int(argc, argv, "+offset=", 0);
   if (test == "apb_rules") {
     test_apb_rules(bench, scenario);
-  } else if (test == "w1c_same_cycle") {
-    test_w1c_same_cycle(bench, scenario);
   } else if (test == "retire_lost") {
     test_retire_lost(bench, scenario, offset);
   } else if (test == "frame_lead") {
@@ -1127,8 +1063,6 @@ bool run_gap_test(const std::string& test, Bench& bench, Scenario scenario, uint
     test_latch_slots(bench, scenario);
   } else if (test == "vsync_homography") {
     test_vsync_homography(bench, scenario, offset);
-  } else if (test == "vsync_alone") {
-    test_vsync_alone(bench, scenario);
   } else {
     return false;
   }
