@@ -22,11 +22,28 @@ WAIVERS := rtl/bat_lint_waivers.vlt
 # it runs VERILATOR_JOBS at a time. Every generated file is compiled on its
 # own (no output groups), which spreads a build over more jobs and took 10%
 # less CPU time on test top than two groups.
+#
+# Generated functions are split at 1,000 statements, because GCC takes far
+# longer on the very large ones (test top built in 40% less CPU time). The
+# Verilator runtime is compiled at -O3, because every concurrent assertion
+# and cover calls its assertion-control query twice per clock, and at -O2
+# that one function took 12% of the time of a top-level run.
 BUILD_JOBS      = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS))
 VERILATOR_FLAGS = --cc --exe --build $(BUILD_JOBS) \
-                  --output-groups 0 --assert --x-assign unique --x-initial unique \
-                  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
+                  --output-groups 0 --output-split-cfuncs 1000 \
+                  --assert --x-assign unique --x-initial unique \
+                  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O3 -MAKEFLAGS OPT_SLOW=-O0 \
                   --prefix Vtb -o Vtb $(WAIVERS)
+
+# Verilator leaves OBJCACHE empty unless told, so without this no build uses
+# ccache. One cache in build/ccache serves every build of a clone, so builds
+# made with the same compiler flags share their runtime and testbench objects.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE        ?= ccache
+export CCACHE_DIR      ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR  ?= $(CURDIR)
+export CCACHE_NOHASHDIR = 1
+endif
 
 .PHONY: all lint test coverage elab model mutants synth synth-unit pnr pnr-check gate-sim \
         gate-reset clean FORCE
