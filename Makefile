@@ -13,6 +13,9 @@ TESTS          ?=
 
 WAIVERS := rtl/bat_lint_waivers.vlt
 
+# Every CI step prints its start and end on one time line
+ELAPSED := scripts/elapsed.sh
+
 # =============================================================================
 # Common Verilator flags
 # =============================================================================
@@ -54,10 +57,10 @@ all: lint test elab
 # Static checks
 # =============================================================================
 lint:
-	scripts/lint.sh
+	$(ELAPSED) lint scripts/lint.sh
 
 elab:
-	scripts/elab.sh
+	$(ELAPSED) elab scripts/elab.sh
 
 # =============================================================================
 # Simulation
@@ -106,7 +109,7 @@ test: build/test.status
 
 build/test.status: FORCE
 	@mkdir -p build
-	COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
+	COVERAGE=$(COVERAGE) $(ELAPSED) test python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
 	  $(if $(TESTS),--runs "$(TESTS)"); echo $$? > $@
 
 # =============================================================================
@@ -115,7 +118,8 @@ build/test.status: FORCE
 # make coverage merges and reports the data of the last make test, it does
 # not run the tests itself
 coverage: $(if $(filter test,$(MAKECMDGOALS)),build/test.status)
-	python3 scripts/coverage.py --left-out "$(COVERAGE_LEFT_OUT)" $(if $(TESTS),--runs "$(TESTS)")
+	$(ELAPSED) coverage python3 scripts/coverage.py --left-out "$(COVERAGE_LEFT_OUT)" \
+	  $(if $(TESTS),--runs "$(TESTS)")
 
 # =============================================================================
 # Formal proofs, SymbiYosys at reduced sizes
@@ -123,7 +127,7 @@ coverage: $(if $(filter test,$(MAKECMDGOALS)),build/test.status)
 # make formal: run every proof in formal/proofs.list into build/formal
 .PHONY: formal
 formal:
-	formal/run.sh
+	$(ELAPSED) formal formal/run.sh
 
 # =============================================================================
 # Protocol models, outside CI
@@ -137,8 +141,8 @@ model:
 MUTANT_TABLE ?= doc/mutants.rst
 
 mutants:
-	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
-	  --jobs $(TEST_JOBS)
+	$(ELAPSED) mutants python3 scripts/mutants.py run --table $(MUTANT_TABLE) \
+	  --units dv/mutant_units.list --jobs $(TEST_JOBS)
 
 # make equiv: only the miter proofs of the rows listed as equivalent
 # make mutants-check: each row found, moved, ambiguous or gone in the source

@@ -22,6 +22,17 @@ COVERAGE = os.environ.get("COVERAGE", "1") == "1"
 COVERAGE_DATA = "build/cov/data"
 
 
+# Times are printed as seconds since BAT_CLOCK_START (epoch seconds), which
+# .ci/run sets so that every step of one CI run reads on one time line
+script_start = time.time()
+clock_start = float(os.environ.get("BAT_CLOCK_START", script_start))
+
+
+def span(started, ended):
+    return (f"({ended - started:.1f} s, from {started - clock_start:.0f} s "
+            f"to {ended - clock_start:.0f} s)")
+
+
 def read_list(path, required):
     if not os.path.exists(path):
         if required:
@@ -41,7 +52,7 @@ def build(test, environment):
     result = subprocess.run(["make", "--no-print-directory", f"build/{test}/Vtb"],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             env=environment)
-    return test, result.returncode == 0, result.stdout, time.time() - started
+    return test, result.returncode == 0, result.stdout, started, time.time()
 
 
 def run(name, test, plusargs):
@@ -76,7 +87,7 @@ def run(name, test, plusargs):
             reason = f"exit code {code}"
         elif has_fail or not has_pass:
             reason = "no PASS line" if not has_pass else "FAIL line printed"
-    return name, reason, log_path, output, time.time() - started
+    return name, reason, log_path, output, started, time.time()
 
 
 def main():
@@ -125,6 +136,7 @@ def main():
     ready = [(order[test], "build", test) for test in waiting]
     heapq.heapify(ready)
     results = {}
+    builds = {}
     slots = jobserver.Slots(args.jobs)
     condition = threading.Condition()
     active = 0
@@ -134,22 +146,25 @@ def main():
         try:
             outcome = future.result()
         except Exception as error:
-            outcome = ((item, False, f"{error!r}", 0.0) if kind == "build" else
-                       (item[0], f"runner error {error!r}", None, "", 0.0))
+            now = time.time()
+            outcome = ((item, False, f"{error!r}", now, now) if kind == "build" else
+                       (item[0], f"runner error {error!r}", None, "", now, now))
         with condition:
             if kind == "build":
-                test, ok, output, seconds = outcome
-                print(f"build {test}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s)", flush=True)
+                test, ok, output, started, ended = outcome
+                builds[test] = (started, ended)
+                print(f"build {test}: {'ok' if ok else 'FAILED'} {span(started, ended)}",
+                      flush=True)
                 if not ok:
                     print(output.rstrip(), flush=True)
                 for name, _, plusargs in waiting.pop(test):
                     if ok:
                         heapq.heappush(ready, (order[name], "run", (name, test, plusargs)))
                     else:
-                        results[name] = (f"build of {test} failed", None, "", 0.0)
+                        results[name] = (f"build of {test} failed", None, "", ended, ended)
             else:
-                name, reason, log_path, output, seconds = outcome
-                results[name] = (reason, log_path, output, seconds)
+                name, reason, log_path, output, started, ended = outcome
+                results[name] = (reason, log_path, output, started, ended)
             active -= 1
             slots.give(token)
             condition.notify_all()
@@ -177,15 +192,15 @@ def main():
 
     passed = failed = known_failed = 0
     for name, _, _ in runs:
-        reason, log_path, output, seconds = results[name]
+        reason, log_path, output, started, ended = results[name]
         if reason is None:
             passed += 1
             note = " (listed as a known issue)" if name in known else ""
-            print(f"PASS {name} ({seconds:.1f} s){note}")
+            print(f"PASS {name} {span(started, ended)}{note}")
             continue
         if name in known:
             known_failed += 1
-            print(f"KNOWN {name}: {reason}")
+            print(f"KNOWN {name}: {reason} {span(started, ended)}")
         else:
             failed += 1
             print(f"FAIL {name}: {reason}" + (f", log {log_path}" if log_path else ""))
@@ -196,6 +211,11 @@ def main():
     if known_failed:
         summary += f", {known_failed} known"
     print(summary)
+    build_seconds = sum(ended - started for started, ended in builds.values())
+    run_seconds = sum(ended - started for _, _, _, started, ended in results.values())
+    print(f"test: {len(builds)} builds took {build_seconds:.0f} s and {len(results)} runs "
+          f"{run_seconds:.0f} s, in {time.time() - script_start:.0f} s from the start of the "
+          f"list")
     return 1 if failed else 0
 
 
