@@ -39,8 +39,9 @@ VERILATOR_FLAGS = --cc --exe --build $(BUILD_JOBS) \
                   --prefix Vtb -o Vtb $(WAIVERS)
 
 # Verilator leaves OBJCACHE empty unless told, so without this no build uses
-# ccache. One cache in build/ccache serves every build of a clone, so builds
-# made with the same compiler flags share their runtime and testbench objects.
+# ccache. One cache in build/ccache serves every build of a clone. Testbench
+# files that include Vtb.h differ between parameter sets, so the top-level
+# builds share only the Verilator runtime and the files that do not include it.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE        ?= ccache
 export CCACHE_DIR      ?= $(CURDIR)/build/ccache
