@@ -26,15 +26,13 @@ ELAPSED := scripts/elapsed.sh
 # own (no output groups), which spreads a build over more jobs and took 10%
 # less CPU time on test top than two groups.
 #
-# Generated functions are split at 1,000 statements, because GCC takes far
-# longer on the very large ones (test top built in 40% less CPU time). The
-# Verilator runtime is compiled at -O3, because every concurrent assertion
-# and cover calls its assertion-control query twice per clock, and at -O2
-# that one function took 12% of the time of a top-level run.
+# The Verilator runtime is compiled at -O3, because every concurrent
+# assertion and cover calls its assertion-control query twice per clock, and
+# at -O2 that one function took 12% of the time of a top-level run with
+# coverage.
 BUILD_JOBS      = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS))
 VERILATOR_FLAGS = --cc --exe --build $(BUILD_JOBS) \
-                  --output-groups 0 --output-split-cfuncs 1000 \
-                  --assert --x-assign unique --x-initial unique \
+                  --output-groups 0 --assert --x-assign unique --x-initial unique \
                   -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O3 -MAKEFLAGS OPT_SLOW=-O0 \
                   --prefix Vtb -o Vtb $(WAIVERS)
 
@@ -73,6 +71,14 @@ COVERAGE       ?= 1
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_waivers.vlt \
                   dv/coverage/bat_cov_dump.sv dv/coverage/bat_cov_dump.cpp
 
+# Generated functions are split into smaller ones, because GCC takes far
+# longer on very large functions. At 1,000 statements test top built in 40%
+# less CPU time and ran no slower, while top_c256 without coverage ran up to
+# 10% slower, so builds without coverage split at 5,000 (27% less CPU time,
+# no slower).
+covered = $(and $(filter 1,$(COVERAGE)),$(if $(filter $(1),$(COVERAGE_LEFT_OUT)),,yes))
+split_cfuncs = --output-split-cfuncs $(if $(call covered,$(1)),1000,5000)
+
 # Top-level builds made without coverage, to keep compile time down
 #   perf, perf4096,       same RTL as test top, they measure rates and bytes
 #   perf_w4096, perf_p4   (perf_w4096 at MAX_WIDTH 4,096, perf_p4 also at
@@ -91,9 +97,8 @@ build/%/Vtb: FORCE
 	top=$$(awk '$$1 == "--top-module" { print $$2 }' $$testf); \
 	if [ -z "$$top" ]; then echo "no --top-module in $$testf" >&2; exit 1; fi; \
 	mkdir -p build/$*; \
-	$(VERILATOR) $(VERILATOR_FLAGS) \
-	  $(if $(filter 1,$(COVERAGE)),$(if $(filter $*,$(COVERAGE_LEFT_OUT)),, \
-	    $(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top)) \
+	$(VERILATOR) $(VERILATOR_FLAGS) $(call split_cfuncs,$*) \
+	  $(if $(call covered,$*),$(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top) \
 	  -Mdir build/$* -f $$testf > build/$*/build.log 2>&1 \
 	  || { tail -n 40 build/$*/build.log >&2; echo "build of $* failed" >&2; exit 1; }
 
