@@ -13,6 +13,9 @@ TESTS          ?=
 
 WAIVERS := rtl/bat_lint_waivers.vlt
 
+# Every CI step prints its start and end on one time line
+ELAPSED := scripts/elapsed.sh
+
 # =============================================================================
 # Common Verilator flags
 # =============================================================================
@@ -22,11 +25,27 @@ WAIVERS := rtl/bat_lint_waivers.vlt
 # it runs VERILATOR_JOBS at a time. Every generated file is compiled on its
 # own (no output groups), which spreads a build over more jobs and took 10%
 # less CPU time on test top than two groups.
+#
+# The Verilator runtime is compiled at -O3, because every concurrent
+# assertion and cover calls its assertion-control query twice per clock, and
+# at -O2 that one function took 12% of the time of a top-level run with
+# coverage.
 BUILD_JOBS      = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(VERILATOR_JOBS))
 VERILATOR_FLAGS = --cc --exe --build $(BUILD_JOBS) \
                   --output-groups 0 --assert --x-assign unique --x-initial unique \
-                  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0 \
+                  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O3 -MAKEFLAGS OPT_SLOW=-O0 \
                   --prefix Vtb -o Vtb $(WAIVERS)
+
+# Verilator leaves OBJCACHE empty unless told, so without this no build uses
+# ccache. One cache in build/ccache serves every build of a clone. Testbench
+# files that include Vtb.h differ between parameter sets, so the top-level
+# builds share only the Verilator runtime and the files that do not include it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE        ?= ccache
+export CCACHE_DIR      ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR  ?= $(CURDIR)
+export CCACHE_NOHASHDIR = 1
+endif
 
 .PHONY: all lint test coverage elab model mutants synth synth-unit pnr pnr-check gate-sim \
         gate-reset clean FORCE
@@ -37,10 +56,10 @@ all: lint test elab
 # Static checks
 # =============================================================================
 lint:
-	scripts/lint.sh
+	$(ELAPSED) lint scripts/lint.sh
 
 elab:
-	scripts/elab.sh
+	$(ELAPSED) elab scripts/elab.sh
 
 # =============================================================================
 # Simulation
@@ -51,6 +70,14 @@ elab:
 COVERAGE       ?= 1
 COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_waivers.vlt \
                   dv/coverage/bat_cov_dump.sv dv/coverage/bat_cov_dump.cpp
+
+# Generated functions are split into smaller ones, because GCC takes far
+# longer on very large functions. At 1,000 statements test top built in 40%
+# less CPU time and ran no slower, while top_c256 without coverage ran up to
+# 10% slower, so builds without coverage split at 5,000 (27% less CPU time,
+# no slower).
+covered = $(and $(filter 1,$(COVERAGE)),$(if $(filter $(1),$(COVERAGE_LEFT_OUT)),,yes))
+split_cfuncs = --output-split-cfuncs $(if $(call covered,$(1)),1000,5000)
 
 # Top-level builds made without coverage, to keep compile time down
 #   perf, perf4096,       same RTL as test top, they measure rates and bytes
@@ -70,9 +97,8 @@ build/%/Vtb: FORCE
 	top=$$(awk '$$1 == "--top-module" { print $$2 }' $$testf); \
 	if [ -z "$$top" ]; then echo "no --top-module in $$testf" >&2; exit 1; fi; \
 	mkdir -p build/$*; \
-	$(VERILATOR) $(VERILATOR_FLAGS) \
-	  $(if $(filter 1,$(COVERAGE)),$(if $(filter $*,$(COVERAGE_LEFT_OUT)),, \
-	    $(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top)) \
+	$(VERILATOR) $(VERILATOR_FLAGS) $(call split_cfuncs,$*) \
+	  $(if $(call covered,$*),$(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top) \
 	  -Mdir build/$* -f $$testf > build/$*/build.log 2>&1 \
 	  || { tail -n 40 build/$*/build.log >&2; echo "build of $* failed" >&2; exit 1; }
 
@@ -89,7 +115,7 @@ test: build/test.status
 
 build/test.status: FORCE
 	@mkdir -p build
-	COVERAGE=$(COVERAGE) python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
+	COVERAGE=$(COVERAGE) $(ELAPSED) test python3 scripts/run_tests.py --jobs $(TEST_JOBS) \
 	  $(if $(TESTS),--runs "$(TESTS)"); echo $$? > $@
 
 # =============================================================================
@@ -98,7 +124,8 @@ build/test.status: FORCE
 # make coverage merges and reports the data of the last make test, it does
 # not run the tests itself
 coverage: $(if $(filter test,$(MAKECMDGOALS)),build/test.status)
-	python3 scripts/coverage.py --left-out "$(COVERAGE_LEFT_OUT)" $(if $(TESTS),--runs "$(TESTS)")
+	$(ELAPSED) coverage python3 scripts/coverage.py --left-out "$(COVERAGE_LEFT_OUT)" \
+	  $(if $(TESTS),--runs "$(TESTS)")
 
 # =============================================================================
 # Formal proofs, SymbiYosys at reduced sizes
@@ -106,7 +133,7 @@ coverage: $(if $(filter test,$(MAKECMDGOALS)),build/test.status)
 # make formal: run every proof in formal/proofs.list into build/formal
 .PHONY: formal
 formal:
-	formal/run.sh
+	$(ELAPSED) formal formal/run.sh
 
 # =============================================================================
 # Protocol models, outside CI
@@ -120,8 +147,8 @@ model:
 MUTANT_TABLE ?= doc/mutants.rst
 
 mutants:
-	python3 scripts/mutants.py run --table $(MUTANT_TABLE) --units dv/mutant_units.list \
-	  --jobs $(TEST_JOBS)
+	$(ELAPSED) mutants python3 scripts/mutants.py run --table $(MUTANT_TABLE) \
+	  --units dv/mutant_units.list --jobs $(TEST_JOBS)
 
 # make equiv: only the miter proofs of the rows listed as equivalent
 # make mutants-check: each row found, moved, ambiguous or gone in the source
