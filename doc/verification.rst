@@ -729,23 +729,20 @@ rows are those of the earlier design.
    * - top_mesh_cell_three
      - pass, measured with ``COVERAGE=0``
      - 59.9 s
-   * - top_shadow_registers, top_late_latch, top_counter_clear_counts
+   * - top_shadow_registers, top_late_latch
      - pass (every write of the shadow run seen where its copy places it,
        LATCH_LAST 31 for the held late latch and unchanged for the two whose
        first beat came 2 cycles before it)
-     - 59.6 s, 200.0 s, 54.8 s
-   * - top_counter_clear
-     - fail, listed as a known issue. FRAME_BYTES and MESH_BYTES read 0
-       after the clear one cycle before the frame start of frame 2
-     - not recorded
-   * - top_p1_shadow_registers, top_p1_late_latch,
-       top_p1_counter_clear_counts
+     - 59.6 s, 200.0 s
+   * - top_counter_clear, top_p1_counter_clear, top_p4_counter_clear
+     - pass, measured with ``COVERAGE=0``
+     - 35.7 s, 26.6 s, 32.6 s
+   * - top_p1_shadow_registers, top_p1_late_latch
      - pass
-     - 29.6 s, 106.0 s, 35.4 s
-   * - top_p4_shadow_registers, top_p4_late_latch,
-       top_p4_counter_clear_counts
+     - 29.6 s, 106.0 s
+   * - top_p4_shadow_registers, top_p4_late_latch
      - pass
-     - 65.1 s, 258.5 s, 83.2 s
+     - 65.1 s, 258.5 s
    * - top_p4_latch_back_to_back, top_p4_latch_back_to_back_l600,
        top_p4_latch_cold_period
      - pass, as the runs of ``top`` of the same names, measured with
