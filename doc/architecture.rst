@@ -1016,6 +1016,19 @@ unique lines and above the port's peak in the top bands at 15 degrees of
 pitch. The smaller caches of the parameter sweep are built and tested, and
 their overfetch is reported rather than held to the target.
 
+These counts assume that the live lines are shared evenly among the sets,
+and with roll they are not. At 15 degrees the tile rows of a band move by
+about one tile row for every four tile columns, and the reversed tile row in
+the set index (Interface Specification, section 10.1) scatters the columns of
+a band over the sets of a bank as if at random. Some sets must then hold more
+live tiles than their eight ways while others have room. At 4,096 pixels with
+a 16-texel spread a set holds 6.2 live tiles on average and up to 16, and in
+an overfull set the last-use order takes the line that the trailing channel
+of the spread reads next, so the tile is read again (Measured Results,
+section 2.5). A replay of the model's tiles reads every tile once in a fully
+associative cache of 4,096 lines at the 8-texel spread of 2,880 pixels, so
+the loss of that size also comes from the set index and not from its size.
+
 8. Memories
 ===========
 

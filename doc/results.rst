@@ -354,8 +354,9 @@ with every frame start and not only with a cleared cache. With the 12-texel spre
 a ready pixel group in about 90,000 cycles per eye, about a third of the
 frame's 262,144 clocks of rendering, so most bands are late. 206 and 215
 lines per eye are sent black, 13 and 14 abandonments occur, and the
-overfetch of 1.453 and 1.449 misses its target. How the extra reads divide
-between abandoned bands and the cache was not analysed. Every line that is
+overfetch of 1.453 and 1.449 misses its target. The replay of section 2.5,
+which abandons no band, gives 1.601 for eye 0, so the extra reads come from
+uneven set use, and the abandoned bands skip some of them. Every line that is
 not black is exact. Both runs stay in the test list as known issues.
 The figures were measured twice, before and after the band buffers were
 changed to take the lowest free buffer and to free the buffer of an ended
@@ -559,8 +560,8 @@ TESTS=perf_p4_release_sets3`` and the six-set columns by ``make test
 TESTS=perf_p4_release_sets6``. Every line that is not black is exact in both
 runs. In the three-set run the tag bank checkers report no cycle with a full
 release queue, so its black lines and overfetch do not come from the release
-rate. The cause was not analysed, and the run stays in the test list as a
-known issue. In the six-set run every pair of eye 0 splits, and the checkers
+rate. The cause is the set mapping (section 2.5), and the run stays in the
+test list as a known issue. In the six-set run every pair of eye 0 splits, and the checkers
 report a full release queue in 3,172 to 3,744 cycles per bank of eye 0 and
 929 to 1,249 of eye 1.
 
@@ -569,6 +570,139 @@ The same count, made by ``build/perf_p4/Vtb`` with the arguments of a run and
 sets in 97.5% and three in 2.5% of the groups of ``perf_p4_both_spread8``,
 and three sets in 76.5% and four in 13.2% of the groups of
 ``perf_p4_both_spread12_s12``, on both eyes.
+
+2.5 Set Conflicts with Chromatic Spread
+---------------------------------------
+
+The extra reads of ``perf_p4_release_sets3`` come from the set mapping of
+Interface Specification section 10.1, and not from the cache size, the
+release timing or the read port. This was found by replaying the model's tile
+sequence through the replacement rule outside the simulation. A copy of the
+bench's release-set count, not part of the repository, wrote the tiles of
+every four-pixel group of the model in walk order (Belfort-ATW
+Microarchitecture, section 9.2), and a script replayed them against four
+banks of 8-way sets with the last-use order of section 10.1. The replay frees
+every reference at once and has no fill latency, so it counts the reads that
+the mapping and the replacement order alone cause. Its results for eye 0 of
+the run are listed below. Eye 1 differs by less than 0.01.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cache of 8,192 lines
+     - Reads
+     - Ratio to the 70,967 unique tiles
+   * - Mapping and order of section 10.1
+     - 135,139
+     - 1.904
+   * - Mapping of section 10.1, the line used farthest ahead taken first
+     - 84,904
+     - 1.196
+   * - Fully associative, least recently used line taken first
+     - 70,967
+     - 1.000
+   * - Set index tile x / 4 mod S alone, order of section 10.1
+     - 70,967
+     - 1.000
+
+The replay gives 1.904 against the 1.907 measured, so the release timing
+and the fill latency add almost nothing. The tiles that are live in a band,
+whose first use lies at or before it and whose last use at or after it, peak
+at 6,381 per eye, and a fully associative cache of 8,192 lines keeps them all.
+The sets do not share them evenly. With the 15-degree roll the tile rows of a
+band move by about one tile row for every four tile columns, and the reversed
+tile row in the set index then scatters the columns of a band over the sets of
+a bank as if at random. A set holds 6.2 live tiles on average, but in the
+median band 228 of the 1,024 sets hold more than eight, and the fullest holds
+16. In a full set the last-use order takes the line that the red channel is
+about to read, because blue read it four bands earlier and green two, so most
+tiles are read twice. Without roll each set receives exactly one tile of every
+tile row, and the replay of the same window with no roll reads every tile
+once. The second row is the least any replacement order can read with these
+sets, and it needs the future use of every line.
+
+The replay of the same window and spread at other rolls is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll (degrees)
+     - -15
+     - -10
+     - -5
+     - 0
+     - 5
+     - 10
+     - 15
+   * - Ratio, 16-texel spread
+     - 1.808
+     - 1.418
+     - 1.296
+     - 1.000
+     - 1.288
+     - 1.413
+     - 1.904
+
+With the 8-texel spread of ``perf_p4_both_spread8`` the replay gives 1.113
+against 1.114 measured, and 1.094 at -15 degrees. The same conflicts explain
+two other runs. ``perf_p4_both_spread12_s12`` replays to 1.601 against 1.453
+measured, where its 26 abandoned bands skip reads, and to 1.000 fully
+associative. ``perf4096_overfetch_s8`` replays to 1.639 against 1.655 measured
+with 4,096 lines, and also to 1.000 fully associative, so that cache is large
+enough for its window and loses its reads to the same uneven sets.
+
+The doubled reads also explain the black lines. The replay gives eye 0 1,617
+to 2,720 reads in each of bands 1 to 9, where 1,026 are new tiles, so the two
+eyes ask for up to about 5,400 reads in a band period of 4,656 cycles from a
+port that issues one read per clock. Band 0 needs 6,375 and 6,370 reads from
+the cleared cache under any mapping, so with its claim about 820 cycles after
+the frame start the last of them cannot issue before about 13,570 cycles,
+after line 0 starts at 9,314. A cache that reads every tile once would
+therefore still send the first line of band 0 black on both eyes, as the
+8-texel run does (section 2.3), and could meet only the overfetch target of
+this run.
+
+SCRATCH_RTL_RESULT
+
+No change within the rules of section 10.1 removes the conflicts, because the
+mapping and the replacement order are both fixed there. The organisations
+below were replayed in the same way on eye 0. They need a change of the
+specification, and each also changes every other figure of section 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Organisation
+     - 16-texel spread, 15 degrees
+     - 12-texel spread, scale 1.2
+     - 8-texel spread, 4,096 lines
+     - 90-degree roll (``perf_p4_release_sets6``)
+   * - Section 10.1, 8-way sets
+     - 1.904
+     - 1.601
+     - 1.639
+     - 1.000
+   * - Set index tile x / 4 mod S alone
+     - 1.000
+     - 1.710
+     - 1.892
+     - 4.189
+   * - 16-way sets, S = CACHE_LINES / 64
+     - 1.139
+     - 1.231
+     - 1.408
+     - 1.000
+   * - Twice the lines in 8-way sets
+     - 1.045
+     - 1.025
+     - 1.053
+     - 1.000
+
+The column index holds a band's rows of one tile column in one set, which is
+exact while a band reaches no more than eight tile rows of a column and no
+more than S groups of four tile columns, but it puts a steep band into few
+sets. The 4,096-line column gives each organisation at that size, and the
+last row gives the default 8,192 lines there.
 
 3. Late Latch
 =============
@@ -747,7 +881,9 @@ comparison and are not a target of the default build. They are listed below.
      - ``make test TESTS=perf4096_overfetch_ramp``
 
 At 4,096 lines the ratio exceeds 1.25 with a spread of 8 texels (1.655 and
-1.659), so that run fails its check and is listed as a known issue.
+1.659), so that run fails its check and is listed as a known issue. The
+replay of section 2.5 gives 1.639 for eye 0 of this case and 1.000 for a fully
+associative cache of the same size, so the loss comes from uneven set use.
 
 6. Geometric Accuracy
 =====================
