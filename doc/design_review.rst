@@ -418,7 +418,11 @@ issue of the homography's buffer rule at the frame start.
        underflow lines, 26 and 28 bands abandoned, overfetch 1.453 and
        1.449), a known issue. At 12 texels the tag unit holds back a group in
        about a third of the frame's rendering clocks, far more than the
-       lookup model's 3.9 pixels per clock implies. The black lines of
+       lookup model's 3.9 pixels per clock implies. A replay of the
+       model's tiles through the rule of Interface Specification section
+       10.1 gives 1.601 without any abandonment, so the set index loads the
+       rolled band's sets unevenly as well (Measured Results, section 2.5).
+       The black lines of
        perf_p4_both_spread8 come from the read port at the frame start, not
        from this limit (Measured Results, section 2.3)
    * - F4

@@ -605,21 +605,21 @@ the run are listed below. Eye 1 differs by less than 0.01.
      - 70,967
      - 1.000
 
-The replay gives 1.904 against the 1.907 measured, so the release timing
-and the fill latency add almost nothing. The tiles that are live in a band,
-whose first use lies at or before it and whose last use at or after it, peak
-at 6,381 per eye, and a fully associative cache of 8,192 lines keeps them all.
+The replay gives 1.904 against the 1.907 measured, so the release timing and
+the fill latency add almost nothing. The tiles that are live in a band, whose
+first use lies at or before it and whose last use at or after it, peak at
+6,381 on eye 0, and a fully associative cache of 8,192 lines keeps them all.
 The sets do not share them evenly. With the 15-degree roll the tile rows of a
 band move by about one tile row for every four tile columns, and the reversed
 tile row in the set index then scatters the columns of a band over the sets of
 a bank as if at random. A set holds 6.2 live tiles on average, but in the
-median band 228 of the 1,024 sets hold more than eight, and the fullest holds
-16. In a full set the last-use order takes the line that the red channel is
-about to read, because blue read it four bands earlier and green two, so most
-tiles are read twice. Without roll each set receives exactly one tile of every
-tile row, and the replay of the same window with no roll reads every tile
-once. The second row is the least any replacement order can read with these
-sets, and it needs the future use of every line.
+median band 228 of the 1,024 sets hold more than eight, and the fullest set of
+the frame holds 16. In a full set the last-use order takes the line used
+longest ago, which is one that green last read about two bands earlier and red
+is about to read, so most tiles are read twice. Without roll each set receives
+exactly one tile of every tile row, and the replay of the same window with no
+roll reads every tile once. The second row is the least any replacement order
+can read with these sets, and it needs the future use of every line.
 
 The replay of the same window and spread at other rolls is listed below.
 
