@@ -583,8 +583,9 @@ every four-pixel group of the model in walk order (Belfort-ATW
 Microarchitecture, section 9.2), and a script replayed them against four
 banks of 8-way sets with the last-use order of section 10.1. The replay frees
 every reference at once and has no fill latency, so it counts the reads that
-the mapping and the replacement order alone cause. Its results for eye 0 of
-the run are listed below. Eye 1 differs by less than 0.01.
+the mapping and the replacement order alone cause. It walks every run in the
+four-pixel order, also those built with two pixels per clock. Its results for
+eye 0 of the run are listed below. Eye 1 differs by less than 0.01.
 
 .. list-table::
    :header-rows: 1
@@ -697,6 +698,90 @@ specification, and each also changes every other figure of section 4.
      - 1.025
      - 1.053
      - 1.000
+
+The replay of the runs that the test list holds to the overfetch target, and
+of the runs named above, is listed below for eye 0 under both indexes, next to
+the figure measured on the RTL. The column index removes the conflicts of
+every run inside the rotation and scale of section 8.8 at the default size,
+and it is worse where a band reaches more than S groups of four tile columns
+(the 4,096-line cache at 2,880 pixels and scale 1.2, and 4,096 pixels at
+scale 1.2) and where the roll is 90 degrees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Measured
+     - Replay, section 10.1
+     - Replay, column index
+   * - ``perf_overfetch_s0``
+     - 1.001
+     - 1.001
+     - 1.000
+   * - ``perf_overfetch_s2``
+     - 1.003
+     - 1.003
+     - 1.000
+   * - ``perf_overfetch_s8``
+     - 1.055
+     - 1.053
+     - 1.000
+   * - ``perf_overfetch_ramp``
+     - 1.015
+     - 1.015
+     - 1.000
+   * - ``perf_both_edge8``
+     - 1.009
+     - 1.008
+     - 1.000
+   * - ``perf_both_s8_ramp``
+     - 1.160
+     - 1.159
+     - 1.000
+   * - ``perf_both_s8_pitch``, ``perf_both_s8_yaw``, ``perf_both_s8_combined``
+     - 1.000
+     - 1.000
+     - 1.000
+   * - ``perf_w4096_overfetch``
+     - 1.006
+     - 1.005
+     - 1.000
+   * - ``perf4096_overfetch_s0``
+     - 1.027
+     - 1.026
+     - 1.000
+   * - ``perf4096_overfetch_s2``
+     - 1.073
+     - 1.073
+     - 1.015
+   * - ``perf4096_overfetch_s8``
+     - 1.655
+     - 1.639
+     - 1.892
+   * - ``perf4096_overfetch_ramp``
+     - 1.125
+     - 1.122
+     - 1.000
+   * - ``perf_p4_throughput``
+     - 1.002
+     - 1.002
+     - 1.000
+   * - ``perf_p4_both_spread8``
+     - 1.114
+     - 1.113
+     - 1.000
+   * - ``perf_p4_both_spread12_s12``
+     - 1.453
+     - 1.601
+     - 1.710
+   * - ``perf_p4_release_sets3``
+     - 1.907
+     - 1.904
+     - 1.000
+   * - ``perf_p4_release_sets6``
+     - 1.000
+     - 1.000
+     - 4.189
 
 The column index holds a band's rows of one tile column in one set, which is
 exact while a band reaches no more than eight tile rows of a column and no
