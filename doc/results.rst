@@ -670,7 +670,15 @@ built and run outside the repository with the bench and arguments of
 TAG_STALLS fell from 40,569 and 38,961 to 8,611 and 8,522. Lines 0 to 7 were
 still black on both eyes, because band 0 was incomplete when line 3 started
 and bands 0 and 1 were abandoned. Every later line was exact, and the run
-still missed the throughput target with 8 underflow lines per eye.
+still missed the throughput target with 8 underflow lines per eye. The same
+copy with the arguments of ``perf_p4_release_sets6`` (90-degree roll) sent
+255 and 256 of the 256 lines black, abandoned all 64 bands per eye, read 1.731
+and 1.330 times the unique tiles and gave TAG_STALLS of 309,728 and 304,917,
+and that run failed its STEP_STALLS check because the abandoned bands were
+never walked. With the arguments of ``perf_p4_both_spread12_s12`` it sent 233
+lines black on each eye against 206 and 215, abandoned 44 bands per eye
+against 26 and 28, and gave TAG_STALLS of 128,731 and 128,502 against about
+90,000, with an overfetch of 1.414 on both eyes.
 
 No change within the rules of section 10.1 removes the conflicts, because the
 mapping and the replacement order are both fixed there. The organisations
@@ -709,10 +717,10 @@ specification, and each also changes every other figure of section 4.
 The replay of the runs that the test list holds to the overfetch target, and
 of the runs named above, is listed below for eye 0 under both indexes, next to
 the figure measured on the RTL. The column index removes the conflicts of
-every run inside the rotation and scale of section 8.8 at the default size,
-and it is worse where a band reaches more than S groups of four tile columns
-(the 4,096-line cache at 2,880 pixels and scale 1.2, and 4,096 pixels at
-scale 1.2) and where the roll is 90 degrees.
+every run at 2,880 pixels with the default size and of the 4,096-pixel runs
+at scale 1.0. It is worse where a band reaches more than S groups of four
+tile columns, as in the 4,096-line cache at 2,880 pixels and scale 1.2 and at
+4,096 pixels and scale 1.2 with a spread, and where the roll is 90 degrees.
 
 .. list-table::
    :header-rows: 1
