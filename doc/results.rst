@@ -1537,7 +1537,12 @@ therefore the best candidate within the range of section 8.8, but none is no
 worse than section 10.1 everywhere. Changing the index needs a change of
 section 10.1 and a new measurement of every overfetch figure.
 
-These are replay figures of eye 0, with every reference freed at once and no
+Eye 1 of the 26 dumps at 8,192 lines with a roll of up to 15 degrees, other
+than the sweep, was replayed under section 10.1, 3c - r and the rotation. The
+rotation again read no more than section 10.1 on any of them, at most 1.263.
+Eye 1 of the sweep was not replayed.
+
+These are replay figures, with every reference freed at once and no
 fill latency, so they show only what the index and the replacement order
 cause. No RTL with any of these candidates was built. The dumps were written
 by a copy of the bench's release-set count (the roll sweep ran the ``perf_p4``
