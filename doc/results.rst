@@ -848,7 +848,7 @@ c + m r for odd m from -7 to 7, 3c + r, 5c - r, c XOR 3r, c XOR 5r, c XOR the
 carry-less products of r with 3 and 5, and r rotated by 1, 3 or 4 bits. Each
 of them except c + 5r read more than section 10.1 on at least one of the 14,
 and c + 5r read 4.651 at a roll of -1.59 degrees, against 1.065. Rotations by
-2, 6 and 7 bits were replayed later on another 14 dumps, those where the
+2, 6 and 7 bits were replayed later on 14 dumps, those where the
 rotation by 5 bits reads the most against section 10.1 or the least. Each
 read more than section 10.1 on at least one of them, the rotation by 2 bits
 4.340 at -3.5 degrees against 2.080.
