@@ -14,6 +14,7 @@
 
 #include "bat_bench.h"
 #include "bat_regs.h"
+#include "bat_timing_tests.h"
 
 namespace bat {
 
@@ -30,6 +31,13 @@ constexpr uint64_t NONE = ~0ull;
 
 // Simulated cycles of one run, to keep it within a few minutes
 constexpr uint64_t CYCLE_BUDGET = 110000;
+
+// Scales that split pixel pairs, and the share of runs that draw them
+constexpr double SPLIT_CHANCE    = 0.4;
+constexpr double SPLIT_SCALE_MIN = 2.2;
+constexpr double SPLIT_SCALE_MAX = 3.4;
+constexpr double SPLIT_SCALE_LOW = 1.6;
+constexpr double SPLIT_READ_LOAD = 5.6;
 
 // ===========================================================================
 // Drawing
@@ -222,7 +230,8 @@ const char* format_name(uint32_t format) {
 // ===========================================================================
 class RandomConfig {
  public:
-  RandomConfig(Bench& bench, uint64_t seed) : bench_(bench), draw_(seed), seed_(seed) {}
+  RandomConfig(Bench& bench, uint64_t seed, bool force_split)
+      : bench_(bench), draw_(seed), split_draw_(seed + 0x5EED), seed_(seed), force_split_(force_split) {}
   void run();
 
  private:
@@ -272,7 +281,12 @@ class RandomConfig {
 
   Bench& bench_;
   Draw draw_;
+  Draw split_draw_;             // split scales, apart from the other draws of a seed
   uint64_t seed_;
+  bool force_split_ = false;
+  bool split_run_ = false;
+  uint32_t split_eyes_ = 0;     // bit per eye
+  double split_scale_ = 0.0;
 
   // Window and display
   uint32_t width_ = 0, height_ = 0;
@@ -338,6 +352,9 @@ class RandomConfig {
   size_t retire_reads_done_ = 0;
   std::vector<FrameResult> model_;
   uint32_t black_mismatch_[NUM_EYES] = {};
+  uint64_t split_rule_[NUM_EYES] = {};
+  uint64_t exact_stalls_[NUM_EYES] = {};
+  uint32_t exact_frames_[NUM_EYES] = {};
   uint32_t black_lines_[NUM_EYES] = {};
 };
 
@@ -347,6 +364,7 @@ class RandomConfig {
 void RandomConfig::draw_window() {
   double draw_shape = draw_.real(0, 1);
   int shape = draw_shape < 0.2 ? 0 : draw_shape < 0.4 ? 1 : draw_shape < 0.8 ? 2 : 3;
+  if (force_split_) shape = split_draw_.chance(0.3) ? 0 : 2;
   switch (shape) {
     case 0:
       shape_ = "narrow";
@@ -530,6 +548,19 @@ void RandomConfig::fit_eye(EyeDraw& eye) {
 }
 
 void RandomConfig::draw_eyes() {
+  // Pairs split past about two texels a pixel (Interface Specification, section
+  // 9.11). The scale is capped so that the reads of a band, both eyes together,
+  // fit the read port in its four line periods.
+  split_run_ = force_split_ || split_draw_.chance(SPLIT_CHANCE);
+  split_eyes_ = uint32_t(split_draw_.integer(1, 3));
+  double cap = std::sqrt(0.25 + SPLIT_READ_LOAD * period_ / width_) - 0.5;
+  split_scale_ = std::min(cap, split_draw_.real(SPLIT_SCALE_MIN, SPLIT_SCALE_MAX));
+  if (force_split_) {
+    split_scale_ = std::max(split_scale_, SPLIT_SCALE_MIN);
+    split_eyes_ = 3;
+  }
+  if (split_scale_ < SPLIT_SCALE_LOW) split_run_ = false;
+
   int disabled = draw_.chance(0.15) ? int(draw_.integer(0, 1)) : -1;
   for (int e = 0; e < NUM_EYES; ++e) {
     EyeDraw& eye = eye_[e];
@@ -542,6 +573,7 @@ void RandomConfig::draw_eyes() {
     // A few runs go past 1.2 and outside the throughput target, so that pairs split
     double kind = draw_.real(0, 1);
     eye.scale = kind < 0.3 ? 1.2 : kind < 0.9 ? draw_.real(0.5, 1.2) : draw_.real(2.0, 3.0);
+    if (split_run_ && (split_eyes_ >> e & 1) != 0) eye.scale = split_scale_;
     eye.spread = draw_.chance(0.5) ? draw_.real(0.0, 12.0) : 0.0;
     eye.border = uint32_t(draw_.bits() & 0x3FFFFFFF);
     switch (int(draw_.integer(0, 3))) {
@@ -718,6 +750,10 @@ void RandomConfig::print() const {
     std::printf("\n");
   }
   std::printf("  IRQ_ENABLE 0x%03x\n", irq_enable_);
+  if (split_run_) {
+    std::printf("  split scale %.3f on eye%s%s\n", split_scale_, (split_eyes_ & 1) ? " 0" : "",
+                (split_eyes_ & 2) ? " 1" : "");
+  }
   std::fflush(stdout);
 }
 
@@ -1569,20 +1605,28 @@ void RandomConfig::check_final() {
                    prefix + "underflow within the throughput target's conditions");
     }
 
-    // Step stalls: exact over clean frames, bounded over the others
+    // Step stalls count each split pair once with two and four pixels per clock
+    // and never with one. A frame's count is exact when every band of it was
+    // rendered, that is when it was not cut and neither it nor the frame before
+    // abandoned a band, and bounded by the model otherwise. Black lines of a
+    // band that completes later leave the count exact.
     uint64_t exact = 0, full = 0;
     bool all_clean = true;
     for (uint32_t frame = 0; frame < frames_; ++frame) {
       uint64_t count = model_[frame].eye[e].step_stalls;
+      uint64_t rule = split_pairs(model_[frame].eye[e], 0, height_);
+      split_rule_[e] += rule_split_pairs(model_[frame].eye[e], 0, height_);
+      bench_.check(count == rule, prefix + "model step stalls of frame " + std::to_string(frame) +
+                                      " are " + std::to_string(count) + ", the split rule gives " +
+                                      std::to_string(rule));
       full += count;
       bool clean = cut_frame_ < 0 || (int(frame) != cut_frame_ && int(frame) != cut_frame_ + 1);
       clean = clean && frame < snapshots_.size();
       if (clean) {
         const Snapshot& now = snapshots_[frame];
-        uint32_t u0 = frame == 0 ? 0 : snapshots_[frame - 1].underflow[e];
         uint32_t a0 = frame == 0 ? 0 : snapshots_[frame - 1].abandoned[e];
-        uint32_t u_before = frame >= 2 ? snapshots_[frame - 2].underflow[e] : 0;
-        clean = now.underflow[e] == u0 && now.abandoned[e] == a0 && (frame == 0 || u0 == u_before);
+        uint32_t a_before = frame >= 2 ? snapshots_[frame - 2].abandoned[e] : 0;
+        clean = now.abandoned[e] == a0 && a0 == a_before;
       }
       if (clean) {
         uint32_t s0 = frame == 0 ? 0 : snapshots_[frame - 1].stalls[e];
@@ -1591,6 +1635,7 @@ void RandomConfig::check_final() {
                                          " is " + std::to_string(delta) + ", expected " +
                                          std::to_string(count));
         exact += count;
+        ++exact_frames_[e];
       } else {
         all_clean = false;
       }
@@ -1602,7 +1647,10 @@ void RandomConfig::check_final() {
     } else {
       bench_.check(stalls <= full, prefix + "STEP_STALLS above the model's count of every frame");
     }
-    (void)exact;
+    exact_stalls_[e] = exact;
+    std::printf("%sstep stalls: %llu split pairs by the rule, %llu checked exactly over %u frames\n",
+                prefix.c_str(), (unsigned long long)split_rule_[e], (unsigned long long)exact,
+                exact_frames_[e]);
 
     // Bytes per frame after each frame start
     for (uint32_t frame = 0; frame < frames_ && frame < snapshots_.size(); ++frame) {
@@ -1631,6 +1679,16 @@ void RandomConfig::check_final() {
     }
   }
   (void)step_bound;
+
+  // A split run must reach the counter: split pairs in the scene, and with two
+  // or four pixels per clock a nonzero count checked exactly
+  if (force_split_) {
+    bench_.check(split_rule_[0] + split_rule_[1] > 0, "split run: the scene splits no pair");
+    if (PIXELS > 1) {
+      bench_.check(exact_stalls_[0] + exact_stalls_[1] > 0,
+                   "split run: no nonzero STEP_STALLS count was checked exactly");
+    }
+  }
 
   // Mesh bytes of complete frames without abandonment
   for (uint32_t frame = 0; frame < frames_ && frame < snapshots_.size(); ++frame) {
@@ -1693,7 +1751,12 @@ void RandomConfig::check_final() {
 }  // namespace
 
 void test_random_config(Bench& bench, uint64_t seed) {
-  RandomConfig test(bench, seed);
+  RandomConfig test(bench, seed, false);
+  test.run();
+}
+
+void test_random_split(Bench& bench, uint64_t seed) {
+  RandomConfig test(bench, seed, true);
   test.run();
 }
 

@@ -18,6 +18,7 @@
 #include "bat_directed_tests.h"
 #include "bat_geom_ref.h"
 #include "bat_regs.h"
+#include "bat_timing_tests.h"
 
 using namespace bat;
 
@@ -2078,7 +2079,8 @@ int main(int argc, char** argv) {
     test_waiting_late_band_vsync(bench, sc);
   } else if (test == "random_config") {
     test_random_config(bench, seed);
-  } else if (!run_directed_test(test, bench, sc, seed, argc, argv)) {
+  } else if (!run_directed_test(test, bench, sc, seed, argc, argv) &&
+             !run_timing_test(test, bench, sc, seed, argc, argv)) {
     bench.fail("unknown test " + test);
   }
   bench.pass();

@@ -32,6 +32,7 @@ dv/checkers/bat_unpack_cov.sv
 dv/top/bat_top_tests.cpp
 dv/top/bat_directed_tests.cpp
 dv/top/bat_random_tests.cpp
+dv/top/bat_timing_tests.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
 dv/top/bat_display.cpp
