@@ -302,6 +302,28 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
      - Model arithmetic alone
      - Reciprocal, half, 10-bit and sRGB conversion, flat filter, identity
        homography and corner projection against double precision
+   * - top_submit_before_frame_start, top_submit_at_frame_start
+     - 47, 48
+     - As top_first_proof. A second buffer of the same size and render pose
+       with other texels is submitted with its SUB_SUBMIT access phase in the
+       cycle of the vsync pulse of frame 1 (offset -1) or in the frame-start
+       cycle after it (offset 0)
+     - Frame 1 takes the second buffer with offset -1 and keeps the first
+       with offset 0, which stays pending for frame 2 (Interface
+       Specification, section 12). STATUS pending count and CURRENT_ID after
+       frame 1 starts, every pixel of 3 frames from the buffer the rule gives
+       and the two buffers apart on every eye, RETIRE_ID of the first buffer,
+       SUB_RETIRE, counters
+   * - top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
+     - 49, 50
+     - As top_first_proof. A 32-pixel barrel mesh with aberration is staged
+       for eye 0 and requested with the MESH_SWAP access phase in the cycle
+       of the vsync pulse of frame 1 (offset -1) or in the frame-start cycle
+       (offset 0)
+     - Frame 1 takes the new mesh with offset -1, and with offset 0 it keeps
+       the old one and the swap stays pending for frame 2. STATUS swap
+       pending bit after frame 1 starts, every pixel of 3 frames from the
+       mesh the rule gives, the two meshes apart on eye 0, counters
 
 2.1 One and Four Pixels per Clock
 ---------------------------------
@@ -423,6 +445,94 @@ The runs are listed below.
        34 misses in the bank
      - Rotation kept per set, and ties taken from way 0
 
+2.3 Slow Frame Start
+--------------------
+
+The runs below make the frame-start hold of slice 0 (Interface
+Specification, section 8.3) decide the output. Each uses the panel of
+top_first_proof over 3 frames with a pose of its own for every slice.
+LATCH_LEAD0 of 8,000 and LATCH_LEAD of 15,700 make slices 0 to 2 latch at
+t_vsync + 9, 114 and 219 and slice 3 due at t_vsync + 300. The memory
+returns every read accepted from the vsync until a release cycle at that
+cycle, so no eye can walk a pixel before it. The latency is 300 to 600
+cycles, with reordering on odd seeds. Slice 2's matrix may replace slice 0's
+only once both eyes have moved on, so slice 3 cannot latch before the
+release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Seed
+     - Release
+     - Checks
+   * - top_slow_start_s40, top_slow_start_s41, top_p1_slow_start_s43,
+       top_p4_slow_start_s45
+     - 40, 41, 43, 45
+     - t_vsync + 2,500, ahead of active line 0 at t_vsync + 6,400
+     - LATCHES shows exactly three latches of the frame 80 cycles after
+       t_vsync + 322 and 60 cycles before the release. No read accepted after
+       the vsync returns before the release. Slice 2's pose in place of slice
+       0's changes bands 0 and 1 in the model. Every pixel of 3 frames
+       bit-exact, no underflow or abandonment, STEP_STALLS equal to the split
+       rule, LATCHES 24, no stale latch or timing error, IRQ_STATUS,
+       ``irq`` and W1C
+   * - top_slow_start_abandon_s42, top_p1_slow_start_abandon_s44,
+       top_p4_slow_start_abandon_s46
+     - 42, 44, 46
+     - 50 cycles after the pulse of active line 3
+     - As above, except that band 0 is incomplete when its last line starts,
+       so bands 0 and 1 are abandoned (section 8.5) and rendering goes on at
+       band 2 of slice 1. Lines 0 to 7 of every frame black on both eyes and
+       every other line bit-exact, UNDERFLOW_LINES 24 and ABANDONED_BANDS 6
+       per eye, LINES_SENT 192, UNDERFLOW0, UNDERFLOW1 and BAND_ABANDON set,
+       STEP_STALLS between the split rule's count of lines 8 to 63 and of
+       every line
+
+2.4 Random Configurations
+-------------------------
+
+``top_random_config`` draws the window, display timing, leads, memory
+behaviour, meshes, scales, chromatic spread, border and fade, plane, formats,
+submissions, mesh swaps, poses and one early vsync from its seed, and takes
+every expected value from the reference model and from models of the queues
+in the bench. ``top_random_split`` draws the same way on a narrow or regular
+window and gives both eyes a scale of 2.2 to 3.4 texels a pixel, capped so
+that the reads of a band fit the read port in its four line periods. The
+random_config runs draw such scales in about 40% of seeds, from a stream of
+their own. STEP_STALLS is checked per frame against the model, and the model
+against the split rule (Interface Specification, section 9.11) written in
+the bench apart from it. The count of a frame is exact when the frame is not
+cut by an early vsync or the one after it, and neither it nor the frame
+before abandoned a band. Otherwise the total is bounded by the model. A
+split run fails when its scene splits no pair, or, with two or four pixels
+per clock, when no nonzero count was checked exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Build
+     - Seeds
+   * - top_random_config_s1 to s6
+     - ``top``
+     - 1 to 6
+   * - top_p1_random_config_s7 to s9
+     - ``top_p1``
+     - 7 to 9
+   * - top_p4_random_config_s10 to s12
+     - ``top_p4``
+     - 10 to 12
+   * - top_random_split_s21 to s23
+     - ``top``
+     - 21 to 23
+   * - top_p4_random_split_s24 to s26
+     - ``top_p4``
+     - 24 to 26
+   * - top_p1_random_split_s27
+     - ``top_p1``
+     - 27
+
 3. Counters
 ===========
 
@@ -447,9 +557,8 @@ below.
      - 0 per eye
    * - STEP_STALLS
      - Summed over the active frames, the pairs that the split rule of the
-       Interface Specification (section 9.11) splits with PIX_PER_CLK 2, the
-       four-pixel groups with at least one such pair with PIX_PER_CLK 4, and
-       0 with PIX_PER_CLK 1
+       Interface Specification (section 9.11) splits, with PIX_PER_CLK 2 and
+       4 alike, and 0 with PIX_PER_CLK 1
    * - LINES_SENT
      - Active frames times ACTIVE_HEIGHT
    * - FRAME_BYTES of frame 0

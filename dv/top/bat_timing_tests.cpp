@@ -462,100 +462,159 @@ void SlowStart::check() {
 
 
 // ===========================================================================
-// Submission in the frame-start cycle
+// Submission or mesh swap in the frame-start cycle
 // ===========================================================================
-// A second buffer is submitted with the SUB_SUBMIT access phase placed
-// relative to the frame start of frame 1, the cycle after its vsync pulse.
-// A submission in that cycle or later stays pending for the frame start of
-// frame 2 (Interface Specification, section 12), one in the cycle before is
-// taken by frame 1. Both buffers have the same size and render pose and
-// different texels, so every pixel tells them apart.
-constexpr uint32_t SUBMIT_FRAMES     = 3;
-constexpr uint32_t SUBMIT_FRAME      = 1;
+// A second buffer is submitted, or a second mesh requested for eye 0, with
+// the access phase of SUB_SUBMIT or MESH_SWAP placed relative to the frame
+// start of frame 1, the cycle after its vsync pulse. A request in that cycle
+// stays pending for the frame start of frame 2 (Interface Specification,
+// section 12), and one in the cycle before is taken by frame 1. The second
+// buffer has the size and render pose of the first and other texels, and the
+// second mesh other cells and distortion, so the pixels tell them apart.
+constexpr uint32_t SWITCH_FRAMES     = 3;
+constexpr uint32_t SWITCH_FRAME      = 1;
 constexpr uint32_t FIRST_ID          = 0x1234;
 constexpr uint32_t SECOND_ID         = 0x2345;
 constexpr uint64_t SECOND_BASE_SHIFT = 0x4000000ull;
 constexpr uint64_t SECOND_SEED       = 5000;
+constexpr uint64_t SECOND_MESH_BASE  = 0x3000800000ull;
 constexpr uint64_t STATUS_READ_DELAY = 20;
+constexpr uint64_t QUIET_AROUND      = 40;
 
-void test_submit_at_frame_start(Bench& bench, Scenario sc, int offset) {
-  sc.frames = SUBMIT_FRAMES;
+enum class Switch { SUBMIT, MESH_SWAP };
+
+void test_at_frame_start(Bench& bench, Scenario sc, int offset, Switch kind) {
+  const bool mesh = kind == Switch::MESH_SWAP;
+  const char* request = mesh ? "MESH_SWAP" : "SUB_SUBMIT";
+  sc.frames = SWITCH_FRAMES;
   bench.build(sc);
   bench.release_reset();
   bench.steps(4);
   bench.program();
 
-  // Second buffer, staged well before frame 1
+  // Second buffer or mesh, staged well before frame 1
   FrameConfig base = bench.frame_config(0);
   EyeBuffer second = base.buffer;
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    second.base[eye] = base.buffer.base[eye] + SECOND_BASE_SHIFT;
-    write_buffer(bench.mem(), second.base[eye], second.pitch, second.format, second.width,
-                 second.height, Pattern::RANDOM, sc.eye[eye].seed + SECOND_SEED);
+  EyeConfig second_eye = base.eye[0];
+  if (mesh) {
+    const MeshParams& params = bench.mesh_set().at("barrel32_ca");
+    const PanelTiming& timing = sc.timing;
+    second_eye.mesh_base = SECOND_MESH_BASE;
+    second_eye.mesh_cell_log2 = params.cell_log2;
+    second_eye.mesh_stride = mesh_stride(timing.active_width, params.cell_log2);
+    write_mesh(bench.mem(), second_eye.mesh_base, second_eye.mesh_stride, timing.active_width,
+               timing.active_height, params, timing.active_width / 2.0, timing.active_width / 2.0,
+               timing.active_height / 2.0);
+  } else {
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      second.base[eye] = base.buffer.base[eye] + SECOND_BASE_SHIFT;
+      write_buffer(bench.mem(), second.base[eye], second.pitch, second.format, second.width,
+                   second.height, Pattern::RANDOM, sc.eye[eye].seed + SECOND_SEED);
+    }
+    bench.write_reg(BAT_SUB_ID_OFFSET, SECOND_ID);
+    bench.write_reg(BAT_SUB_BASE0_LO_OFFSET, uint32_t(second.base[0]));
+    bench.write_reg(BAT_SUB_BASE0_HI_OFFSET, uint32_t(second.base[0] >> 32));
+    bench.write_reg(BAT_SUB_BASE1_LO_OFFSET, uint32_t(second.base[1]));
+    bench.write_reg(BAT_SUB_BASE1_HI_OFFSET, uint32_t(second.base[1] >> 32));
   }
-  bench.write_reg(BAT_SUB_ID_OFFSET, SECOND_ID);
-  bench.write_reg(BAT_SUB_BASE0_LO_OFFSET, uint32_t(second.base[0]));
-  bench.write_reg(BAT_SUB_BASE0_HI_OFFSET, uint32_t(second.base[0] >> 32));
-  bench.write_reg(BAT_SUB_BASE1_LO_OFFSET, uint32_t(second.base[1]));
-  bench.write_reg(BAT_SUB_BASE1_HI_OFFSET, uint32_t(second.base[1] >> 32));
 
   bench.start_display();
   bench.schedule_poses(sc.frames);
   bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
 
-  uint64_t pulse = bench.first_vsync_cycle() + SUBMIT_FRAME * bench.frame_cycles();
+  uint64_t pulse = bench.first_vsync_cycle() + SWITCH_FRAME * bench.frame_cycles();
   uint64_t frame_start = pulse + 1;
   uint64_t access = uint64_t(int64_t(frame_start) + offset);
-  uint32_t taken_by = offset < 0 ? SUBMIT_FRAME : SUBMIT_FRAME + 1;
-  std::printf("frame %u: vsync pulse in cycle %llu, frame start %llu, SUB_SUBMIT access in "
-              "cycle %llu, buffer expected from frame %u\n",
-              SUBMIT_FRAME, (unsigned long long)pulse, (unsigned long long)frame_start,
+  uint32_t taken_by = offset < 0 ? SWITCH_FRAME : SWITCH_FRAME + 1;
+  std::printf("frame %u: vsync pulse in cycle %llu, frame start %llu, %s access in cycle %llu, "
+              "taken from frame %u\n",
+              SWITCH_FRAME, (unsigned long long)pulse, (unsigned long long)frame_start, request,
               (unsigned long long)access, taken_by);
 
-  bool stopped = false, submitted = false, status_read = false;
+  // The mesh registers are staged once frame 0 has copied the first mesh
+  auto stage_mesh = [&]() {
+    bench.write_reg(BAT_EYE_REG(0, BAT_EYE_MESH_BASE_LO_OFFSET), uint32_t(second_eye.mesh_base));
+    bench.write_reg(BAT_EYE_REG(0, BAT_EYE_MESH_BASE_HI_OFFSET), uint32_t(second_eye.mesh_base >> 32));
+    bench.write_reg(BAT_EYE_REG(0, BAT_EYE_MESH_STRIDE_OFFSET), second_eye.mesh_stride);
+    bench.write_reg(BAT_EYE_REG(0, BAT_EYE_MESH_CELL_OFFSET), second_eye.mesh_cell_log2 - 4);
+  };
+
+  bool stopped = false, requested = false, status_read = false, staged = !mesh;
   uint32_t status = 0, current = 0;
-  while (bench.display().frames(0).size() < SUBMIT_FRAMES ||
-         bench.display().frames(1).size() < SUBMIT_FRAMES ||
-         bench.display().vsync_count() < SUBMIT_FRAMES + 1) {
-    if (!submitted && bench.cycle() + 1 == access) {
-      bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
-      submitted = true;
+  uint64_t seen_pulse = 0;
+  uint64_t first_pulse = bench.first_vsync_cycle();
+  while (bench.display().frames(0).size() < SWITCH_FRAMES ||
+         bench.display().frames(1).size() < SWITCH_FRAMES ||
+         bench.display().vsync_count() < SWITCH_FRAMES + 1) {
+    if (!staged && bench.cycle() > first_pulse + STATUS_READ_DELAY) {
+      stage_mesh();
+      staged = true;
       continue;
     }
-    if (!submitted && bench.cycle() + 1 > access) bench.fail("the SUB_SUBMIT setup cycle was missed");
+    if (!requested && bench.cycle() + 1 == access) {
+      bench.write_reg(mesh ? BAT_EYE_REG(0, BAT_EYE_MESH_SWAP_OFFSET) : BAT_SUB_SUBMIT_OFFSET,
+                      mesh ? BAT_MESH_SWAP_REQUEST_MASK : 1);
+      requested = true;
+      continue;
+    }
+    if (!requested && bench.cycle() + 1 > access) bench.fail("the request's setup cycle was missed");
     if (!status_read && bench.cycle() >= frame_start + STATUS_READ_DELAY) {
       status = bench.read_reg(BAT_STATUS_OFFSET);
       current = bench.read_reg(BAT_CURRENT_ID_OFFSET);
       status_read = true;
       continue;
     }
-    if (bench.cycle() + 40 < access || bench.cycle() > access + 40) bench.service_poses();
-    if (!stopped && bench.display().vsync_count() >= SUBMIT_FRAMES) {
+    if (bench.cycle() + QUIET_AROUND < access || bench.cycle() > access + QUIET_AROUND) {
+      bench.service_poses();
+    }
+    if (!stopped && bench.display().vsync_count() >= SWITCH_FRAMES) {
       bench.stop_engine();
       stopped = true;
     }
+    uint64_t vsyncs = bench.display().vsync_count();
+    uint64_t cycle = bench.cycle();
     bench.step();
+    if (vsyncs == 0 && bench.display().vsync_count() == 1) seen_pulse = cycle;
   }
   bench.steps(64);
 
-  // State after frame 1's start
-  uint32_t pending = (status & BAT_STATUS_SUB_PENDING_MASK) >> BAT_STATUS_SUB_PENDING_SHIFT;
-  uint32_t want_pending = taken_by == SUBMIT_FRAME ? 0 : 1;
-  uint32_t want_current = BAT_CURRENT_ID_VALID_MASK | (taken_by == SUBMIT_FRAME ? SECOND_ID : FIRST_ID);
-  std::printf("after frame %u start: %u pending, CURRENT_ID 0x%08x\n", SUBMIT_FRAME, pending, current);
-  bench.check(pending == want_pending, "pending submissions after the frame start are " +
-                                           std::to_string(pending) + ", expected " +
-                                           std::to_string(want_pending));
-  bench.check(current == want_current, "CURRENT_ID after the frame start differs");
+  // Frame 1's pulse follows from frame 0's, which no APB transfer overlaps
+  bench.check(seen_pulse == first_pulse, "vsync of frame 0 seen in cycle " + std::to_string(seen_pulse) +
+                                             ", expected " + std::to_string(first_pulse));
 
-  // Pixels of each frame from the buffer it takes, and the buffers apart
-  for (uint32_t frame = 0; frame < SUBMIT_FRAMES; ++frame) {
+  // State after frame 1's start
+  bool early = taken_by == SWITCH_FRAME;
+  std::printf("after frame %u start: STATUS 0x%08x, CURRENT_ID 0x%08x\n", SWITCH_FRAME, status, current);
+  if (mesh) {
+    bench.check(((status & BAT_STATUS_MESH_SWAP_PENDING0_MASK) != 0) == !early,
+                "STATUS mesh swap pending of eye 0 after the frame start differs");
+  } else {
+    uint32_t pending = (status & BAT_STATUS_SUB_PENDING_MASK) >> BAT_STATUS_SUB_PENDING_SHIFT;
+    bench.check(pending == (early ? 0u : 1u),
+                "pending submissions after the frame start are " + std::to_string(pending));
+    bench.check(current == (BAT_CURRENT_ID_VALID_MASK | (early ? SECOND_ID : FIRST_ID)),
+                "CURRENT_ID after the frame start differs");
+  }
+
+  // Pixels of each frame from the buffer and mesh it takes, the two apart
+  auto expect = [&](uint32_t addr, uint64_t want, const std::string& name) {
+    uint32_t got = bench.read_reg(addr);
+    std::printf("%s %u\n", name.c_str(), got);
+    bench.check(got == want, name + " is " + std::to_string(got) + ", expected " + std::to_string(want));
+  };
+  uint64_t stalls[NUM_EYES] = {};
+  for (uint32_t frame = 0; frame < SWITCH_FRAMES; ++frame) {
     FrameConfig config = bench.frame_config(frame);
     FrameResult first = bench.model().render(config);
-    config.buffer = second;
+    if (mesh) {
+      config.eye[0] = second_eye;
+    } else {
+      config.buffer = second;
+    }
     FrameResult other = bench.model().render(config);
     const FrameResult& want = frame >= taken_by ? other : first;
     for (int eye = 0; eye < NUM_EYES; ++eye) {
+      stalls[eye] += want.eye[eye].step_stalls;
       std::string name = "frame " + std::to_string(frame) + " eye " + std::to_string(eye);
       if (bench.display().frames(eye).size() <= frame) {
         bench.check(false, name + " was not received");
@@ -569,27 +628,44 @@ void test_submit_at_frame_start(Bench& bench, Scenario sc, int offset) {
           apart += first.eye[eye].at(x, y) != other.eye[eye].at(x, y);
         }
       }
-      std::printf("%s: %u pixels differ from buffer %s, %u pixels tell the buffers apart\n",
-                  name.c_str(), wrong, frame >= taken_by ? "2" : "1", apart);
+      std::printf("%s: %u pixels differ from the %s %s, %u pixels tell the two apart\n",
+                  name.c_str(), wrong, frame >= taken_by ? "second" : "first",
+                  mesh ? "mesh" : "buffer", apart);
       bench.check(wrong == 0, name + ": " + std::to_string(wrong) + " pixel mismatches");
-      bench.check(apart > 0, name + ": the two buffers give the same pixels");
+      if (!mesh || eye == 0) bench.check(apart > 0, name + ": the two give the same pixels");
     }
   }
-  bench.check_counters(SUBMIT_FRAMES);
   bench.check_protocol();
 
+  // Counters
+  uint32_t slices = (sc.timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+  expect(BAT_FRAMES_OFFSET, bench.display().vsync_count(), "FRAMES");
+  expect(BAT_LATCHES_OFFSET, uint64_t(SWITCH_FRAMES) * slices, "LATCHES");
+  expect(BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect(BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect(BAT_SUB_DROPS_OFFSET, 0, "SUB_DROPS");
+  expect(BAT_MESH_ERRORS_OFFSET, 0, "MESH_ERRORS");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0, prefix + "UNDERFLOW_LINES");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0, prefix + "ABANDONED_BANDS");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_STEP_STALLS_OFFSET), stalls[eye], prefix + "STEP_STALLS");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+           uint64_t(SWITCH_FRAMES) * sc.timing.active_height, prefix + "LINES_SENT");
+  }
+
   // The first buffer retires at the frame start that takes the second
-  auto expect = [&](uint32_t addr, uint32_t want, const std::string& name) {
-    uint32_t got = bench.read_reg(addr);
-    bench.check(got == want, name + " is " + std::to_string(got) + ", expected " + std::to_string(want));
-  };
-  expect(BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | SECOND_ID, "final CURRENT_ID");
-  expect(BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | FIRST_ID, "RETIRE_ID");
-  expect(BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID of the empty FIFO");
-  expect(BAT_RETIRE_LOST_OFFSET, 0, "RETIRE_LOST");
-  uint32_t irq_status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
-  bench.check((irq_status & BAT_IRQ_SUB_RETIRE) != 0, "SUB_RETIRE not set");
-  bench.check((irq_status & BAT_IRQ_SUB_DROP) == 0, "SUB_DROP set");
+  if (mesh) {
+    expect(BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID");
+    uint32_t final_status = bench.read_reg(BAT_STATUS_OFFSET);
+    bench.check((final_status & BAT_STATUS_MESH_SWAP_PENDING0_MASK) == 0, "mesh swap still pending");
+  } else {
+    expect(BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | SECOND_ID, "final CURRENT_ID");
+    expect(BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | FIRST_ID, "RETIRE_ID");
+    expect(BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID of the empty FIFO");
+    uint32_t irq_status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
+    bench.check((irq_status & BAT_IRQ_SUB_RETIRE) != 0, "SUB_RETIRE not set");
+  }
 }
 
 }  // namespace
@@ -626,7 +702,11 @@ bool run_timing_test(const std::string& test, Bench& bench, Scenario scenario, u
     return true;
   }
   if (test == "submit_at_frame_start") {
-    test_submit_at_frame_start(bench, scenario, offset);
+    test_at_frame_start(bench, scenario, offset, Switch::SUBMIT);
+    return true;
+  }
+  if (test == "mesh_swap_at_frame_start") {
+    test_at_frame_start(bench, scenario, offset, Switch::MESH_SWAP);
     return true;
   }
   if (test == "random_split") {
