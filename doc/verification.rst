@@ -500,7 +500,7 @@ in the bench. ``top_random_split`` draws the same way on a narrow or regular
 window and gives both eyes a scale of 2.2 to 3.4 texels a pixel, capped so
 that the reads of a band fit the read port in its four line periods. The
 random_config runs draw such scales in about 40% of seeds, from a stream of
-their own. STEP_STALLS is checked per frame against the model, and the model
+their own, and of the listed seeds s9 and s12 do. STEP_STALLS is checked per frame against the model, and the model
 against the split rule (Interface Specification, section 9.11) written in
 the bench apart from it. The count of a frame is exact when the frame is not
 cut by an early vsync or the one after it, and neither it nor the frame
@@ -731,6 +731,37 @@ rows are those of the earlier design.
        top_p4_ignored_late_band, top_p4_waiting_late_band_vsync
      - pass, as the runs of ``top`` of the same names
      - 27.7 s, 33.4 s, 25.3 s, 26.4 s
+   * - top_slow_start_s40, top_slow_start_s41, top_p1_slow_start_s43,
+       top_p4_slow_start_s45
+     - pass (three latches per frame until the reads return, no black line),
+       measured with ``COVERAGE=0``
+     - 34.9 s, 31.6 s, 13.6 s, 67.6 s
+   * - top_slow_start_abandon_s42, top_p1_slow_start_abandon_s44,
+       top_p4_slow_start_abandon_s46
+     - pass (lines 0 to 7 black on both eyes in every frame, STEP_STALLS
+       equal to the split rule's count of lines 8 to 63), measured with
+       ``COVERAGE=0``
+     - 26.1 s, 13.5 s, 67.6 s
+   * - top_submit_before_frame_start, top_submit_at_frame_start,
+       top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
+     - pass, measured with ``COVERAGE=0``
+     - 43.5 s, 43.4 s, 33.8 s, 33.7 s
+   * - top_random_split_s21 to s23
+     - pass (STEP_STALLS 31, 200 and 469 over both eyes, each frame checked
+       exactly), measured with ``COVERAGE=0``
+     - 14.7 s, 18.7 s, 19.7 s
+   * - top_p4_random_split_s24 to s26
+     - pass (675, 1,024 and 973, each frame checked exactly, s24 and s25
+       with black lines and no abandonment), measured with ``COVERAGE=0``
+     - 33.3 s, 15.6 s, 23.1 s
+   * - top_p1_random_split_s27
+     - pass (STEP_STALLS 0 where the rule splits 3,650 pairs), measured with
+       ``COVERAGE=0``
+     - 8.1 s
+   * - top_random_config_s1 to s6, top_p1_random_config_s7 to s9,
+       top_p4_random_config_s10 to s12
+     - pass with the split draws, measured with ``COVERAGE=0``
+     - 5.9 s to 30.3 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
@@ -747,6 +778,12 @@ submission queue overflow run as ``top_mesh_error``, ``top_late_vsync``,
 parameter sweep as the ``top_p1`` to ``top_c1024`` runs, all in
 ``dv/tests.list``. The throughput, late-latch and overfetch targets are
 measured by the ``perf`` runs of the Measured Results document.
+
+No top-level run gives an early vsync while a homography is computed, more
+than four latches waiting for their first pixel, a vsync pulse without a
+line-start pulse, an ACTIVE_HEIGHT below 4, or the frame-start hold of slice
+0 with one eye that does not render the frame. They are listed among the
+known issues (Belfort-ATW, section 6).
 
 7. Cover Points
 ===============
