@@ -488,6 +488,14 @@ release.
        per eye, LINES_SENT 192, UNDERFLOW0, UNDERFLOW1 and BAND_ABANDON set,
        STEP_STALLS between the split rule's count of lines 8 to 63 and of
        every line
+   * - top_slow_start_one_eye_s51, top_p4_slow_start_one_eye_s52
+     - 51, 52
+     - t_vsync + 2,500
+     - As the first row, with no mesh swapped in for eye 1, so eye 1 does
+       not render, holds no slice and sends every line black with full
+       framing. Eye 0 alone holds slice 0 until the release, and the later
+       latches must not wait for eye 1. Eye 1 counts no underflow and 192
+       lines sent, and its STEP_STALLS is 0
 
 2.4 Random Configurations
 -------------------------
@@ -742,6 +750,10 @@ rows are those of the earlier design.
        equal to the split rule's count of lines 8 to 63), measured with
        ``COVERAGE=0``
      - 26.1 s, 13.5 s, 67.6 s
+   * - top_slow_start_one_eye_s51, top_p4_slow_start_one_eye_s52
+     - pass (eye 1 black and not counted, eye 0 bit-exact), measured with
+       ``COVERAGE=0``
+     - 31.8 s, 71.4 s
    * - top_submit_before_frame_start, top_submit_at_frame_start,
        top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
      - pass, measured with ``COVERAGE=0``
@@ -781,8 +793,7 @@ measured by the ``perf`` runs of the Measured Results document.
 
 No top-level run gives an early vsync while a homography is computed, more
 than four latches waiting for their first pixel, a vsync pulse without a
-line-start pulse, an ACTIVE_HEIGHT below 4, or the frame-start hold of slice
-0 with one eye that does not render the frame. They are listed among the
+line-start pulse or an ACTIVE_HEIGHT below 4. They are listed among the
 known issues (Belfort-ATW, section 6).
 
 7. Cover Points

@@ -331,7 +331,7 @@ void Bench::build(const Scenario& scenario) {
     ec.mesh_cell_log2 = params.cell_log2;
     ec.mesh_stride = mesh_stride(timing.active_width, params.cell_log2);
     ec.mesh_base = 0x3000000000ull + uint64_t(eye) * 0x100000ull;
-    ec.mesh_valid = true;
+    ec.mesh_valid = es.mesh_valid;
     write_mesh(mem_, ec.mesh_base, ec.mesh_stride, timing.active_width, timing.active_height,
                params, focal, timing.active_width / 2.0, timing.active_height / 2.0);
     ec.border_color = es.border_color;
@@ -407,7 +407,9 @@ void Bench::program() {
     write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_BASE_HI_OFFSET), uint32_t(ec.mesh_base >> 32));
     write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_STRIDE_OFFSET), ec.mesh_stride);
     write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_CELL_OFFSET), ec.mesh_cell_log2 - 4);
-    write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_SWAP_OFFSET), BAT_MESH_SWAP_REQUEST_MASK);
+    if (ec.mesh_valid) {
+      write_reg(BAT_EYE_REG(eye, BAT_EYE_MESH_SWAP_OFFSET), BAT_MESH_SWAP_REQUEST_MASK);
+    }
     write_reg(BAT_EYE_REG(eye, BAT_EYE_BORDER_COLOR_OFFSET), ec.border_color);
     write_reg(BAT_EYE_REG(eye, BAT_EYE_FADE_GAIN_OFFSET), ec.fade_gain);
   }

@@ -39,6 +39,7 @@ struct EyeScenario {
   double source_scale = 1.0;   // source texels per output pixel
   double shift_x = 0.0;        // principal point offset in texels
   double shift_y = 0.0;
+  bool mesh_valid = true;      // mesh swapped in when the registers are programmed
 };
 
 struct Scenario {

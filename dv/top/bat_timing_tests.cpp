@@ -77,7 +77,7 @@ constexpr uint32_t ABANDONED_LINES    = 8;
 
 class SlowStart {
  public:
-  SlowStart(Bench& bench, const Scenario& scenario, uint64_t seed, bool abandon);
+  SlowStart(Bench& bench, const Scenario& scenario, uint64_t seed, bool abandon, bool one_eye);
   void run();
   void check();
 
@@ -132,8 +132,11 @@ class SlowStart {
   uint64_t last_accept_ = 0;
 };
 
-SlowStart::SlowStart(Bench& bench, const Scenario& scenario, uint64_t seed, bool abandon)
+SlowStart::SlowStart(Bench& bench, const Scenario& scenario, uint64_t seed, bool abandon,
+                     bool one_eye)
     : bench_(bench), sc_(scenario), abandon_(abandon) {
+  // Without a mesh eye 1 does not render, holds no slice and sends black lines
+  if (one_eye) sc_.eye[1].mesh_valid = false;
   const PanelTiming& timing = sc_.timing;
   slices_ = (timing.active_height + sc_.slice_lines - 1) / sc_.slice_lines;
   sc_.latch_lead0 = timing.first_active_line * timing.line_cycles + LEAD0_PAST_LINE;
@@ -362,6 +365,7 @@ void SlowStart::check() {
     config.slice_pose[0] = config.slice_pose[2];
     FrameResult wrong = bench_.model().render(config);
     for (int eye = 0; eye < NUM_EYES; ++eye) {
+      if (!sc_.eye[eye].mesh_valid) continue;
       uint32_t differ = 0;
       for (uint32_t y = 0; y < sc_.slice_lines; ++y) {
         for (uint32_t x = 0; x < timing.active_width; ++x) {
@@ -389,7 +393,7 @@ void SlowStart::check() {
           exact = exact && seen.at(x, y) == model.eye[eye].at(x, y);
           dark = dark && seen.at(x, y) == 0;
         }
-        bool expect_black = y < want_black;
+        bool expect_black = y < want_black && sc_.eye[eye].mesh_valid;
         if (dark && !exact) {
           ++black;
           lines += " " + std::to_string(y);
@@ -437,10 +441,11 @@ void SlowStart::check() {
     } else {
       bench_.check(stalls == all, prefix + "STEP_STALLS differs from the split rule");
     }
-    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), uint64_t(SLOW_FRAMES) * want_black,
-           prefix + "UNDERFLOW_LINES");
-    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), abandon_ ? 2ull * SLOW_FRAMES : 0,
-           prefix + "ABANDONED_BANDS");
+    bool renders = sc_.eye[eye].mesh_valid;
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET),
+           renders ? uint64_t(SLOW_FRAMES) * want_black : 0, prefix + "UNDERFLOW_LINES");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET),
+           renders && abandon_ ? 2ull * SLOW_FRAMES : 0, prefix + "ABANDONED_BANDS");
     expect(BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), uint64_t(SLOW_FRAMES) * timing.active_height,
            prefix + "LINES_SENT");
     expect(BAT_EYE_CNT_REG(eye, BAT_EYE_FILL_ERRORS_OFFSET), 0, prefix + "FILL_ERRORS");
@@ -695,8 +700,8 @@ bool run_timing_test(const std::string& test, Bench& bench, Scenario scenario, u
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+offset=", 8) == 0) offset = std::atoi(argv[i] + 8);
   }
-  if (test == "slow_start" || test == "slow_start_abandon") {
-    SlowStart run(bench, scenario, seed, test == "slow_start_abandon");
+  if (test == "slow_start" || test == "slow_start_abandon" || test == "slow_start_one_eye") {
+    SlowStart run(bench, scenario, seed, test == "slow_start_abandon", test == "slow_start_one_eye");
     run.run();
     run.check();
     return true;
