@@ -467,6 +467,264 @@ void SlowStart::check() {
 
 
 // ===========================================================================
+// Early vsync while a homography is computed
+// ===========================================================================
+// Slices 0 to 2 latch back to back at t_vsync + 9, 114 and 219. In frame 1 an
+// early vsync comes 50 cycles after slice 2's latch, while its homography is
+// computed, and the frame start abandons that computation (Interface
+// Specification, section 8.3), so slice 0 of the new frame latches at its own
+// cycle 9. The new frame's second pose is stamped 30 cycles after the vsync:
+// a slice 0 latch that waited for the old computation to end at + 54 would
+// take it instead of the first. Frames 0, the new frame and the one after it
+// are checked.
+constexpr uint32_t EV_FRAMES       = 4;     // frame 1 is cut short
+constexpr uint32_t EV_CUT_FRAME    = 1;
+constexpr uint64_t EV_CUT_AFTER    = 50;    // cycles after slice 2's latch
+constexpr uint64_t EV_SECOND_STAMP = 30;    // cycles after the early vsync
+constexpr uint32_t EV_LEAD_PAST    = 400;
+
+class EarlyVsyncInHomography {
+ public:
+  EarlyVsyncInHomography(Bench& bench, const Scenario& scenario);
+  void run();
+  void check();
+
+ private:
+  struct Chained {
+    uint32_t first_latch;    // latch index of the group's slice 0
+    uint32_t gate;           // latches that must have fired before the push
+    uint64_t vsync;          // its frame's vsync
+    uint64_t stamps[CHAINED_SLICES];
+    bool pushed = false;
+  };
+
+  uint64_t time_of(uint64_t cycle) const { return cycle - time_offset_; }
+  uint32_t frame_of_latch(uint32_t latch) const;
+  void service();
+  void stage_motion(const bat_pose_t& pose);
+  void push_stamped(uint64_t timestamp);
+
+  Bench& bench_;
+  Scenario sc_;
+  uint32_t slices_ = 0;
+  uint64_t vsync_[EV_FRAMES] = {};
+  uint64_t cut_ = 0;
+  uint64_t time_offset_ = 0;
+  std::vector<bat_pose_t> poses_;          // by latch index
+  std::vector<Chained> chained_;
+  std::vector<bool> is_chained_;
+  uint32_t total_latches_ = 0;
+  uint32_t pushed_ = 0;
+  bool motion_staged_ = false;
+  bool stopped_ = false;
+  uint32_t late_pushes_ = 0;
+  uint64_t seen_first_vsync_ = 0;
+};
+
+EarlyVsyncInHomography::EarlyVsyncInHomography(Bench& bench, const Scenario& scenario)
+    : bench_(bench), sc_(scenario) {
+  const PanelTiming& timing = sc_.timing;
+  slices_ = (timing.active_height + sc_.slice_lines - 1) / sc_.slice_lines;
+  sc_.latch_lead0 = timing.first_active_line * timing.line_cycles + LEAD0_PAST_LINE;
+  sc_.latch_lead = (timing.first_active_line + (CHAINED_SLICES - 1) * sc_.slice_lines) *
+                       timing.line_cycles -
+                   uint32_t(FIRST_LATCH_CYCLE + (CHAINED_SLICES - 1) * HOMOGRAPHY_SPACING) +
+                   EV_LEAD_PAST;
+  sc_.frames = EV_FRAMES;
+}
+
+uint32_t EarlyVsyncInHomography::frame_of_latch(uint32_t latch) const {
+  // Frame 1 has only its chained latches before the cut
+  if (latch < slices_) return 0;
+  if (latch < slices_ + CHAINED_SLICES) return 1;
+  return 2 + (latch - slices_ - CHAINED_SLICES) / slices_;
+}
+
+void EarlyVsyncInHomography::run() {
+  bench_.build(sc_);
+  bench_.release_reset();
+  bench_.steps(4);
+  bench_.program();
+  bench_.start_display();
+  bench_.set_watchdog((EV_FRAMES + 3) * bench_.frame_cycles() + 20000);
+  time_offset_ = bench_.cycle() - bench_.time_base();
+
+  vsync_[0] = bench_.first_vsync_cycle();
+  vsync_[1] = vsync_[0] + bench_.frame_cycles();
+  cut_ = vsync_[1] + FIRST_LATCH_CYCLE + (CHAINED_SLICES - 1) * HOMOGRAPHY_SPACING + EV_CUT_AFTER;
+  vsync_[2] = cut_;
+  vsync_[3] = cut_ + bench_.frame_cycles();
+  total_latches_ = 3 * slices_ + CHAINED_SLICES;
+  std::printf("LATCH_LEAD0 %u, LATCH_LEAD %u, early vsync in cycle %llu, %llu cycles after the "
+              "vsync of frame 1\n",
+              sc_.latch_lead0, sc_.latch_lead, (unsigned long long)cut_,
+              (unsigned long long)(cut_ - vsync_[1]));
+
+  // A pose of its own for every latch, and the chained stamps of each frame
+  const auto& set = bench_.pose_set();
+  uint32_t next = sc_.pose_first;
+  poses_.resize(total_latches_);
+  for (auto& pose : poses_) {
+    if (next >= set.size()) next = 1;
+    pose = set[next++];
+  }
+  is_chained_.assign(total_latches_, false);
+  for (uint32_t frame = 0; frame < EV_FRAMES; ++frame) {
+    Chained group;
+    group.first_latch = frame == 0 ? 0 : frame == 1 ? slices_ : slices_ + CHAINED_SLICES + (frame - 2) * slices_;
+    group.vsync = vsync_[frame];
+    // The new frame's poses go in with frame 1's, as no push may meet the cut
+    group.gate = frame == 2 ? slices_ : group.first_latch;
+    for (uint32_t slice = 0; slice < CHAINED_SLICES; ++slice) {
+      uint64_t latch = vsync_[frame] + FIRST_LATCH_CYCLE + slice * HOMOGRAPHY_SPACING;
+      group.stamps[slice] = time_of(latch) - DUE_MARGIN;
+      is_chained_[group.first_latch + slice] = true;
+    }
+    if (frame == 2) group.stamps[1] = time_of(cut_ + EV_SECOND_STAMP);
+    chained_.push_back(group);
+  }
+
+  while (bench_.display().frames(0).size() < EV_FRAMES - 1 ||
+         bench_.display().frames(1).size() < EV_FRAMES - 1 ||
+         bench_.display().vsync_count() < EV_FRAMES + 1) {
+    if (bench_.cycle() == cut_) {
+      bench_.display().expect_restart();
+      bench_.display().force_vsync();
+    } else if (bench_.cycle() + 40 < cut_ || bench_.cycle() > cut_ + 4) {
+      service();
+    }
+    uint64_t vsyncs = bench_.display().vsync_count();
+    uint64_t cycle = bench_.cycle();
+    bench_.step();
+    if (vsyncs == 0 && bench_.display().vsync_count() == 1) seen_first_vsync_ = cycle;
+  }
+  bench_.steps(64);
+}
+
+void EarlyVsyncInHomography::stage_motion(const bat_pose_t& pose) {
+  bench_.write_reg(BAT_POSE_QW_OFFSET, uint32_t(pose.q[0]));
+  bench_.write_reg(BAT_POSE_QX_OFFSET, uint32_t(pose.q[1]));
+  bench_.write_reg(BAT_POSE_QY_OFFSET, uint32_t(pose.q[2]));
+  bench_.write_reg(BAT_POSE_QZ_OFFSET, uint32_t(pose.q[3]));
+  bench_.write_reg(BAT_POSE_TX_OFFSET, uint32_t(pose.t[0]));
+  bench_.write_reg(BAT_POSE_TY_OFFSET, uint32_t(pose.t[1]));
+  bench_.write_reg(BAT_POSE_TZ_OFFSET, uint32_t(pose.t[2]));
+}
+
+void EarlyVsyncInHomography::push_stamped(uint64_t timestamp) {
+  bench_.write_reg(BAT_POSE_TIME_LO_OFFSET, uint32_t(timestamp));
+  bench_.write_reg(BAT_POSE_TIME_HI_OFFSET, uint32_t(timestamp >> 32));
+  bench_.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  ++pushed_;
+  motion_staged_ = false;
+}
+
+void EarlyVsyncInHomography::service() {
+  if (!stopped_ && bench_.display().vsync_count() >= EV_FRAMES) {
+    bench_.stop_engine();
+    stopped_ = true;
+  }
+  if (pushed_ >= total_latches_) return;
+  uint32_t latches = bench_.read_reg(BAT_LATCHES_OFFSET);
+
+  // Chained groups go in once every latch before them has fired, ahead of
+  // their vsync. The groups of frames 1 and 2 go in together.
+  if (is_chained_[pushed_]) {
+    for (Chained& group : chained_) {
+      if (group.pushed || group.first_latch != pushed_ || latches < group.gate) continue;
+      for (uint32_t slice = 0; slice < CHAINED_SLICES; ++slice) {
+        stage_motion(poses_[pushed_]);
+        push_stamped(group.stamps[slice]);
+      }
+      group.pushed = true;
+      if (bench_.cycle() + DUE_MARGIN >= group.vsync) {
+        bench_.check(false, "chained poses of latch " + std::to_string(group.first_latch) +
+                                " pushed after their vsync");
+      }
+    }
+    return;
+  }
+  if (latches > pushed_) {
+    ++late_pushes_;
+    bench_.check(false, "pose of latch " + std::to_string(pushed_) + " pushed after its latch");
+    ++pushed_;
+    motion_staged_ = false;
+    return;
+  }
+  if (!motion_staged_) {
+    stage_motion(poses_[pushed_]);
+    motion_staged_ = true;
+    return;
+  }
+  if (latches == pushed_) push_stamped(bench_.time_base());
+}
+
+void EarlyVsyncInHomography::check() {
+  const PanelTiming& timing = sc_.timing;
+  bench_.check_protocol();
+  bench_.check(seen_first_vsync_ == vsync_[0], "first vsync seen in cycle " +
+                                                   std::to_string(seen_first_vsync_));
+
+  // Frames 0, 2 and 3, each with the poses of its own latches
+  uint32_t first_latch[EV_FRAMES] = {0, slices_, slices_ + CHAINED_SLICES,
+                                     2 * slices_ + CHAINED_SLICES};
+  uint64_t stalls[NUM_EYES] = {};
+  uint32_t received = 0;
+  for (uint32_t frame = 0; frame < EV_FRAMES; ++frame) {
+    if (frame == EV_CUT_FRAME) continue;
+    FrameConfig config = bench_.frame_config(0);
+    config.slice_pose.assign(poses_.begin() + first_latch[frame],
+                             poses_.begin() + first_latch[frame] + slices_);
+    FrameResult want = bench_.model().render(config);
+    FrameConfig late = config;
+    late.slice_pose[0] = late.slice_pose[1];
+    FrameResult wrong = bench_.model().render(late);
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      std::string name = "frame " + std::to_string(frame) + " eye " + std::to_string(eye);
+      stalls[eye] += split_pairs(want.eye[eye], 0, timing.active_height);
+      if (bench_.display().frames(eye).size() <= received) {
+        bench_.check(false, name + " was not received");
+        continue;
+      }
+      const Frame& seen = bench_.display().frames(eye)[received];
+      uint32_t mismatches = 0, apart = 0;
+      for (uint32_t y = 0; y < timing.active_height; ++y) {
+        for (uint32_t x = 0; x < timing.active_width; ++x) {
+          mismatches += seen.at(x, y) != want.eye[eye].at(x, y);
+          if (y < sc_.slice_lines) apart += want.eye[eye].at(x, y) != wrong.eye[eye].at(x, y);
+        }
+      }
+      std::printf("%s: %u pixel mismatches, %u pixels of slice 0 change with slice 1's pose\n",
+                  name.c_str(), mismatches, apart);
+      bench_.check(mismatches == 0, name + ": " + std::to_string(mismatches) + " pixel mismatches");
+      if (frame == EV_CUT_FRAME + 1) bench_.check(apart > 0, name + ": slices 0 and 1 give the same pixels");
+    }
+    ++received;
+  }
+
+  auto expect = [&](uint32_t addr, uint64_t want, const std::string& name) {
+    uint32_t got = bench_.read_reg(addr);
+    std::printf("%s %u\n", name.c_str(), got);
+    bench_.check(got == want, name + " is " + std::to_string(got) + ", expected " + std::to_string(want));
+  };
+  expect(BAT_FRAMES_OFFSET, bench_.display().vsync_count(), "FRAMES");
+  expect(BAT_LATCHES_OFFSET, total_latches_, "LATCHES");
+  expect(BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect(BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
+  expect(BAT_TIMING_ERRORS_OFFSET, 1, "TIMING_ERRORS");
+  expect(BAT_FRAME_RESTARTS_OFFSET, 1, "FRAME_RESTARTS");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::string prefix = "eye " + std::to_string(eye) + " ";
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0, prefix + "UNDERFLOW_LINES");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0, prefix + "ABANDONED_BANDS");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_STEP_STALLS_OFFSET), stalls[eye], prefix + "STEP_STALLS");
+    expect(BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), uint64_t(EV_FRAMES - 1) * timing.active_height,
+           prefix + "LINES_SENT");
+  }
+  bench_.check(late_pushes_ == 0, std::to_string(late_pushes_) + " poses pushed too late");
+}
+
+// ===========================================================================
 // Submission or mesh swap in the frame-start cycle
 // ===========================================================================
 // A second buffer is submitted, or a second mesh requested for eye 0, with
@@ -712,6 +970,12 @@ bool run_timing_test(const std::string& test, Bench& bench, Scenario scenario, u
   }
   if (test == "mesh_swap_at_frame_start") {
     test_at_frame_start(bench, scenario, offset, Switch::MESH_SWAP);
+    return true;
+  }
+  if (test == "early_vsync_in_homography") {
+    EarlyVsyncInHomography run(bench, scenario);
+    run.run();
+    run.check();
     return true;
   }
   if (test == "random_split") {
