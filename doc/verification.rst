@@ -324,6 +324,19 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        the old one and the swap stays pending for frame 2. STATUS swap
        pending bit after frame 1 starts, every pixel of 3 frames from the
        mesh the rule gives, the two meshes apart on eye 0, counters
+   * - top_early_vsync_in_homography
+     - 53
+     - The leads of top_latch_back_to_back, a pose of its own for every
+       latch. In frame 1 a vsync is forced 50 cycles after slice 2's latch at
+       t_vsync + 219, while its homography is computed. The new frame's first
+       pose is due at its cycle 1 and its second at cycle 30
+     - The frame start abandons the computation (Interface Specification,
+       section 8.3), so slice 0 of the new frame latches at cycle 9 and takes
+       the first pose. A latch that waited for the old computation would take
+       the second, and the model shows that this changes slice 0. Frame 0,
+       the new frame and the one after it bit-exact, LATCHES 27 (3 in the
+       cut frame), TIMING_ERRORS and FRAME_RESTARTS 1, no stale latch or
+       underflow, STEP_STALLS equal to the split rule
 
 2.1 One and Four Pixels per Clock
 ---------------------------------
@@ -402,6 +415,9 @@ listed below.
      - The early vsync in the blanking of frame 1 of the runs of the same
        name on the build ``top``, with the fills of bands 0 and 1 in flight.
        No check depends on PIX_PER_CLK
+   * - top_p4_early_vsync_in_homography
+     - 54
+     - As top_early_vsync_in_homography. No check depends on PIX_PER_CLK
 
 2.2 Tag Unit Victim Order
 -------------------------
@@ -754,6 +770,10 @@ rows are those of the earlier design.
      - pass (eye 1 black and not counted, eye 0 bit-exact), measured with
        ``COVERAGE=0``
      - 31.8 s, 71.4 s
+   * - top_early_vsync_in_homography, top_p4_early_vsync_in_homography
+     - pass (3 latches in the cut frame, slice 0 of the new frame on its own
+       pose), measured with ``COVERAGE=0``
+     - 18.1 s, 35.6 s
    * - top_submit_before_frame_start, top_submit_at_frame_start,
        top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
      - pass, measured with ``COVERAGE=0``
@@ -791,9 +811,8 @@ parameter sweep as the ``top_p1`` to ``top_c1024`` runs, all in
 ``dv/tests.list``. The throughput, late-latch and overfetch targets are
 measured by the ``perf`` runs of the Measured Results document.
 
-No top-level run gives an early vsync while a homography is computed, more
-than four latches waiting for their first pixel, a vsync pulse without a
-line-start pulse or an ACTIVE_HEIGHT below 4. They are listed among the
+No top-level run gives more than four latches waiting for their first
+pixel, a vsync pulse without a line-start pulse or an ACTIVE_HEIGHT below 4. They are listed among the
 known issues (Belfort-ATW, section 6).
 
 7. Cover Points
