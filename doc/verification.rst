@@ -337,6 +337,15 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        the new frame and the one after it bit-exact, LATCHES 27 (3 in the
        cut frame), TIMING_ERRORS and FRAME_RESTARTS 1, no stale latch or
        underflow, STEP_STALLS equal to the split rule
+   * - top_vsync_alone
+     - 55
+     - As top_first_proof, with every vsync pulse driven without
+       ``disp_line_start``
+     - The vsync starts display line 0 (Interface Specification, section
+       8.1), so LINE_PERIOD read after the pulse of line 1 is 400 and the
+       first beat of active line 0 comes 3 to 99 cycles after the pulse of
+       display line 16 in every frame. Every pixel of 3 frames bit-exact,
+       counters
 
 2.1 One and Four Pixels per Clock
 ---------------------------------
@@ -774,6 +783,10 @@ rows are those of the earlier design.
      - pass (3 latches in the cut frame, slice 0 of the new frame on its own
        pose), measured with ``COVERAGE=0``
      - 18.1 s, 35.6 s
+   * - top_vsync_alone
+     - pass (LINE_PERIOD 400 after line 1, first beat of line 0 7 cycles
+       after its pulse in every frame), measured with ``COVERAGE=0``
+     - 37.4 s
    * - top_submit_before_frame_start, top_submit_at_frame_start,
        top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
      - pass, measured with ``COVERAGE=0``
@@ -811,8 +824,8 @@ parameter sweep as the ``top_p1`` to ``top_c1024`` runs, all in
 ``dv/tests.list``. The throughput, late-latch and overfetch targets are
 measured by the ``perf`` runs of the Measured Results document.
 
-No top-level run gives more than four latches waiting for their first
-pixel, a vsync pulse without a line-start pulse or an ACTIVE_HEIGHT below 4. They are listed among the
+No top-level run gives more than four latches waiting for their first pixel
+or an ACTIVE_HEIGHT below 4. They are listed among the
 known issues (Belfort-ATW, section 6).
 
 7. Cover Points

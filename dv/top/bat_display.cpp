@@ -62,6 +62,7 @@ void Display::drive(bool& vsync, bool& line_start, VideoPins (&video)[EYES]) {
       line_start = true;
       if (line_ == 0) {
         vsync = true;
+        line_start = !vsync_alone_;
         ++vsync_count_;
         for (int eye = 0; eye < EYES; ++eye) pulsed_[eye] = in_frame_[eye];
       }

@@ -74,6 +74,8 @@ class Display {
   void set_running(bool running) { running_ = running; }
   // Hold tready low on both streams, keeping the frame in progress
   void set_hold(bool hold) { hold_ = hold; }
+  // Drive the vsync pulse without a line-start pulse in the same cycle
+  void set_vsync_alone(bool alone) { vsync_alone_ = alone; }
   void reset_stream_state();
   void clear_history();
 
@@ -100,6 +102,7 @@ class Display {
   std::mt19937_64 rng_;
   bool running_ = false;
   bool hold_ = false;
+  bool vsync_alone_ = false;
   bool force_vsync_ = false;
   uint64_t cycle_ = 0;
   uint32_t line_ = 0;         // display line within the frame

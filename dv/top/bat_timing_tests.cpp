@@ -725,6 +725,84 @@ void EarlyVsyncInHomography::check() {
 }
 
 // ===========================================================================
+// Vsync without a line-start pulse
+// ===========================================================================
+// The display drives disp_vsync alone at the start of each frame. The vsync
+// still starts display line 0 (Interface Specification, section 8.1), so
+// LINE_PERIOD read after the pulse of line 1 is one line period, and active
+// line 0 begins at its line start after the pulse of display line
+// FIRST_ACTIVE. An engine that took the vsync for no line start would count
+// one line less and send every line a line period late.
+constexpr uint32_t ALONE_FRAMES       = 3;
+constexpr uint64_t PERIOD_READ_AFTER  = 10;
+constexpr uint64_t FIRST_BEAT_WITHIN  = 100;
+
+void test_vsync_alone(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.frames = ALONE_FRAMES;
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  bench.start_display();
+  bench.display().set_vsync_alone(true);
+  bench.schedule_poses(sc.frames);
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+
+  uint64_t line_beats = timing.active_width / BAT_PIX_PER_CLK;
+  uint64_t frame_beats = line_beats * timing.active_height;
+  std::vector<uint64_t> first_beat(ALONE_FRAMES, 0);
+  std::vector<uint32_t> period(ALONE_FRAMES, 0);
+  std::vector<uint64_t> period_read(ALONE_FRAMES, 0);
+  bool stopped = false;
+  while (bench.display().frames(0).size() < ALONE_FRAMES ||
+         bench.display().frames(1).size() < ALONE_FRAMES ||
+         bench.display().vsync_count() < ALONE_FRAMES + 1) {
+    uint64_t now = bench.cycle();
+    bool read = false;
+    for (uint32_t frame = 0; frame < ALONE_FRAMES && !read; ++frame) {
+      uint64_t line1 = bench.first_vsync_cycle() + frame * bench.frame_cycles() + timing.line_cycles;
+      if (period[frame] == 0 && now >= line1 + PERIOD_READ_AFTER) {
+        period[frame] = bench.read_reg(BAT_LINE_PERIOD_OFFSET);
+        period_read[frame] = now - line1;
+        read = true;
+      }
+    }
+    if (read) continue;
+    bench.service_poses();
+    if (!stopped && bench.display().vsync_count() >= ALONE_FRAMES) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    uint64_t beats = bench.display().beats(0);
+    uint64_t cycle = bench.cycle();
+    bench.step();
+    for (uint32_t frame = 0; frame < ALONE_FRAMES; ++frame) {
+      uint64_t beat = frame * frame_beats;
+      if (beat >= beats && beat < bench.display().beats(0)) first_beat[frame] = cycle;
+    }
+  }
+  bench.steps(64);
+
+  bench.compare_frames(0, ALONE_FRAMES, false);
+  bench.check_counters(ALONE_FRAMES);
+  bench.check_protocol();
+  for (uint32_t frame = 0; frame < ALONE_FRAMES; ++frame) {
+    uint64_t pulse = bench.first_vsync_cycle() + frame * bench.frame_cycles() +
+                     uint64_t(timing.first_active_line) * timing.line_cycles;
+    std::string name = "frame " + std::to_string(frame);
+    std::printf("%s: LINE_PERIOD %u read %llu cycles after the pulse of line 1, first beat of "
+                "active line 0 %lld cycles after its pulse\n",
+                name.c_str(), period[frame], (unsigned long long)period_read[frame],
+                (long long)(first_beat[frame] - pulse));
+    bench.check(period[frame] == timing.line_cycles,
+                name + ": LINE_PERIOD " + std::to_string(period[frame]) + " after line 1");
+    bench.check(first_beat[frame] >= pulse + 3 && first_beat[frame] < pulse + FIRST_BEAT_WITHIN,
+                name + ": active line 0 did not begin at its line start");
+  }
+}
+
+// ===========================================================================
 // Submission or mesh swap in the frame-start cycle
 // ===========================================================================
 // A second buffer is submitted, or a second mesh requested for eye 0, with
@@ -976,6 +1054,10 @@ bool run_timing_test(const std::string& test, Bench& bench, Scenario scenario, u
     EarlyVsyncInHomography run(bench, scenario);
     run.run();
     run.check();
+    return true;
+  }
+  if (test == "vsync_alone") {
+    test_vsync_alone(bench, scenario);
     return true;
   }
   if (test == "random_split") {
