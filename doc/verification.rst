@@ -751,11 +751,10 @@ rows are those of the earlier design.
      - pass
      - 154 s, 159 s
    * - top_p4_mem_random, top_p4_step_split, top_p4_step_split_roll
-     - not run again for this table. An earlier run failed with every pixel
-       exact, because STEP_STALLS counted every split pair (for example
-       1,664 and 4,096 in top_p4_step_split where the rule then gave 1,216
-       and 2,048)
-     - not recorded
+     - pass (STEP_STALLS 1,664 and 4,096 in top_p4_step_split, 1,030 and
+       4,096 with the roll, one per split pair), measured with
+       ``COVERAGE=0``
+     - 43.9 s, 22.6 s, 22.2 s
    * - top_p4_abandon, top_p4_abandon_b10, top_p4_early_vsync_pending,
        top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - pass
