@@ -346,6 +346,15 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        first beat of active line 0 comes 3 to 99 cycles after the pulse of
        display line 16 in every frame. Every pixel of 3 frames bit-exact,
        counters
+   * - top_w1c_before_frame_start, top_w1c_at_frame_start,
+       top_w1c_after_frame_start
+     - 56, 57, 58
+     - As top_first_proof over 2 frames. A write of 1 to FRAME_START with its
+       access phase one cycle before, in, or one cycle after the frame-start
+       cycle of frame 1, with the bit set by frame 0
+     - FRAME_START set before the write, and 20 cycles after the frame start
+       set, set and clear (Interface Specification, sections 5.6 and 12).
+       Both frames bit-exact, counters
 
 2.1 One and Four Pixels per Clock
 ---------------------------------
@@ -786,6 +795,10 @@ rows are those of the earlier design.
      - pass (LINE_PERIOD 400 after line 1, first beat of line 0 7 cycles
        after its pulse in every frame), measured with ``COVERAGE=0``
      - 37.4 s
+   * - top_w1c_before_frame_start, top_w1c_at_frame_start,
+       top_w1c_after_frame_start
+     - pass, measured with ``COVERAGE=0``
+     - 28.2 s, 26.4 s, 16.4 s
    * - top_submit_before_frame_start, top_submit_at_frame_start,
        top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
      - pass, measured with ``COVERAGE=0``

@@ -802,6 +802,73 @@ void test_vsync_alone(Bench& bench, Scenario sc) {
 }
 
 // ===========================================================================
+// W1C of FRAME_START around the frame start
+// ===========================================================================
+// FRAME_START is set in the frame-start cycle, the cycle after the vsync
+// pulse. A write of 1 to the bit with its access phase in that cycle leaves
+// the bit set (Interface Specification, sections 5.6 and 12), a write in the
+// cycle before is followed by the event, and only a write in the cycle after
+// clears it. Frame 1 is used, so the bit is already set from frame 0.
+constexpr uint32_t W1C_FRAMES = 2;
+constexpr uint32_t W1C_FRAME  = 1;
+constexpr uint64_t W1C_READ   = 20;
+
+void test_w1c_at_frame_start(Bench& bench, Scenario sc, int offset) {
+  sc.frames = W1C_FRAMES;
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  bench.start_display();
+  bench.schedule_poses(sc.frames);
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+
+  uint64_t frame_start = bench.first_vsync_cycle() + W1C_FRAME * bench.frame_cycles() + 1;
+  uint64_t access = uint64_t(int64_t(frame_start) + offset);
+  bool stays = offset <= 0;
+  uint32_t before = 0, after = 0;
+  bool written = false, read = false, stopped = false;
+  while (bench.display().frames(0).size() < W1C_FRAMES ||
+         bench.display().frames(1).size() < W1C_FRAMES ||
+         bench.display().vsync_count() < W1C_FRAMES + 1) {
+    uint64_t now = bench.cycle();
+    if (!written && now + 1 == access) {
+      bench.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_FRAME_START);
+      written = true;
+      continue;
+    }
+    if (!written && now + 40 == access) {
+      before = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
+      continue;
+    }
+    if (!written && now + 1 > access) bench.fail("the W1C setup cycle was missed");
+    if (written && !read && now >= frame_start + W1C_READ) {
+      after = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
+      read = true;
+      continue;
+    }
+    if (now + 60 < access || now > access + 4) bench.service_poses();
+    if (!stopped && bench.display().vsync_count() >= W1C_FRAMES) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  bench.steps(64);
+
+  std::printf("W1C of FRAME_START in cycle %llu, frame start %llu: IRQ_STATUS 0x%03x before, "
+              "0x%03x after, FRAME_START expected %s\n",
+              (unsigned long long)access, (unsigned long long)frame_start, before, after,
+              stays ? "set" : "clear");
+  bench.check((before & BAT_IRQ_FRAME_START) != 0, "FRAME_START not set by frame 0");
+  bench.check(((after & BAT_IRQ_FRAME_START) != 0) == stays,
+              std::string("FRAME_START ") + (stays ? "cleared" : "left set") + " by the W1C");
+  bench.compare_frames(0, W1C_FRAMES, false);
+  bench.check_counters(W1C_FRAMES);
+  bench.check_protocol();
+}
+
+// ===========================================================================
 // Submission or mesh swap in the frame-start cycle
 // ===========================================================================
 // A second buffer is submitted, or a second mesh requested for eye 0, with
@@ -1057,6 +1124,10 @@ bool run_timing_test(const std::string& test, Bench& bench, Scenario scenario, u
   }
   if (test == "vsync_alone") {
     test_vsync_alone(bench, scenario);
+    return true;
+  }
+  if (test == "w1c_at_frame_start") {
+    test_w1c_at_frame_start(bench, scenario, offset);
     return true;
   }
   if (test == "random_split") {
