@@ -4,6 +4,7 @@
 
 #include "bat_display.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace bat {
@@ -15,6 +16,12 @@ void Display::configure(const PanelTiming& timing) {
     current_[eye].height = timing.active_height;
     current_[eye].pixels.assign(size_t(timing.active_width) * timing.active_height, 0);
   }
+}
+
+void Display::clear_frame(int eye) {
+  Frame& frame = current_[eye];
+  frame.lines_received = 0;
+  std::fill(frame.pixels.begin(), frame.pixels.end(), 0u);
 }
 
 void Display::violation(int eye, const std::string& text) {
@@ -108,6 +115,8 @@ void Display::sample(const VideoPins (&video)[EYES]) {
       }
       if (in_frame_[eye] && restart_allowed_[eye]) {
         restart_allowed_[eye] = false;
+        restarted_[eye] = current_[eye];
+        ++restarts_[eye];
       } else if (in_frame_[eye]) {
         std::snprintf(text, sizeof text, "tuser after %u of %u lines", line_in_frame_[eye],
                       timing_.active_height);
@@ -117,11 +126,19 @@ void Display::sample(const VideoPins (&video)[EYES]) {
       pulsed_[eye] = false;
       line_in_frame_[eye] = 0;
       beat_in_line_[eye] = 0;
+      clear_frame(eye);
     } else if (!in_frame_[eye]) {
       violation(eye, "beat outside a frame");
       continue;
     } else if (beat_in_line_[eye] == 0 && line_in_frame_[eye] == 0) {
       violation(eye, "first beat of a frame without tuser");
+    }
+
+    // Old frame after the new frame's first active line start
+    if (strict_restart_ && pulsed_[eye] && !pins.tuser && line_ >= timing_.first_active_line) {
+      std::snprintf(text, sizeof text, "beat of active line %u of the old frame in display line %u",
+                    line_in_frame_[eye], line_);
+      violation(eye, text);
     }
 
     // Line may not start until three cycles after its pulse
@@ -159,6 +176,7 @@ void Display::sample(const VideoPins (&video)[EYES]) {
         if (keep_frames_) frames_[eye].push_back(frame);
         ++frames_done_[eye];
         in_frame_[eye] = false;
+        clear_frame(eye);
       }
     } else {
       ++beat_in_line_[eye];

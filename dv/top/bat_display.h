@@ -71,6 +71,8 @@ class Display {
   void expect_restart() {
     for (bool& flag : restart_allowed_) flag = true;
   }
+  // Flag a beat of the old frame once the new frame's first active line has started
+  void set_strict_restart(bool strict) { strict_restart_ = strict; }
   void set_running(bool running) { running_ = running; }
   // Hold tready low on both streams, keeping the frame in progress
   void set_hold(bool hold) { hold_ = hold; }
@@ -86,6 +88,9 @@ class Display {
   uint64_t frames_done(int eye) const { return frames_done_[eye]; }
   const Frame& last_frame(int eye) const { return last_frame_[eye]; }
   const Frame& frame_in_progress(int eye) const { return current_[eye]; }
+  // The frame cut short by the last restart, as received up to the new tuser
+  const Frame& restarted_frame(int eye) const { return restarted_[eye]; }
+  uint64_t restarts(int eye) const { return restarts_[eye]; }
   const std::vector<Frame>& frames(int eye) const { return frames_[eye]; }
   void set_keep_frames(bool keep) { keep_frames_ = keep; }
   void set_start_line(uint32_t line) { line_ = line; }
@@ -97,6 +102,7 @@ class Display {
 
  private:
   void violation(int eye, const std::string& text);
+  void clear_frame(int eye);
 
   PanelTiming timing_;
   std::mt19937_64 rng_;
@@ -104,6 +110,7 @@ class Display {
   bool hold_ = false;
   bool vsync_alone_ = false;
   bool force_vsync_ = false;
+  bool strict_restart_ = false;
   uint64_t cycle_ = 0;
   uint32_t line_ = 0;         // display line within the frame
   uint32_t line_cycle_ = 0;   // cycle within the line
@@ -126,6 +133,8 @@ class Display {
   uint64_t last_beat_cycle_[EYES] = {};
   Frame current_[EYES];
   Frame last_frame_[EYES];
+  Frame restarted_[EYES];
+  uint64_t restarts_[EYES] = {};
   std::vector<Frame> frames_[EYES];
   bool keep_frames_ = true;
   std::vector<std::string> violations_;
