@@ -32,6 +32,14 @@ constexpr uint64_t NONE = ~0ull;
 // Simulated cycles of one run, to keep it within a few minutes
 constexpr uint64_t CYCLE_BUDGET = 110000;
 
+// Throughput target conditions. The builds keep the default CACHE_LINES. The
+// pipeline figure is the 700 cycles of the specification less its latency of 600.
+constexpr uint64_t PIPELINE_CYCLES = 100;
+constexpr uint32_t TARGET_RATE_PERCENT = 88;
+constexpr double TARGET_SCALE = 1.2;
+constexpr double TARGET_SCALE_P4 = 1.0;
+constexpr double TARGET_TURN = 15.0;
+
 // Scales that split pixel pairs, and the share of runs that draw them
 constexpr double SPLIT_CHANCE    = 0.4;
 constexpr double SPLIT_SCALE_MIN = 2.2;
@@ -263,7 +271,10 @@ class RandomConfig {
   void retire_read();
 
   // Checking
+  void judge_target();
   void compare();
+  void band_rules(int e, uint32_t frame, const std::vector<bool>& black, bool model_black);
+  void print_reach();
   void check_final();
   void expect(uint32_t addr, uint64_t want, const std::string& name);
 
@@ -356,6 +367,22 @@ class RandomConfig {
   uint64_t exact_stalls_[NUM_EYES] = {};
   uint32_t exact_frames_[NUM_EYES] = {};
   uint32_t black_lines_[NUM_EYES] = {};
+
+  // Throughput target, and the black lines of rendered frames
+  bool target_ = false;
+  bool overfetch_target_ = false;
+  std::vector<std::string> outside_;
+  bool cut_dropped_ = false;
+  bool disable_watched_ = false;
+  uint64_t beats_at_disable_[NUM_EYES] = {};
+  std::vector<uint32_t> black_seen_[NUM_EYES];
+  std::vector<uint32_t> black_picture_[NUM_EYES];
+  std::vector<uint32_t> black_last_[NUM_EYES];
+  uint32_t stalls_seen_[NUM_EYES] = {};
+
+  // Band rules applied to the black lines, and the counts they give
+  bool decided_[NUM_EYES] = {true, true};
+  uint32_t abandons_[NUM_EYES] = {};
 };
 
 // ===========================================================================
@@ -917,6 +944,7 @@ void RandomConfig::plan_frames() {
       disable_vsync_ = next;
       plan_latches();
     }
+    cut_dropped_ = cut_frame_ < 0;
   }
 
   for (FramePlan& fp : plan_) {
@@ -1221,6 +1249,7 @@ void RandomConfig::run() {
   Display& display = bench_.display();
   display.configure(timing_);
   display.set_start_line(frame_lines_ - 4);
+  display.set_strict_restart(true);
   display.set_running(true);
   first_vsync_ = bench_.cycle() + 4ull * period_;
   plan_frames();
@@ -1308,23 +1337,30 @@ void RandomConfig::run() {
               stale_, pose_drops_, pose_left_, sub_drops_, retirements_, retire_lost_);
   std::fflush(stdout);
 
+  judge_target();
   write_memory();
-  bench_.set_watchdog(disable_vsync_ - bench_.cycle() + 20000);
+
+  // The display runs on into the disabled frame, past its first active line
+  // start when that start counts no timing error, and stops short of it otherwise
+  uint64_t top = uint64_t(first_active_) * period_;
+  bool lead_short = top < frame_lead_;
+  uint64_t display_stop = disable_vsync_ + (lead_short ? top - 20 : top + 2ull * period_);
+  uint64_t end = display_stop + 300;
+  bench_.set_watchdog(end - bench_.cycle() + 20000);
 
   // Run until the disabling frame has started and the display is stopped
   size_t next = 0;
-  uint64_t end = disable_vsync_ + 300;
   while (bench_.cycle() < end) {
     uint64_t cycle = bench_.cycle();
     if (cut_frame_ >= 0 && cycle == plan_[cut_frame_].cut) {
       display.expect_restart();
       display.force_vsync();
     }
-    if (cut_frame_ >= 0 && !cut_taken_ && cycle >= plan_[cut_frame_].cut + period_ + 10) {
-      for (int e = 0; e < NUM_EYES; ++e) cut_[e] = display.frame_in_progress(e);
-      cut_taken_ = true;
+    if (cycle == disable_vsync_ + 1) {
+      for (int e = 0; e < NUM_EYES; ++e) beats_at_disable_[e] = display.beats(e);
+      disable_watched_ = true;
     }
-    if (cycle >= disable_vsync_ + 10) display.set_running(false);
+    if (cycle >= display_stop) display.set_running(false);
     if (next < actions_.size() && actions_[next].cycle <= cycle) {
       const Action& action = actions_[next++];
       if (cycle > action.cycle + SLIP) {
@@ -1335,7 +1371,29 @@ void RandomConfig::run() {
     }
     bench_.step();
   }
-  if (cut_frame_ >= 0 && !cut_taken_) bench_.fail("the frame cut by the early vsync was not captured");
+  if (cut_frame_ >= 0) {
+    for (int e = 0; e < NUM_EYES; ++e) {
+      if (display.restarts(e) != 1) {
+        bench_.check(false, "eye " + std::to_string(e) + " restarted " +
+                                std::to_string(display.restarts(e)) + " frames, expected 1");
+      } else {
+        cut_[e] = display.restarted_frame(e);
+        cut_taken_ = true;
+      }
+    }
+    if (!cut_taken_) bench_.fail("the frame cut by the early vsync was not captured");
+  }
+
+  // Nothing is sent once the disabling frame has started
+  std::printf("display ran %llu cycles into the disabled frame%s\n",
+              (unsigned long long)(display_stop - disable_vsync_),
+              lead_short ? ", stopped before its first active line" : "");
+  for (int e = 0; e < NUM_EYES; ++e) {
+    bench_.check(disable_watched_ && display.beats(e) == beats_at_disable_[e],
+                 "eye " + std::to_string(e) + " sent " +
+                     std::to_string(display.beats(e) - beats_at_disable_[e]) +
+                     " beats after the disabling frame start");
+  }
 
   compare();
   check_final();
@@ -1466,8 +1524,12 @@ void RandomConfig::compare() {
   for (int e = 0; e < NUM_EYES; ++e) {
     size_t received = 0;
     uint32_t reported = 0;
+    black_seen_[e].assign(frames_, 0);
+    black_picture_[e].assign(frames_, 0);
+    black_last_[e].assign(frames_, 0);
     for (uint32_t frame = 0; frame < frames_; ++frame) {
       const FramePlan& fp = plan_[frame];
+      bool rendering = fp.buffer >= 0 && fp.mesh_valid[e];
       const Frame* seen = nullptr;
       if (int(frame) == cut_frame_) {
         seen = &cut_[e];
@@ -1484,21 +1546,29 @@ void RandomConfig::compare() {
       }
       const EyeResult& want = model_[frame].eye[e];
       uint32_t lines = std::min(fp.lines, seen->lines_received);
+      std::vector<bool> line_black(lines, false);
+      bool model_black = false;
       for (uint32_t y = 0; y < lines; ++y) {
-        bool equal = true, black = true;
+        bool equal = true, black = true, want_black = true;
         uint32_t first_x = 0;
         for (uint32_t x = 0; x < width_; ++x) {
           uint32_t got = seen->at(x, y);
           black &= got == 0;
+          want_black &= want.at(x, y) == 0;
           if (equal && got != want.at(x, y)) {
             equal = false;
             first_x = x;
           }
         }
         if (black) ++black_lines_[e];
+        if (black && rendering) ++black_seen_[e][frame];
+        line_black[y] = black;
+        model_black |= want_black;
         if (equal) continue;
         if (black) {
           ++black_mismatch_[e];
+          ++black_picture_[e][frame];
+          if (y % 4 == 3 && int(frame) != cut_frame_) ++black_last_[e][frame];
           continue;
         }
         if (reported++ < 6) {
@@ -1511,12 +1581,129 @@ void RandomConfig::compare() {
         bench_.check(false, "frame " + std::to_string(frame) + " eye " + std::to_string(e) +
                                 " line " + std::to_string(y) + " differs from the model");
       }
+      if (rendering) band_rules(e, frame, line_black, model_black);
     }
     bench_.check(received == display.frames(e).size(),
                  "eye " + std::to_string(e) + " sent more frames than planned");
     std::printf("eye %d: %u black lines, %u of them where the model has a picture\n", e,
                 black_lines_[e], black_mismatch_[e]);
+    for (uint32_t frame = 0; frame < frames_; ++frame) {
+      std::printf("eye %d frame %u: %u black lines in rendering, %u where the model has a picture, "
+                  "%u of them last lines of a band\n",
+                  e, frame, black_seen_[e][frame], black_picture_[e][frame], black_last_[e][frame]);
+    }
   }
+}
+
+// ===========================================================================
+// Band rules of the Bands and Underflow section
+// ===========================================================================
+// A line sent from its band buffer is never black, and an underflow line is.
+// A band that is complete stays so until its last line is read, so once a line
+// of a band is read no later line of it is sent black. A black last line of a
+// band that is not abandoned abandons it and the next, whose lines are then
+// all black. These rules need no rendering time, so they hold in every draw.
+// A frame in which the model has an all-black line cannot tell an underflow
+// from a read, and its rules and counts are left open.
+void RandomConfig::band_rules(int e, uint32_t frame, const std::vector<bool>& black, bool model_black) {
+  std::string where = "eye " + std::to_string(e) + " frame " + std::to_string(frame) + " ";
+  if (model_black) {
+    decided_[e] = false;
+    std::printf("%shas an all-black model line, band rules not applied\n", where.c_str());
+    return;
+  }
+  uint32_t lines = uint32_t(black.size());
+  uint32_t bands = (lines + 3) / 4;
+  std::vector<bool> abandoned(bands + 1, false);
+  for (uint32_t band = 0; band < bands; ++band) {
+    bool read = false;
+    for (uint32_t y = 4 * band; y < std::min(lines, 4 * band + 4); ++y) {
+      std::string line = where + "line " + std::to_string(y) + " ";
+      if (!black[y]) {
+        read = true;
+        bench_.check(!abandoned[band], line + "read from band " + std::to_string(band) +
+                                           ", which was abandoned");
+      } else {
+        bench_.check(!read, line + "black after an earlier line of its band was read");
+      }
+    }
+    uint32_t last = 4 * band + 3;
+    if (last < lines && black[last] && !abandoned[band]) {
+      abandoned[band] = true;
+      abandoned[band + 1] = true;
+      ++abandons_[e];
+    }
+  }
+}
+
+// ===========================================================================
+// Throughput target of the Where the Targets Apply section
+// ===========================================================================
+void RandomConfig::judge_target() {
+  outside_.clear();
+  std::vector<std::string> overfetch_outside;
+  auto both = [&](const std::string& reason) {
+    outside_.push_back(reason);
+    overfetch_outside.push_back(reason);
+  };
+  char text[160];
+
+  // Format, scale, turn and latency bind both targets
+  for (const FramePlan& fp : plan_) {
+    if (fp.buffer >= 0 && subs_[fp.buffer].format == BAT_FMT_RGBA16F) {
+      outside_.push_back("RGBA16F in a frame");
+      break;
+    }
+  }
+  for (int e = 0; e < NUM_EYES; ++e) {
+    if (eye_[e].scale > TARGET_SCALE) {
+      std::snprintf(text, sizeof text, "eye %d scale %.3f above %.1f", e, eye_[e].scale, TARGET_SCALE);
+      both(text);
+    } else if (PIXELS == 4 && eye_[e].scale > TARGET_SCALE_P4) {
+      std::snprintf(text, sizeof text, "eye %d scale %.3f above %.1f at four pixels per clock", e,
+                    eye_[e].scale, TARGET_SCALE_P4);
+      outside_.push_back(text);
+    }
+  }
+  if (max_delta_ > TARGET_TURN) both("pose turn above 15 degrees");
+  if (latches_[0].stale) both("first latch without a pose, so the turn is unbounded");
+  if (memory_.latency_min < 300 || memory_.latency_max > 600) both("memory latency outside 300 to 600");
+
+  // Display rate and blanking bind throughput
+  if (uint64_t(timing_.rate_num) * 100 > uint64_t(TARGET_RATE_PERCENT) * timing_.rate_den) {
+    std::snprintf(text, sizeof text, "display rate %u%% above %u%%", 100 * timing_.rate_num / timing_.rate_den,
+                  TARGET_RATE_PERCENT);
+    outside_.push_back(text);
+  }
+  uint64_t beats = line_beats();
+  uint64_t room = PIXELS == 4 ? 9ull * period_ - 5 * beats : 5ull * (period_ - beats);
+  uint64_t need = memory_.latency_max + PIPELINE_CYCLES;
+  if (room <= need) {
+    std::snprintf(text, sizeof text, "blanking room %llu not above latency and pipeline %llu",
+                  (unsigned long long)room, (unsigned long long)need);
+    outside_.push_back(text);
+  }
+
+  // A slice's bands render only after its latch
+  for (const Latch& latch : latches_) {
+    if (!latch.fires) continue;
+    uint64_t line = plan_[latch.frame].vsync +
+                    uint64_t(first_active_ + latch.slice * slice_lines_) * period_;
+    if (line < latch.latest + 4ull * beats + 2500) {
+      std::snprintf(text, sizeof text, "latch of frame %u slice %u too late for its first band",
+                    latch.frame, latch.slice);
+      outside_.push_back(text);
+      break;
+    }
+  }
+
+  target_ = outside_.empty();
+  overfetch_target_ = overfetch_outside.empty();
+  std::printf("throughput target: %s", target_ ? "applies, zero black lines checked in every frame" : "outside:");
+  for (const std::string& reason : outside_) std::printf(" [%s]", reason.c_str());
+  if (target_ && cut_frame_ >= 0) std::printf(" except the frame cut by the early vsync");
+  std::printf("\noverfetch target: %s\n", overfetch_target_ ? "applies to 32-bit frames" : "outside");
+  std::fflush(stdout);
 }
 
 // ===========================================================================
@@ -1555,20 +1742,10 @@ void RandomConfig::check_final() {
   bench_.check(latch_max <= latch_bound, "LATCH_MAX above the latest first beat of any slice");
   if (!tight_) bench_.check(latch_max != 0, "LATCH_MAX is zero");
 
-  // Throughput target of the Frame, Slice and Band Timing section
-  bool formats_32 = true;
-  for (const FramePlan& fp : plan_) {
-    if (fp.buffer >= 0 && subs_[fp.buffer].format == BAT_FMT_RGBA16F) formats_32 = false;
-  }
-  bool throughput = !tight_ && PIXELS == 2 && formats_32 && cut_frame_ < 0 &&
-                    eye_[0].scale <= 1.2 && eye_[1].scale <= 1.2 &&
-                    5ull * (period_ - line_beats()) >= 1300 && !latches_[0].stale &&
-                    groups_.size() <= 1;
-  for (const Latch& latch : latches_) {
-    uint64_t line = plan_[latch.frame].vsync +
-                    uint64_t(first_active_ + latch.slice * slice_lines_) * period_;
-    if (line < latch.latest + 4ull * line_beats() + 2500) throughput = false;
-  }
+  // A frame is clean for the exact counts when none of its rendered lines is black
+  auto clean_frame = [&](int e, uint32_t frame) {
+    return int(frame) != cut_frame_ && black_seen_[e][frame] == 0;
+  };
 
   uint32_t step_bound[NUM_EYES] = {};
   for (int e = 0; e < NUM_EYES; ++e) {
@@ -1597,21 +1774,49 @@ void RandomConfig::check_final() {
     bench_.check(underflow >= black_mismatch_[e],
                  prefix + "UNDERFLOW_LINES below the lines seen black against the model");
     bench_.check(underflow <= black_lines_[e], prefix + "UNDERFLOW_LINES above the black lines seen");
+    if (decided_[e]) {
+      uint32_t black_total = 0;
+      for (uint32_t frame = 0; frame < frames_; ++frame) black_total += black_seen_[e][frame];
+      bench_.check(underflow == black_total, prefix + "UNDERFLOW_LINES " + std::to_string(underflow) +
+                                                 ", black lines seen in rendering " +
+                                                 std::to_string(black_total));
+      bench_.check(abandoned == 2 * abandons_[e],
+                   prefix + "ABANDONED_BANDS " + std::to_string(abandoned) + ", expected " +
+                       std::to_string(2 * abandons_[e]) + " from the black last lines of bands");
+    } else {
+      std::printf("%sUNDERFLOW_LINES and ABANDONED_BANDS bounded only, a model line is black\n",
+                  prefix.c_str());
+    }
     bench_.check(abandoned % 2 == 0, prefix + "ABANDONED_BANDS odd");
     bench_.check(abandoned <= 2 * underflow, prefix + "ABANDONED_BANDS without black lines");
     if (!renders) bench_.check(underflow == 0, prefix + "UNDERFLOW_LINES without rendering");
-    if (throughput) {
+    // Zero black lines within the throughput target. Outside it no independent
+    // prediction of the black lines is made, and they are reported per frame.
+    for (uint32_t frame = 0; frame < frames_; ++frame) {
+      if (target_ && int(frame) != cut_frame_) {
+        bench_.check(black_picture_[e][frame] == 0,
+                     prefix + "frame " + std::to_string(frame) + " has " +
+                         std::to_string(black_picture_[e][frame]) +
+                         " black lines where the model has a picture, within the throughput target");
+      } else if (black_picture_[e][frame] != 0) {
+        std::printf("%sframe %u: %u black lines where the model has a picture, outside the "
+                    "throughput target, reported\n",
+                    prefix.c_str(), frame, black_picture_[e][frame]);
+      }
+    }
+    if (target_ && cut_frame_ < 0) {
       bench_.check(underflow == 0 && abandoned == 0,
                    prefix + "underflow within the throughput target's conditions");
     }
+    stalls_seen_[e] = stalls;
 
     // Step stalls count each split pair once with two and four pixels per clock
-    // and never with one. A frame's count is exact when every band of it was
-    // rendered, that is when it was not cut and neither it nor the frame before
-    // abandoned a band, and bounded by the model otherwise. Black lines of a
-    // band that completes later leave the count exact.
+    // and never with one. A frame's count is exact when neither it nor the frame
+    // before was cut or sent a black line while rendering, since every abandoned
+    // band leaves a black line. Other frames are bounded by the model.
     uint64_t exact = 0, full = 0;
     bool all_clean = true;
+    std::string skipped;
     for (uint32_t frame = 0; frame < frames_; ++frame) {
       uint64_t count = model_[frame].eye[e].step_stalls;
       uint64_t rule = split_pairs(model_[frame].eye[e], 0, height_);
@@ -1620,14 +1825,9 @@ void RandomConfig::check_final() {
                                       " are " + std::to_string(count) + ", the split rule gives " +
                                       std::to_string(rule));
       full += count;
-      bool clean = cut_frame_ < 0 || (int(frame) != cut_frame_ && int(frame) != cut_frame_ + 1);
-      clean = clean && frame < snapshots_.size();
-      if (clean) {
-        const Snapshot& now = snapshots_[frame];
-        uint32_t a0 = frame == 0 ? 0 : snapshots_[frame - 1].abandoned[e];
-        uint32_t a_before = frame >= 2 ? snapshots_[frame - 2].abandoned[e] : 0;
-        clean = now.abandoned[e] == a0 && a0 == a_before;
-      }
+      bool clean = cut_frame_ < 0 || int(frame) != cut_frame_ + 1;
+      clean = clean && frame < snapshots_.size() && clean_frame(e, frame);
+      clean = clean && (frame == 0 || black_seen_[e][frame - 1] == 0);
       if (clean) {
         uint32_t s0 = frame == 0 ? 0 : snapshots_[frame - 1].stalls[e];
         uint32_t delta = snapshots_[frame].stalls[e] - s0;
@@ -1638,6 +1838,7 @@ void RandomConfig::check_final() {
         ++exact_frames_[e];
       } else {
         all_clean = false;
+        skipped += " " + std::to_string(frame);
       }
     }
     step_bound[e] = uint32_t(full);
@@ -1648,16 +1849,16 @@ void RandomConfig::check_final() {
       bench_.check(stalls <= full, prefix + "STEP_STALLS above the model's count of every frame");
     }
     exact_stalls_[e] = exact;
-    std::printf("%sstep stalls: %llu split pairs by the rule, %llu checked exactly over %u frames\n",
+    std::printf("%sstep stalls: %llu split pairs by the rule, %llu checked exactly over %u frames, "
+                "frames skipped:%s\n",
                 prefix.c_str(), (unsigned long long)split_rule_[e], (unsigned long long)exact,
-                exact_frames_[e]);
+                exact_frames_[e], skipped.empty() ? " none" : skipped.c_str());
 
     // Bytes per frame after each frame start
     for (uint32_t frame = 0; frame < frames_ && frame < snapshots_.size(); ++frame) {
       const FramePlan& fp = plan_[frame];
       const Snapshot& now = snapshots_[frame];
-      uint32_t u0 = frame == 0 ? 0 : snapshots_[frame - 1].underflow[e];
-      bool clean = int(frame) != cut_frame_ && now.underflow[e] == u0;
+      bool clean = clean_frame(e, frame);
       uint64_t unique = uint64_t(model_[frame].eye[e].tiles.size()) * model_[frame].eye[e].tile_bytes;
       uint64_t bytes = now.frame_bytes[e];
       std::printf("%sframe %u: FRAME_BYTES %llu, unique tile bytes %llu\n", prefix.c_str(), frame,
@@ -1667,14 +1868,23 @@ void RandomConfig::check_final() {
         bench_.check(bytes == 0, prefix + "FRAME_BYTES of frame " + std::to_string(frame) +
                                      " without rendering");
       }
-      if (!clean || !rendering) continue;
+      if (!rendering) continue;
+      if (!clean) {
+        std::printf("%sframe %u: byte checks skipped, black lines or cut\n", prefix.c_str(), frame);
+        continue;
+      }
       if (fp.new_buffer) {
         bench_.check(bytes >= unique, prefix + "FRAME_BYTES of frame " + std::to_string(frame) +
                                           " below the unique tile bytes");
       }
-      if (subs_[fp.buffer].format != BAT_FMT_RGBA16F) {
+      double ratio = unique == 0 ? 0.0 : double(bytes) / double(unique);
+      if (overfetch_target_ && subs_[fp.buffer].format != BAT_FMT_RGBA16F) {
         bench_.check(double(bytes) <= 1.25 * double(unique),
                      prefix + "overfetch above 1.25 in frame " + std::to_string(frame));
+        std::printf("%sframe %u: overfetch %.3f, limit 1.25 checked\n", prefix.c_str(), frame, ratio);
+      } else {
+        std::printf("%sframe %u: overfetch %.3f, outside the overfetch target, reported\n",
+                    prefix.c_str(), frame, ratio);
       }
     }
   }
@@ -1690,27 +1900,25 @@ void RandomConfig::check_final() {
     }
   }
 
-  // Mesh bytes of complete frames without abandonment
+  // Mesh bytes of complete frames without black lines
   for (uint32_t frame = 0; frame < frames_ && frame < snapshots_.size(); ++frame) {
     const FramePlan& fp = plan_[frame];
-    bool clean = int(frame) != cut_frame_;
+    bool clean = true;
     uint64_t want = 0;
     for (int e = 0; e < NUM_EYES; ++e) {
-      uint32_t a0 = frame == 0 ? 0 : snapshots_[frame - 1].abandoned[e];
-      clean = clean && snapshots_[frame].abandoned[e] == a0;
+      clean = clean && clean_frame(e, frame);
       if (fp.buffer >= 0 && fp.mesh_valid[e]) want += mesh_bytes(fp.mesh[e]);
     }
-    if (!clean) continue;
+    if (!clean) {
+      std::printf("MESH_BYTES of frame %u skipped, black lines or cut\n", frame);
+      continue;
+    }
     bench_.check(snapshots_[frame].mesh_bytes == want,
                  "MESH_BYTES of frame " + std::to_string(frame) + " is " +
                      std::to_string(snapshots_[frame].mesh_bytes) + ", expected " + std::to_string(want));
   }
 
   // Status
-  uint32_t underflow0 = bench_.read_reg(BAT_EYE_CNT_REG(0, BAT_EYE_UNDERFLOW_LINES_OFFSET));
-  uint32_t underflow1 = bench_.read_reg(BAT_EYE_CNT_REG(1, BAT_EYE_UNDERFLOW_LINES_OFFSET));
-  uint32_t abandoned = bench_.read_reg(BAT_EYE_CNT_REG(0, BAT_EYE_ABANDONED_BANDS_OFFSET)) +
-                       bench_.read_reg(BAT_EYE_CNT_REG(1, BAT_EYE_ABANDONED_BANDS_OFFSET));
   uint32_t status = 0;
   status |= final_buffer_ >= 0 ? BAT_STATUS_BUFFER_VALID_MASK : 0;
   status |= pending_final_ << BAT_STATUS_SUB_PENDING_SHIFT;
@@ -1722,19 +1930,60 @@ void RandomConfig::check_final() {
   expect(BAT_CURRENT_ID_OFFSET, final_buffer_ >= 0 ? BAT_CURRENT_ID_VALID_MASK | subs_[final_buffer_].id : 0,
          "CURRENT_ID");
 
-  // Interrupt status from the events of the run
+  // Interrupt status from the events of the run. The underflow and abandon
+  // bits follow from the black lines. A black line where the model has a
+  // picture sets UNDERFLOW, and a black last line of a band means the band was
+  // abandoned. No black line in rendering clears both. Black lines that match
+  // a black model line leave the bit open, and it is reported.
   uint32_t irq_status = BAT_IRQ_FRAME_START;
-  if (underflow0 != 0) irq_status |= BAT_IRQ_UNDERFLOW0;
-  if (underflow1 != 0) irq_status |= BAT_IRQ_UNDERFLOW1;
+  uint32_t open = 0;
+  uint32_t any_black = 0, last_black = 0;
+  const uint32_t underflow_bit[NUM_EYES] = {BAT_IRQ_UNDERFLOW0, BAT_IRQ_UNDERFLOW1};
+  for (int e = 0; e < NUM_EYES; ++e) {
+    uint32_t seen = 0, picture = 0;
+    for (uint32_t frame = 0; frame < frames_; ++frame) {
+      seen += black_seen_[e][frame];
+      picture += black_picture_[e][frame];
+      last_black += black_last_[e][frame];
+    }
+    any_black += seen;
+    if (picture != 0) {
+      irq_status |= underflow_bit[e];
+    } else if (seen != 0) {
+      open |= underflow_bit[e];
+    }
+  }
+  if (last_black != 0) {
+    irq_status |= BAT_IRQ_BAND_ABANDON;
+  } else if (any_black != 0) {
+    open |= BAT_IRQ_BAND_ABANDON;
+  }
+  for (int e = 0; e < NUM_EYES; ++e) {
+    uint32_t seen = 0;
+    for (uint32_t frame = 0; frame < frames_; ++frame) seen += black_seen_[e][frame];
+    if (decided_[e] && seen != 0) {
+      irq_status |= underflow_bit[e];
+      open &= ~underflow_bit[e];
+    }
+  }
+  if (decided_[0] && decided_[1]) {
+    open &= ~BAT_IRQ_BAND_ABANDON;
+    irq_status &= ~BAT_IRQ_BAND_ABANDON;
+    if (abandons_[0] + abandons_[1] != 0) irq_status |= BAT_IRQ_BAND_ABANDON;
+  }
   if (timing_errors != 0) irq_status |= BAT_IRQ_TIMING_ERROR;
   if (sub_drops_ != 0) irq_status |= BAT_IRQ_SUB_DROP;
   if (pose_drops_ != 0) irq_status |= BAT_IRQ_POSE_DROP;
   if (stale_ != 0) irq_status |= BAT_IRQ_STALE_LATCH;
-  if (abandoned != 0) irq_status |= BAT_IRQ_BAND_ABANDON;
   if (retirements_ != 0) irq_status |= BAT_IRQ_SUB_RETIRE;
-  expect(BAT_IRQ_STATUS_OFFSET, irq_status, "IRQ_STATUS");
+  uint32_t irq_seen = bench_.read_reg(BAT_IRQ_STATUS_OFFSET);
+  char irq_text[160];
+  std::snprintf(irq_text, sizeof irq_text, "IRQ_STATUS 0x%03x, expected 0x%03x with bits 0x%03x open",
+                irq_seen, irq_status, open);
+  std::printf("%s\n", irq_text);
+  bench_.check((irq_seen & ~open) == irq_status, irq_text);
   bench_.step();
-  bench_.check(bench_.irq() == ((irq_status & irq_enable_) != 0), "irq does not follow IRQ_STATUS and IRQ_ENABLE");
+  bench_.check(bench_.irq() == ((irq_seen & irq_enable_) != 0), "irq does not follow IRQ_STATUS and IRQ_ENABLE");
   bench_.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_ALL);
   expect(BAT_IRQ_STATUS_OFFSET, 0, "IRQ_STATUS after clearing every bit");
   bench_.step();
@@ -1746,6 +1995,45 @@ void RandomConfig::check_final() {
            "final RETIRE_ID read " + std::to_string(i));
   }
   expect(BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID of the empty FIFO");
+  print_reach();
+}
+
+// ===========================================================================
+// Rare draws reached
+// ===========================================================================
+void RandomConfig::print_reach() {
+  bool lead_error = false, swap = false, no_mesh = false, format_16f = false;
+  for (const FramePlan& fp : plan_) {
+    lead_error |= fp.lead_error;
+    if (fp.buffer >= 0 && subs_[fp.buffer].format == BAT_FMT_RGBA16F) format_16f = true;
+  }
+  bool later_group = false;
+  for (int frame : group_frame_) later_group |= frame > 0;
+  for (int e = 0; e < NUM_EYES; ++e) {
+    swap |= eye_[e].later_frame >= 0;
+    no_mesh |= !eye_[e].enabled;
+  }
+  std::vector<std::pair<const char*, bool>> draws = {
+      {"early vsync", cut_frame_ >= 0},
+      {"short FRAME_LEAD", lead_error},
+      {"stale latch", stale_ != 0},
+      {"POSE_DROPS", pose_drops_ != 0},
+      {"SUB_DROPS", sub_drops_ != 0},
+      {"RETIRE_LOST", retire_lost_ != 0},
+      {"STEP_STALLS", stalls_seen_[0] + stalls_seen_[1] != 0},
+      {"split scale", split_run_},
+      {"mesh swap", swap},
+      {"eye without mesh", no_mesh},
+      {"RGBA16F", format_16f},
+      {"new buffer after frame 0", later_group},
+      {"zero-black check", target_},
+      {"COUNTER_CLEAR", false},
+  };
+  std::string reached, missed;
+  for (const auto& draw : draws) (draw.second ? reached : missed) += std::string(" [") + draw.first + "]";
+  std::printf("reached:%s\nnot reached:%s\n", reached.empty() ? " none" : reached.c_str(),
+              missed.c_str());
+  if (cut_dropped_) std::printf("an early vsync was drawn and found no place, so the run has none\n");
 }
 
 }  // namespace
