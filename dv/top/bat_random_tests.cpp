@@ -383,6 +383,8 @@ class RandomConfig {
   // Band rules applied to the black lines, and the counts they give
   bool decided_[NUM_EYES] = {true, true};
   uint32_t abandons_[NUM_EYES] = {};
+  std::vector<uint32_t> frame_abandons_[NUM_EYES];
+  std::vector<bool> frame_decided_[NUM_EYES];
 };
 
 // ===========================================================================
@@ -1527,6 +1529,8 @@ void RandomConfig::compare() {
     black_seen_[e].assign(frames_, 0);
     black_picture_[e].assign(frames_, 0);
     black_last_[e].assign(frames_, 0);
+    frame_abandons_[e].assign(frames_, 0);
+    frame_decided_[e].assign(frames_, true);
     for (uint32_t frame = 0; frame < frames_; ++frame) {
       const FramePlan& fp = plan_[frame];
       bool rendering = fp.buffer >= 0 && fp.mesh_valid[e];
@@ -1609,6 +1613,7 @@ void RandomConfig::band_rules(int e, uint32_t frame, const std::vector<bool>& bl
   std::string where = "eye " + std::to_string(e) + " frame " + std::to_string(frame) + " ";
   if (model_black) {
     decided_[e] = false;
+    frame_decided_[e][frame] = false;
     std::printf("%shas an all-black model line, band rules not applied\n", where.c_str());
     return;
   }
@@ -1632,6 +1637,7 @@ void RandomConfig::band_rules(int e, uint32_t frame, const std::vector<bool>& bl
       abandoned[band] = true;
       abandoned[band + 1] = true;
       ++abandons_[e];
+      ++frame_abandons_[e][frame];
     }
   }
 }
@@ -1742,9 +1748,11 @@ void RandomConfig::check_final() {
   bench_.check(latch_max <= latch_bound, "LATCH_MAX above the latest first beat of any slice");
   if (!tight_) bench_.check(latch_max != 0, "LATCH_MAX is zero");
 
-  // A frame is clean for the exact counts when none of its rendered lines is black
+  // A frame is clean for the exact counts when it was not cut and the band
+  // rules found no abandoned band in it. A band that completes late is still
+  // rendered and fetched in full.
   auto clean_frame = [&](int e, uint32_t frame) {
-    return int(frame) != cut_frame_ && black_seen_[e][frame] == 0;
+    return int(frame) != cut_frame_ && frame_decided_[e][frame] && frame_abandons_[e][frame] == 0;
   };
 
   uint32_t step_bound[NUM_EYES] = {};
@@ -1812,8 +1820,8 @@ void RandomConfig::check_final() {
 
     // Step stalls count each split pair once with two and four pixels per clock
     // and never with one. A frame's count is exact when neither it nor the frame
-    // before was cut or sent a black line while rendering, since every abandoned
-    // band leaves a black line. Other frames are bounded by the model.
+    // before was cut or abandoned a band by the band rules. Other frames are
+    // bounded by the model.
     uint64_t exact = 0, full = 0;
     bool all_clean = true;
     std::string skipped;
@@ -1827,7 +1835,7 @@ void RandomConfig::check_final() {
       full += count;
       bool clean = cut_frame_ < 0 || int(frame) != cut_frame_ + 1;
       clean = clean && frame < snapshots_.size() && clean_frame(e, frame);
-      clean = clean && (frame == 0 || black_seen_[e][frame - 1] == 0);
+      clean = clean && (frame == 0 || (frame_decided_[e][frame - 1] && frame_abandons_[e][frame - 1] == 0));
       if (clean) {
         uint32_t s0 = frame == 0 ? 0 : snapshots_[frame - 1].stalls[e];
         uint32_t delta = snapshots_[frame].stalls[e] - s0;
@@ -1870,7 +1878,7 @@ void RandomConfig::check_final() {
       }
       if (!rendering) continue;
       if (!clean) {
-        std::printf("%sframe %u: byte checks skipped, black lines or cut\n", prefix.c_str(), frame);
+        std::printf("%sframe %u: byte checks skipped, abandoned band, undecided or cut\n", prefix.c_str(), frame);
         continue;
       }
       if (fp.new_buffer) {
@@ -1900,7 +1908,7 @@ void RandomConfig::check_final() {
     }
   }
 
-  // Mesh bytes of complete frames without black lines
+  // Mesh bytes of complete frames without abandonment
   for (uint32_t frame = 0; frame < frames_ && frame < snapshots_.size(); ++frame) {
     const FramePlan& fp = plan_[frame];
     bool clean = true;
@@ -1910,7 +1918,7 @@ void RandomConfig::check_final() {
       if (fp.buffer >= 0 && fp.mesh_valid[e]) want += mesh_bytes(fp.mesh[e]);
     }
     if (!clean) {
-      std::printf("MESH_BYTES of frame %u skipped, black lines or cut\n", frame);
+      std::printf("MESH_BYTES of frame %u skipped, abandoned band, undecided or cut\n", frame);
       continue;
     }
     bench_.check(snapshots_[frame].mesh_bytes == want,
