@@ -542,13 +542,86 @@ in the bench. ``top_random_split`` draws the same way on a narrow or regular
 window and gives both eyes a scale of 2.2 to 3.4 texels a pixel, capped so
 that the reads of a band fit the read port in its four line periods. The
 random_config runs draw such scales in about 40% of seeds, from a stream of
-their own, and of the listed seeds s9 and s12 do. STEP_STALLS is checked per frame against the model, and the model
-against the split rule (Interface Specification, section 9.11) written in
-the bench apart from it. The count of a frame is exact when the frame is not
-cut by an early vsync or the one after it, and neither it nor the frame
-before abandoned a band. Otherwise the total is bounded by the model. A
-split run fails when its scene splits no pair, or, with two or four pixels
-per clock, when no nonzero count was checked exactly.
+their own, and of the listed seeds s9 and s12 do. A split run fails when its scene
+splits no pair, or, with two or four pixels per clock, when no nonzero
+STEP_STALLS count was checked exactly. The model's count is checked against
+the split rule (Interface Specification, section 9.11), written in the bench
+apart from it.
+
+Each run decides from its draw whether the throughput target applies
+(Interface Specification, section 8.8), and prints the result with every
+condition that failed. The target applies when every frame with a buffer
+uses a 32-bit format, each eye's scale is at most 1.2 (1.0 with PIX_PER_CLK
+4), the first latch finds a pose, the memory latency lies between 300 and 600
+cycles and the display takes a beat in at most 88% of the cycles. The
+blanking room, 5(P - B) with two band buffers and 9P - 5B with three, must
+exceed the largest latency plus 100 cycles of pipeline, and the first line
+of every slice must come at least 4B + 2,500 cycles after the latest cycle
+predicted for its latch. The overfetch target applies under the format,
+scale, pose and latency conditions alone.
+
+The checks of the random runs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Pixels
+     - Every line received equals the model bit for bit, also the lines of a
+       cut frame sent before the new frame's ``tuser``. A line sent black
+       where the model has a picture is counted per frame and eye
+   * - Black lines
+     - None where the model has a picture in any frame within the throughput
+       target, except the frame cut by an early vsync. Outside the target
+       they are printed per frame, and no independent prediction bounds them
+   * - Band rules
+     - In every draw, a line that follows a line read from the same band is
+       never black, and a black last line of a band that is not abandoned
+       abandons it and the next, whose lines must then all be black
+       (Interface Specification, section 8.5). These rules need no rendering
+       time. A frame whose model has an all-black line is left out and
+       printed, because there a read cannot be told from an underflow
+   * - UNDERFLOW_LINES, ABANDONED_BANDS
+     - UNDERFLOW_LINES equals the black lines sent while rendering, and
+       ABANDONED_BANDS twice the abandonments found by the band rules. When a
+       frame was left out of the band rules they are only bounded, by the
+       black lines where the model has a picture and by all black lines seen
+   * - Early vsync
+     - The cut frame carries exactly the lines whose start came before the
+       vsync, and no beat of it follows the new frame's first active line
+       start
+   * - Disabled frame
+     - No beat after the disabling frame start. The display runs on past the
+       first active line start, or stops short of it when FRAME_LEAD would
+       count a timing error there
+   * - STEP_STALLS
+     - Exact per frame when neither that frame nor the one before was cut or
+       abandoned a band by the band rules. A band that completes late is
+       still rendered in full. Other frames are bounded by the model
+   * - FRAME_BYTES, MESH_BYTES
+     - Checked in frames not cut and without an abandoned band: at least the
+       unique tile bytes after a new buffer, MESH_BYTES exact, overfetch at
+       most 1.25 within the overfetch target and printed otherwise
+   * - IRQ_STATUS
+     - UNDERFLOW0, UNDERFLOW1 and BAND_ABANDON follow from the black lines
+       and the abandonments found by the band rules. A bit that a frame left
+       out of the band rules makes undecided is printed and left open. The
+       other bits follow the queue models and the plan
+   * - Queues and counters
+     - LATCHES, STALE_LATCHES, POSE_DROPS, SUB_DROPS, RETIRE_LOST, the
+       RETIRE_ID order, FRAMES, TIMING_ERRORS, FRAME_RESTARTS, LINES_SENT,
+       STATUS and CURRENT_ID from the queue models and the plan, LATCH_MAX
+       below the latest first beat of any slice
+
+Each run ends with a line naming the rare draws it reached and those it did
+not (early vsync, short FRAME_LEAD, stale latch, POSE_DROPS, SUB_DROPS,
+RETIRE_LOST, nonzero STEP_STALLS, split scale, mesh swap, eye without mesh,
+RGBA16F, new buffer after frame 0, zero-black check). An early vsync that was
+drawn but found no place away from the latch windows is printed. The random
+runs never write COUNTER_CLEAR.
+
+The runs are listed in the following table.
 
 .. list-table::
    :header-rows: 1
