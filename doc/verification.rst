@@ -635,6 +635,9 @@ The runs are listed in the following table.
    * - top_p1_random_config_s7 to s9
      - ``top_p1``
      - 7 to 9
+   * - top_p1_random_config_s107, s136
+     - ``top_p1``
+     - 107 and 136, drawn within the throughput target
    * - top_p4_random_config_s10 to s12
      - ``top_p4``
      - 10 to 12
@@ -889,9 +892,13 @@ rows are those of the earlier design.
        ``COVERAGE=0``
      - 8.1 s
    * - top_random_config_s1 to s6, top_p1_random_config_s7 to s9,
-       top_p4_random_config_s10 to s12
-     - pass with the split draws, measured with ``COVERAGE=0``
-     - 5.9 s to 30.3 s
+       top_p4_random_config_s10 to s12, top_p1_random_config_s107 and s136
+     - pass (``make test``). The throughput target applies in s2, s5, s6,
+       s107 and s136, which send no black line. s4, s8 and
+       top_p4_random_split_s24 send 1 to 4 black lines per frame and eye
+       outside the target, where the band rules and the counts hold. No
+       listed seed meets the target with PIX_PER_CLK 4
+     - 6.2 s to 33.9 s with coverage
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
