@@ -898,7 +898,7 @@ rows are those of the earlier design.
        top_p4_random_split_s24 send 1 to 4 black lines per frame and eye
        outside the target, where the band rules and the counts hold. No
        listed seed meets the target with PIX_PER_CLK 4
-     - 6.2 s to 33.9 s with coverage
+     - 6.2 s to 33.9 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
