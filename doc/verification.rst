@@ -433,6 +433,59 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
      - New frame bit-exact with its own poses, FRAME_RESTARTS and
        TIMING_ERRORS 1, LATCHES 12, STALE_LATCHES 5, LINES_SENT 82, no
        underflow
+   * - top_submit_before_frame_start, top_submit_at_frame_start
+     - 47, 48
+     - As top_first_proof. A second buffer of the same size and render pose
+       with other texels is submitted with its SUB_SUBMIT access phase in the
+       cycle of the vsync pulse of frame 1 (offset -1) or in the frame-start
+       cycle after it (offset 0)
+     - Frame 1 takes the second buffer with offset -1 and keeps the first
+       with offset 0, which stays pending for frame 2 (Interface
+       Specification, section 12). STATUS pending count and CURRENT_ID after
+       frame 1 starts, every pixel of 3 frames from the buffer the rule gives
+       and the two buffers apart on every eye, RETIRE_ID of the first buffer,
+       SUB_RETIRE, counters
+   * - top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
+     - 49, 50
+     - As top_first_proof. A 32-pixel barrel mesh with aberration is staged
+       for eye 0 and requested with the MESH_SWAP access phase in the cycle
+       of the vsync pulse of frame 1 (offset -1) or in the frame-start cycle
+       (offset 0)
+     - Frame 1 takes the new mesh with offset -1, and with offset 0 it keeps
+       the old one and the swap stays pending for frame 2. STATUS swap
+       pending bit after frame 1 starts, every pixel of 3 frames from the
+       mesh the rule gives, the two meshes apart on eye 0, counters
+   * - top_early_vsync_in_homography
+     - 53
+     - The leads of top_latch_back_to_back, a pose of its own for every
+       latch. In frame 1 a vsync is forced 50 cycles after slice 2's latch at
+       t_vsync + 219, while its homography is computed. The new frame's first
+       pose is due at its cycle 1 and its second at cycle 30
+     - The frame start abandons the computation (Interface Specification,
+       section 8.3), so slice 0 of the new frame latches at cycle 9 and takes
+       the first pose. A latch that waited for the old computation would take
+       the second, and the model shows that this changes slice 0. Frame 0,
+       the new frame and the one after it bit-exact, LATCHES 27 (3 in the
+       cut frame), TIMING_ERRORS and FRAME_RESTARTS 1, no stale latch or
+       underflow, STEP_STALLS equal to the split rule
+   * - top_vsync_alone
+     - 55
+     - As top_first_proof, with every vsync pulse driven without
+       ``disp_line_start``
+     - The vsync starts display line 0 (Interface Specification, section
+       8.1), so LINE_PERIOD read after the pulse of line 1 is 400 and the
+       first beat of active line 0 comes 3 to 99 cycles after the pulse of
+       display line 16 in every frame. Every pixel of 3 frames bit-exact,
+       counters
+   * - top_w1c_before_frame_start, top_w1c_at_frame_start,
+       top_w1c_after_frame_start
+     - 56, 57, 58
+     - As top_first_proof over 2 frames. A write of 1 to FRAME_START with its
+       access phase one cycle before, in, or one cycle after the frame-start
+       cycle of frame 1, with the bit set by frame 0
+     - FRAME_START set before the write, and 20 cycles after the frame start
+       set, set and clear (Interface Specification, sections 5.6 and 12).
+       Both frames bit-exact, counters
 
 2.1 One and Four Pixels per Clock
 ---------------------------------
@@ -526,6 +579,9 @@ listed below.
      - 47
      - The checks of top_gap_idle_eye, with three band buffers for the
        rendering eye
+   * - top_p4_early_vsync_in_homography
+     - 54
+     - As top_early_vsync_in_homography. No check depends on PIX_PER_CLK
 
 2.2 Tag Unit Victim Order
 -------------------------
@@ -569,6 +625,178 @@ The runs are listed below.
        34 misses in the bank
      - Rotation kept per set, and ties taken from way 0
 
+2.3 Slow Frame Start
+--------------------
+
+The runs below make the frame-start hold of slice 0 (Interface
+Specification, section 8.3) decide the output. Each uses the panel of
+top_first_proof over 3 frames with a pose of its own for every slice.
+LATCH_LEAD0 of 8,000 and LATCH_LEAD of 15,700 make slices 0 to 2 latch at
+t_vsync + 9, 114 and 219 and slice 3 due at t_vsync + 300. The memory
+returns every read accepted from the vsync until a release cycle at that
+cycle, so no eye can walk a pixel before it. The latency is 300 to 600
+cycles, with reordering on odd seeds. Slice 2's matrix may replace slice 0's
+only once both eyes have moved on, so slice 3 cannot latch before the
+release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Seed
+     - Release
+     - Checks
+   * - top_slow_start_s40, top_slow_start_s41, top_p1_slow_start_s43,
+       top_p4_slow_start_s45
+     - 40, 41, 43, 45
+     - t_vsync + 2,500, ahead of active line 0 at t_vsync + 6,400
+     - LATCHES shows exactly three latches of the frame 80 cycles after
+       t_vsync + 322 and 60 cycles before the release. No read accepted after
+       the vsync returns before the release. Slice 2's pose in place of slice
+       0's changes bands 0 and 1 in the model. Every pixel of 3 frames
+       bit-exact, no underflow or abandonment, STEP_STALLS equal to the split
+       rule, LATCHES 24, no stale latch or timing error, IRQ_STATUS,
+       ``irq`` and W1C
+   * - top_slow_start_abandon_s42, top_p1_slow_start_abandon_s44,
+       top_p4_slow_start_abandon_s46
+     - 42, 44, 46
+     - 50 cycles after the pulse of active line 3
+     - As above, except that band 0 is incomplete when its last line starts,
+       so bands 0 and 1 are abandoned (section 8.5) and rendering goes on at
+       band 2 of slice 1. Lines 0 to 7 of every frame black on both eyes and
+       every other line bit-exact, UNDERFLOW_LINES 24 and ABANDONED_BANDS 6
+       per eye, LINES_SENT 192, UNDERFLOW0, UNDERFLOW1 and BAND_ABANDON set,
+       STEP_STALLS between the split rule's count of lines 8 to 63 and of
+       every line
+   * - top_slow_start_one_eye_s51, top_p4_slow_start_one_eye_s52
+     - 51, 52
+     - t_vsync + 2,500
+     - As the first row, with no mesh swapped in for eye 1, so eye 1 does
+       not render, holds no slice and sends every line black with full
+       framing. Eye 0 alone holds slice 0 until the release, and the later
+       latches must not wait for eye 1. Eye 1 counts no underflow and 192
+       lines sent, and its STEP_STALLS is 0
+
+2.4 Random Configurations
+-------------------------
+
+``top_random_config`` draws the window, display timing, leads, memory
+behaviour, meshes, scales, chromatic spread, border and fade, plane, formats,
+submissions, mesh swaps, poses and one early vsync from its seed, and takes
+every expected value from the reference model and from models of the queues
+in the bench. ``top_random_split`` draws the same way on a narrow or regular
+window and gives both eyes a scale of 2.2 to 3.4 texels a pixel, capped so
+that the reads of a band fit the read port in its four line periods. The
+random_config runs draw such scales in about 40% of seeds, from a stream of
+their own, and of the listed seeds s9 and s12 do. A split run fails when its scene
+splits no pair, or, with two or four pixels per clock, when no nonzero
+STEP_STALLS count was checked exactly. The model's count is checked against
+the split rule (Interface Specification, section 9.11), written in the bench
+apart from it.
+
+Each run decides from its draw whether the throughput target applies
+(Interface Specification, section 8.8), and prints the result with every
+condition that failed. The target applies when every frame with a buffer
+uses a 32-bit format, each eye's scale is at most 1.2 (1.0 with PIX_PER_CLK
+4), the first latch finds a pose, the memory latency lies between 300 and 600
+cycles and the display takes a beat in at most 88% of the cycles. The
+blanking room, 5(P - B) with two band buffers and 9P - 5B with three, must
+exceed the largest latency plus 100 cycles of pipeline, and the first line
+of every slice must come at least 4B + 2,500 cycles after the latest cycle
+predicted for its latch. The overfetch target applies under the format,
+scale, pose and latency conditions alone.
+
+The checks of the random runs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Pixels
+     - Every line received equals the model bit for bit, also the lines of a
+       cut frame sent before the new frame's ``tuser``. A line sent black
+       where the model has a picture is counted per frame and eye
+   * - Black lines
+     - None where the model has a picture in any frame within the throughput
+       target, except the frame cut by an early vsync. Outside the target
+       they are printed per frame, and no independent prediction bounds them
+   * - Band rules
+     - In every draw, a line that follows a line read from the same band is
+       never black, and a black last line of a band that is not abandoned
+       abandons it and the next, whose lines must then all be black
+       (Interface Specification, section 8.5). These rules need no rendering
+       time. A frame whose model has an all-black line is left out and
+       printed, because there a read cannot be told from an underflow
+   * - UNDERFLOW_LINES, ABANDONED_BANDS
+     - UNDERFLOW_LINES equals the black lines sent while rendering, and
+       ABANDONED_BANDS twice the abandonments found by the band rules. When a
+       frame was left out of the band rules they are only bounded, by the
+       black lines where the model has a picture and by all black lines seen
+   * - Early vsync
+     - The cut frame carries exactly the lines whose start came before the
+       vsync, and no beat of it follows the new frame's first active line
+       start
+   * - Disabled frame
+     - No beat after the disabling frame start. The display runs on past the
+       first active line start, or stops short of it when FRAME_LEAD would
+       count a timing error there
+   * - STEP_STALLS
+     - Exact per frame when neither that frame nor the one before was cut or
+       abandoned a band by the band rules. A band that completes late is
+       still rendered in full. Other frames are bounded by the model
+   * - FRAME_BYTES, MESH_BYTES
+     - Checked in frames not cut and without an abandoned band: at least the
+       unique tile bytes after a new buffer, MESH_BYTES exact, overfetch at
+       most 1.25 within the overfetch target and printed otherwise
+   * - IRQ_STATUS
+     - UNDERFLOW0, UNDERFLOW1 and BAND_ABANDON follow from the black lines
+       and the abandonments found by the band rules. A bit that a frame left
+       out of the band rules makes undecided is printed and left open. The
+       other bits follow the queue models and the plan
+   * - Queues and counters
+     - LATCHES, STALE_LATCHES, POSE_DROPS, SUB_DROPS, RETIRE_LOST, the
+       RETIRE_ID order, FRAMES, TIMING_ERRORS, FRAME_RESTARTS, LINES_SENT,
+       STATUS and CURRENT_ID from the queue models and the plan, LATCH_MAX
+       below the latest first beat of any slice
+
+Each run ends with a line naming the rare draws it reached and those it did
+not (early vsync, short FRAME_LEAD, stale latch, POSE_DROPS, SUB_DROPS,
+RETIRE_LOST, nonzero STEP_STALLS, split scale, mesh swap, eye without mesh,
+RGBA16F, new buffer after frame 0, zero-black check). An early vsync that was
+drawn but found no place away from the latch windows is printed. The random
+runs never write COUNTER_CLEAR.
+
+The runs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Build
+     - Seeds
+   * - top_random_config_s1 to s6
+     - ``top``
+     - 1 to 6
+   * - top_p1_random_config_s7 to s9
+     - ``top_p1``
+     - 7 to 9
+   * - top_p1_random_config_s107, s136
+     - ``top_p1``
+     - 107 and 136, drawn within the throughput target
+   * - top_p4_random_config_s10 to s12
+     - ``top_p4``
+     - 10 to 12
+   * - top_random_split_s21 to s23
+     - ``top``
+     - 21 to 23
+   * - top_p4_random_split_s24 to s26
+     - ``top_p4``
+     - 24 to 26
+   * - top_p1_random_split_s27
+     - ``top_p1``
+     - 27
+
 3. Counters
 ===========
 
@@ -593,9 +821,8 @@ below.
      - 0 per eye
    * - STEP_STALLS
      - Summed over the active frames, the pairs that the split rule of the
-       Interface Specification (section 9.11) splits with PIX_PER_CLK 2, the
-       four-pixel groups with at least one such pair with PIX_PER_CLK 4, and
-       0 with PIX_PER_CLK 1
+       Interface Specification (section 9.11) splits, with PIX_PER_CLK 2 and
+       4 alike, and 0 with PIX_PER_CLK 1
    * - LINES_SENT
      - Active frames times ACTIVE_HEIGHT
    * - FRAME_BYTES of frame 0
@@ -769,11 +996,10 @@ rows are those of the earlier design.
      - pass
      - 154 s, 159 s
    * - top_p4_mem_random, top_p4_step_split, top_p4_step_split_roll
-     - not run again for this table. An earlier run failed with every pixel
-       exact, because STEP_STALLS counted every split pair (for example
-       1,664 and 4,096 in top_p4_step_split where the rule then gave 1,216
-       and 2,048)
-     - not recorded
+     - pass (STEP_STALLS 1,664 and 4,096 in top_p4_step_split, 1,030 and
+       4,096 with the roll, one per split pair), measured with
+       ``COVERAGE=0``
+     - 43.9 s, 22.6 s, 22.2 s
    * - top_p4_abandon, top_p4_abandon_b10, top_p4_early_vsync_pending,
        top_p4_early_vsync_midband_s13, top_p4_early_vsync_midband_s16
      - pass
@@ -782,6 +1008,57 @@ rows are those of the earlier design.
        top_p4_ignored_late_band, top_p4_waiting_late_band_vsync
      - pass, as the runs of ``top`` of the same names
      - 27.7 s, 33.4 s, 25.3 s, 26.4 s
+   * - top_slow_start_s40, top_slow_start_s41, top_p1_slow_start_s43,
+       top_p4_slow_start_s45
+     - pass (three latches per frame until the reads return, no black line),
+       measured with ``COVERAGE=0``
+     - 34.9 s, 31.6 s, 13.6 s, 67.6 s
+   * - top_slow_start_abandon_s42, top_p1_slow_start_abandon_s44,
+       top_p4_slow_start_abandon_s46
+     - pass (lines 0 to 7 black on both eyes in every frame, STEP_STALLS
+       equal to the split rule's count of lines 8 to 63), measured with
+       ``COVERAGE=0``
+     - 26.1 s, 13.5 s, 67.6 s
+   * - top_slow_start_one_eye_s51, top_p4_slow_start_one_eye_s52
+     - pass (eye 1 black and not counted, eye 0 bit-exact), measured with
+       ``COVERAGE=0``
+     - 31.8 s, 71.4 s
+   * - top_early_vsync_in_homography, top_p4_early_vsync_in_homography
+     - pass (3 latches in the cut frame, slice 0 of the new frame on its own
+       pose), measured with ``COVERAGE=0``
+     - 18.1 s, 35.6 s
+   * - top_vsync_alone
+     - pass (LINE_PERIOD 400 after line 1, first beat of line 0 7 cycles
+       after its pulse in every frame), measured with ``COVERAGE=0``
+     - 37.4 s
+   * - top_w1c_before_frame_start, top_w1c_at_frame_start,
+       top_w1c_after_frame_start
+     - pass, measured with ``COVERAGE=0``
+     - 28.2 s, 26.4 s, 16.4 s
+   * - top_submit_before_frame_start, top_submit_at_frame_start,
+       top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start
+     - pass, measured with ``COVERAGE=0``
+     - 43.5 s, 43.4 s, 33.8 s, 33.7 s
+   * - top_random_split_s21 to s23
+     - pass (STEP_STALLS 31, 200 and 469 over both eyes, each frame checked
+       exactly), measured with ``COVERAGE=0``
+     - 14.7 s, 18.7 s, 19.7 s
+   * - top_p4_random_split_s24 to s26
+     - pass (675, 1,024 and 973, each frame checked exactly, s24 and s25
+       with black lines and no abandonment), measured with ``COVERAGE=0``
+     - 33.3 s, 15.6 s, 23.1 s
+   * - top_p1_random_split_s27
+     - pass (STEP_STALLS 0 where the rule splits 3,650 pairs), measured with
+       ``COVERAGE=0``
+     - 8.1 s
+   * - top_random_config_s1 to s6, top_p1_random_config_s7 to s9,
+       top_p4_random_config_s10 to s12, top_p1_random_config_s107 and s136
+     - pass (``make test``). The throughput target applies in s2, s5, s6,
+       s107 and s136, which send no black line. s4, s8 and
+       top_p4_random_split_s24 send 1 to 4 black lines per frame and eye
+       outside the target, where the band rules and the counts hold. No
+       listed seed meets the target with PIX_PER_CLK 4
+     - 6.2 s to 33.9 s
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
@@ -798,6 +1075,10 @@ submission queue overflow run as ``top_mesh_error``, ``top_late_vsync``,
 parameter sweep as the ``top_p1`` to ``top_c1024`` runs, all in
 ``dv/tests.list``. The throughput, late-latch and overfetch targets are
 measured by the ``perf`` runs of the Measured Results document.
+
+No top-level run gives more than four latches waiting for their first pixel
+or an ACTIVE_HEIGHT below 4. They are listed among the
+known issues (Belfort-ATW, section 6).
 
 7. Cover Points
 ===============

@@ -331,7 +331,7 @@ void Bench::build(const Scenario& scenario) {
     ec.mesh_cell_log2 = params.cell_log2;
     ec.mesh_stride = mesh_stride(timing.active_width, params.cell_log2);
     ec.mesh_base = 0x3000000000ull + uint64_t(eye) * 0x100000ull;
-    ec.mesh_valid = true;
+    ec.mesh_valid = es.mesh_valid;
     write_mesh(mem_, ec.mesh_base, ec.mesh_stride, timing.active_width, timing.active_height,
                params, focal, timing.active_width / 2.0, timing.active_height / 2.0);
     ec.border_color = es.border_color;

@@ -20,6 +20,7 @@
 #include "bat_geom_ref.h"
 #include "bat_shadow_tests.h"
 #include "bat_regs.h"
+#include "bat_timing_tests.h"
 
 using namespace bat;
 
@@ -2082,7 +2083,8 @@ int main(int argc, char** argv) {
   } else if (test == "random_config") {
     test_random_config(bench, seed);
   } else if (!run_directed_test(test, bench, sc, seed, argc, argv) &&
-             !run_shadow_test(test, bench, sc, seed, argc, argv)) {
+             !run_shadow_test(test, bench, sc, seed, argc, argv) &&
+             !run_timing_test(test, bench, sc, seed, argc, argv)) {
     bench.fail("unknown test " + test);
   }
   bench.pass();
