@@ -185,19 +185,25 @@ pnr-check:
 # Both use the synthesized netlist of the unit's make pnr or make synth-unit
 # build. gate-sim runs one top-level test with that unit as its netlist, and
 # gate-reset starts the netlist from X in Icarus and checks that its control
-# outputs are known after reset.
+# outputs are known after reset. BAT_PARAMS must repeat the top parameters of
+# the netlist's synthesis, because the netlist has none of its own. gate-sim
+# builds the top at those values, and gate-reset hands them to the unit's
+# testbench.
 GATE_TEST    ?= first_proof
 GATE_SEED    ?= 1
 GATE_NETLIST  = $(call SYNTH_NETLIST,$(UNIT))
 ASAP7_MODELS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+BAT_PARAMS   ?=
+GATE_RESET_PARAMS = $(if $(strip $(BAT_PARAMS)), \
+                      $(shell printf -- '-P$(UNIT)_reset_tb.%s=%s ' $(BAT_PARAMS)))
 
 gate-sim:
 	VERILATOR="$(VERILATOR)" VERILATOR_FLAGS="$(VERILATOR_FLAGS)" FLOW_HOME=$(FLOW_HOME) \
-	  syn/gate_sim.sh $(UNIT) $(GATE_NETLIST) $(GATE_TEST) $(GATE_SEED)
+	  BAT_PARAMS="$(BAT_PARAMS)" syn/gate_sim.sh $(UNIT) $(GATE_NETLIST) $(GATE_TEST) $(GATE_SEED)
 
 gate-reset:
 	mkdir -p build/gate_$(UNIT)
-	iverilog -g2012 -o build/gate_$(UNIT)/reset.vvp rtl/bat_pkg.sv \
+	iverilog -g2012 $(GATE_RESET_PARAMS) -o build/gate_$(UNIT)/reset.vvp rtl/bat_pkg.sv \
 	  dv/gate/bat_gate_reset_check.sv dv/gate/$(UNIT)_reset_tb.sv $(GATE_NETLIST) \
 	  $$(cat dv/macros/macros.f) \
 	  $(ASAP7_MODELS)/asap7sc7p5t_*_RVT_*.v $(ASAP7_MODELS)/empty.v \

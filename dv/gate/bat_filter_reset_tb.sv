@@ -4,10 +4,12 @@
 
 `timescale 1ns / 1ps
 
-module bat_filter_reset_tb;
+module bat_filter_reset_tb #(
+    parameter int PIX_PER_CLK = 2
+);
   import bat_pkg::*;
 
-  localparam int PAIR_LANES = pair_lanes(2);
+  localparam int PAIR_LANES = pair_lanes(PIX_PER_CLK);
   localparam int READ_PORTS = PAIR_LANES * NUM_CHANNELS * TEXSTORE_BANKS;
 
   logic clk;
