@@ -90,8 +90,10 @@ PYTHON
 fi
 
 # Test list with the unit's RTL and bound checkers left out
+# A checker bound to the unit would see none of the netlist's inner signals.
 # BAT_PARAMS sets the same top parameters as the netlist's synthesis, and the
 # C++ bench reads the ones it needs as BAT_<name> defines.
+bound=$(grep -lE "^\s*bind\s+$unit\b" dv/checkers/*.sv || true)
 {
   echo "-f rtl/bat_common.f"
   grep -v -e '^-f' -e "^rtl/$unit\.sv$" rtl/bat_top.f
@@ -100,8 +102,7 @@ fi
     echo "$out/${unit}_rtl.sv"
     echo "$out/${unit}_eye.sv"
   fi
-  grep -v -e '^-f rtl/bat_top.f$' -e "^dv/checkers/${unit}_chk\.sv$" \
-    -e "^dv/checkers/${unit}_cov\.sv$" dv/top/top/test.f
+  grep -v -x -F -e '-f rtl/bat_top.f' $(printf -- '-e %s ' $bound) dv/top/top/test.f
   for ((i = 0; i < ${#params[@]}; i += 2)); do
     echo "-G${params[i]}=${params[i + 1]}"
     echo "-CFLAGS -DBAT_${params[i]}=${params[i + 1]}"
