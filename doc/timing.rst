@@ -886,10 +886,10 @@ eye. ``bat_eye`` and ``bat_top`` have not been run with the option.
 --------
 
 ``make pnr UNIT=<unit>`` runs the whole OpenROAD flow on one unit at its
-default size, with the same ``syn/config.mk`` and ``syn/constraint.sdc`` as
-synthesis. The flow reads the SS libraries for the WC corner and the FF
-libraries for the BC corner, and the one SDC applies the maximum and minimum
-port delays at both corners.
+default size, or at the top parameters given in ``BAT_PARAMS``, with the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis. The flow reads the
+SS libraries for the WC corner and the FF libraries for the BC corner, and
+the one SDC applies the maximum and minimum port delays at both corners.
 
 The port delays are referenced to the clock pin of one flop of the unit with
 ``-reference_pin``. The SDC picks the first flop by instance name whose cell
@@ -1434,6 +1434,160 @@ the line, because macros and a larger core add to the memory.
 ``bat_texstore`` holds 192 fakeram7_2048x39 macros at its default size and 96
 at PIX_PER_CLK 1, against 12 in ``bat_rob``.
 
+On that line 12 GB is reached at about 41,900 instances, which is 32,000
+synthesized cells at the higher ratio and 38,200 at the lower. A unit whose
+default size is above that is laid out at the largest swept size of
+Interface Specification, section 2, whose estimate fits. The four units with
+the largest cell counts of section 3 were synthesized alone at their smallest
+swept sizes to find whether any of their sizes fits. Each ran with ``make
+synth-unit UNIT=<unit> BAT_PARAMS="<parameters>" PNR_WORK=/tmp/lp_synth_<unit>
+NUM_CORES=2`` at commit ba25b7c, whose RTL is that of ad938d5, and slack is
+the worst setup slack before placement at the slow corner, as in section 3.
+The table below gives the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Macros
+     - Worst slack (ps)
+     - Worst path
+   * - ``bat_axi_rd``
+     - OUTSTANDING 64
+     - 61,254
+     - 7,424
+     - 6 fakeram7_64x28
+     - 640.7
+     - Input ``mesh_axi_req_valid[0]`` to output ``tag_axi_miss_ready[0]``,
+       5 levels
+   * - ``bat_texstore``
+     - PIX_PER_CLK 1, CACHE_LINES 1,024
+     - 63,560
+     - 42,157
+     - 96 fakeram7_256x32
+     - 838.5
+     - ``queue_head_q[1]`` to output ``texstore_tag_fill_done_valid``, 15
+       levels
+   * - ``bat_tag``
+     - PIX_PER_CLK 1, CACHE_LINES 256
+     - 155,981
+     - 36,353
+     - 40 fakeram7_256x34
+     - 258.1
+     - ``u_frontier.frontier[0]`` to an address pin of a request-queue
+       macro, 27 levels, 649.0 ps of them in the last gate
+   * - ``bat_walk``
+     - PIX_PER_CLK 1, MAX_WIDTH 1,280
+     - 80,779
+     - 11,432
+     - None
+     - 438.9
+     - Input ``mesh_walk_ready_rows[0]`` to output ``walk_rob_band_start``,
+       10 levels
+
+The size of each unit follows the top parameters as below, read from its
+RTL.
+
+* ``bat_axi_rd``: OUTSTANDING sets the read tracker, which holds a state
+  entry, a beat count and an error flag for every read in flight, and its
+  free list. The texel unpacking and the rest of the unit take no parameter.
+  From 512 reads (107,267 cells in section 3) to 64 the unit loses 46,013
+  cells, and at 64 it still holds 61,254, of which 4,141 are flops.
+* ``bat_texstore``: PIX_PER_CLK sets the number of read lanes (24 at one
+  pixel per clock, 48 at two and 96 at four), and each lane has four RAMs.
+  CACHE_LINES sets their depth, a quarter of the lines. From 1,024 lines up
+  the RAMs are macros and the cell count hardly changes (63,560 cells at
+  1,024 lines and 65,924 at 8,192, both at one pixel per clock). At 512 and
+  256 lines each RAM holds at most 4,096 bits, which the RAM wrapper builds
+  from flops, so those sizes add 393,216 or 196,608 flop bits and are larger.
+* ``bat_tag``: CACHE_LINES sets the slots of each of the four banks and the
+  frontier's window (the number of lines, at most 1,024), and REQ_DEPTH, left
+  at its default of 1,024, sets the request queue. At 256 lines every bank
+  RAM holds at most 4,096 bits and is built from flops, and the unit has
+  26,783 flops. It still holds 155,981 cells, against 219,082 at 8,192 lines
+  in section 3. Which of its parts holds them, and whether 512 or 1,024
+  lines give fewer cells, was not measured.
+* ``bat_walk``: MAX_WIDTH sets only a constant that the active width is
+  compared with, so PIX_PER_CLK sets the size. One and two pixels per clock
+  share the pair lanes, the band buffers and the depth of the column queues,
+  and the interpolator makes one pixel per clock instead of two. The unit
+  has 80,779 cells at one pixel per clock, against 123,943 at two in
+  section 3.
+
+The table below gives the estimate of the line above for every unit not yet
+laid out, at the size it would be laid out at. The cells of
+``bat_regs`` and ``bat_vxform`` are those of section 3, and those of
+``bat_filter`` and ``bat_homography`` come from the synthesis of their layout
+runs at commit ad938d5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Instances, estimated
+     - Routing memory, estimated
+     - Fits 12 GB
+   * - ``bat_filter``
+     - PIX_PER_CLK 1, the smallest
+     - 32,841
+     - 36,000 to 43,000
+     - 10.4 to 12.3 GB
+     - At the lower ratio only
+   * - ``bat_homography``
+     - No size parameter
+     - 58,581
+     - 64,200 to 76,700
+     - 17.9 to 21.2 GB
+     - No
+   * - ``bat_regs``
+     - No size parameter
+     - 66,484
+     - 72,900 to 87,000
+     - 20.2 to 24.0 GB
+     - No
+   * - ``bat_vxform``
+     - No size parameter
+     - 67,769
+     - 74,300 to 88,700
+     - 20.6 to 24.4 GB
+     - No
+   * - ``bat_axi_rd``
+     - OUTSTANDING 64, the smallest
+     - 61,254
+     - 67,100 to 80,200
+     - 18.7 to 22.1 GB
+     - No
+   * - ``bat_texstore``
+     - PIX_PER_CLK 1 and CACHE_LINES 1,024, the fewest cells
+     - 63,560
+     - 69,700 to 83,200
+     - 19.4 to 22.9 GB, and more for its 96 macros
+     - No
+   * - ``bat_tag``
+     - PIX_PER_CLK 1 and CACHE_LINES 256, the smallest measured
+     - 155,981
+     - 170,900 to 204,100
+     - 46.2 to 55.0 GB
+     - No
+   * - ``bat_walk``
+     - PIX_PER_CLK 1 and MAX_WIDTH 1,280, the smallest
+     - 80,779
+     - 88,500 to 105,700
+     - 24.4 to 28.9 GB
+     - No
+
+``bat_filter`` at PIX_PER_CLK 1 is the one unit whose estimate reaches below
+12 GB, so it is laid out at that size. For every other unit not yet laid out
+the estimate is above 12 GB at each swept size that was measured, so no size
+of theirs meets that limit and none is chosen. The line rests on two runs of
+at most 17,321 instances and is extended here to several times that, so only
+a layout run can show whether a size fits.
+
 7. Netlist Checks
 =================
 
@@ -1444,7 +1598,9 @@ netlist of ``make synth-unit UNIT=bat_seq PNR_WORK=/tmp/pnr_synth`` on the
 current RTL, which gave the same 8,906 cells and 254.4 ps of slack as section
 3. The next two rows used the ``bat_seq`` netlist of the layout runs of
 section 6.2, and the rows after them the netlists of the layout runs of
-section 6.5 with the testbenches of commit c8c6b5c.
+section 6.5 with the testbenches of commit c8c6b5c. The last rows used the
+netlists of the ``bat_filter`` and ``bat_homography`` layout runs started at
+commit ad938d5 and those of ``make synth-unit`` in section 6.8.
 
 ``make gate-sim UNIT=<unit>`` rebuilds the netlist's cells from their Liberty
 functions and flattens them into the unit with yosys, because Verilator cannot
@@ -1453,7 +1609,15 @@ testbench is then built with that netlist in place of the unit's RTL, with
 the RAM macro models and the bound checkers of every other unit, and one test
 is run against the reference model (``first_proof`` with seed 1 unless
 ``GATE_TEST`` and ``GATE_SEED`` are given). The netlist has no parameters, so
-the top must keep the unit's default sizes.
+``BAT_PARAMS`` must repeat the top parameters given to its synthesis. The
+testbench is then built at those values, as the top-level builds at other
+sizes are, with each one also given to the C++ bench as a ``BAT_<name>``
+define. A netlist port whose width differs from the top's stops the check.
+PIX_PER_CLK 1 and 2 give the same port widths in most units, so a wrong
+PIX_PER_CLK can pass that test unseen. ``bat_filter`` and ``bat_walk`` take
+their eye number as a parameter and select that eye's border colour or fade
+gain with it. Their netlist is synthesized for eye 0, so it replaces the unit
+in eye 0 only, and eye 1 keeps the RTL behind a wrapper of the same name.
 
 ``make gate-reset UNIT=<unit>`` builds the netlist in Icarus with the ASAP7
 cell models (the ``RVT`` Verilog files of the platform and ``empty.v``) and
@@ -1464,7 +1628,8 @@ holds reset for four cycles and then checks that those outputs are known on
 each of the 32 cycles after release. ``bat_recip`` has no such outputs and its
 data flops are not reset, so its testbench sends one known operand on every
 cycle from release and checks the result on the 32 cycles after the first
-operand has passed the 15-cycle pipeline.
+operand has passed the 15-cycle pipeline. ``BAT_PARAMS`` is handed to the
+testbench as parameters of the same names, which set its port widths.
 
 The testbenches of ``bat_homography``, ``bat_filter``, ``bat_regs`` and
 ``bat_vxform`` were run on the netlists of ``make synth-unit`` at commit
@@ -1475,6 +1640,27 @@ outputs of the register bank, and the corner ready and valid outputs. In
 ``bat_filter`` the write valid flag comes through an 8-stage shift register
 that the idle request input fills with zeros, so in the copy with the reset
 tied high it was known from the 9th clock on.
+
+The testbenches of ``bat_axi_rd``, ``bat_texstore``, ``bat_walk`` and
+``bat_tag`` take the unit's size parameters, and were run on the netlists of
+section 6.8 at the sizes given there. Their flags are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flags
+   * - ``bat_axi_rd``
+     - Address valid, read-data ready, miss and mesh request ready, fill,
+       fill-done and mesh beat valid, the beat and error event pulses of both
+       eyes, and the fill error valid
+   * - ``bat_texstore``
+     - Fill-done valid and read stall
+   * - ``bat_walk``
+     - Band start, slice valid, mesh frame start and run, mesh read enable,
+       corner request valid, tag valid and idle
+   * - ``bat_tag``
+     - Walker ready, miss valid, filter request valid and both stall events
 
 The table below gives the results.
 
@@ -1577,6 +1763,41 @@ The table below gives the results.
        testbench (the unit's reset input tied high)
      - Fail in each. Unknown flags on 32, 4, 32 and 26 of the 32 cycles
      - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
+   * - ``top_first_proof`` at PIX_PER_CLK 1 with the ``bat_filter`` netlist
+       of its layout run at PIX_PER_CLK 1 (commit ad938d5, 32,841 cells) in
+       eye 0 and the RTL in eye 1
+     - Pass, 102,683 cycles and 1,475 bursts, both streams bit-exact with the
+       reference model
+     - ``make gate-sim UNIT=bat_filter BAT_PARAMS="PIX_PER_CLK 1"
+       PNR_WORK=/tmp/pnr_bat_filter`` at commit ba25b7c
+   * - The same ``bat_filter`` netlist from X through reset
+     - Pass, every flag known on all 32 cycles
+     - ``make gate-reset UNIT=bat_filter BAT_PARAMS="PIX_PER_CLK 1"
+       PNR_WORK=/tmp/pnr_bat_filter`` at commit ba25b7c
+   * - The same netlist with a deliberate test bug in a copy of the
+       testbench (the reset input tied high)
+     - Fail, unknown flags on 4 of the 32 cycles
+     - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
+   * - ``top_first_proof`` with the ``bat_homography`` netlist of its layout
+       run (commit ad938d5, 58,581 cells)
+     - Fail. No texel is fetched (FRAME_BYTES 0 in both eyes), and 7,405 to
+       7,932 pixels of each frame and eye differ from the reference model,
+       every one of them the eye's border colour. The cause has not been
+       found
+     - ``make gate-sim UNIT=bat_homography PNR_WORK=/tmp/pnr_bat_homography``
+       at commit b04240b
+   * - ``bat_axi_rd`` (OUTSTANDING 64), ``bat_texstore`` (PIX_PER_CLK 1,
+       CACHE_LINES 1,024), ``bat_walk`` (PIX_PER_CLK 1, MAX_WIDTH 1,280) and
+       ``bat_tag`` (PIX_PER_CLK 1, CACHE_LINES 256) netlists from X through
+       reset
+     - Pass, every flag known on all 32 cycles in each
+     - ``make gate-reset UNIT=<unit> BAT_PARAMS="<parameters>"
+       PNR_WORK=/tmp/lp_synth_<unit>`` with the testbenches of commits
+       c13e393, dda6f66 and 26b7305
+   * - The same four netlists with a deliberate test bug in a copy of each
+       testbench (the unit's reset input tied high)
+     - Fail in each, with unknown flags on all 32 cycles
+     - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
 
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
 in the cycle after a read, and from its hold register in the other cycles.
@@ -1623,7 +1844,11 @@ own misses. The list below gives the misses and what was not measured.
    * - ``bat_regs``, ``bat_homography``, ``bat_vxform``, ``bat_walk``,
        ``bat_tag``, ``bat_texstore``, ``bat_filter`` and ``bat_axi_rd``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
-       hold timing. The smallest of them could not finish in the time that was
-       left on a machine at a load average of about 30, and the estimate of
-       section 6.8 puts their detailed routing above the 12 GB limit of the
-       layout shell
+       hold timing. The estimate of section 6.8 puts the detailed routing of
+       every one of them above 12 GB at its default size.
+       ``bat_filter`` at PIX_PER_CLK 1 is the one unit whose estimate fits,
+       and for the others no swept size that was measured fits (section 6.8)
+   * - ``bat_homography`` netlist in the top level
+     - Fails ``top_first_proof`` (section 7), with no texel fetched and every
+       pixel at the border colour. The cause has not been found, and the
+       layout of that netlist is of a unit that has not been shown to work
