@@ -1479,6 +1479,13 @@ The table below gives the results.
      - 258.1
      - ``u_frontier.frontier[0]`` to an address pin of a request-queue
        macro, 27 levels, 649.0 ps of them in the last gate
+   * - ``bat_tag``
+     - PIX_PER_CLK 1, CACHE_LINES 1,024
+     - 222,482
+     - 47,060
+     - 40 fakeram7_256x34, 36 fakeram7_64x21
+     - 67.5
+     - ``g_bank[0].u_bank.set_s1[1]`` to a tag RAM macro of the same bank
    * - ``bat_walk``
      - PIX_PER_CLK 1, MAX_WIDTH 1,280
      - 80,779
@@ -1508,8 +1515,9 @@ RTL.
   at its default of 1,024, sets the request queue. At 256 lines every bank
   RAM holds at most 4,096 bits and is built from flops, and the unit has
   26,783 flops. It still holds 155,981 cells, against 219,082 at 8,192 lines
-  in section 3. Which of its parts holds them, and whether 512 or 1,024
-  lines give fewer cells, was not measured.
+  in section 3. At 1,024 lines (run in ``/tmp/lp_synth_bat_tag_c1024``) it
+  has 222,482 cells, more than at 256, and which of its parts holds them,
+  and the count at 512 lines, were not measured.
 * ``bat_walk``: MAX_WIDTH sets only a constant that the active width is
   compared with, so PIX_PER_CLK sets the size. One and two pixels per clock
   share the pair lanes, the band buffers and the depth of the column queues,
@@ -1569,7 +1577,7 @@ runs at commit ad938d5.
      - 19.4 to 22.9 GB, and more for its 96 macros
      - No
    * - ``bat_tag``
-     - PIX_PER_CLK 1 and CACHE_LINES 256, the smallest measured
+     - PIX_PER_CLK 1 and CACHE_LINES 256, the fewest cells measured
      - 155,981
      - 170,900 to 204,100
      - 46.2 to 55.0 GB
@@ -1613,7 +1621,7 @@ is run against the reference model (``first_proof`` with seed 1 unless
 testbench is then built at those values, as the top-level builds at other
 sizes are, with each one also given to the C++ bench as a ``BAT_<name>``
 define. A netlist port whose width differs from the top's stops the check.
-PIX_PER_CLK 1 and 2 give the same port widths in most units, so a wrong
+PIX_PER_CLK 1 and 2 give the same port widths in several units, so a wrong
 PIX_PER_CLK can pass that test unseen. ``bat_filter`` and ``bat_walk`` take
 their eye number as a parameter and select that eye's border colour or fade
 gain with it. Their netlist is synthesized for eye 0, so it replaces the unit
