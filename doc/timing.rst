@@ -1441,8 +1441,10 @@ Interface Specification, section 2, whose estimate fits. The four units with
 the largest cell counts of section 3 were synthesized alone at their smallest
 swept sizes to find whether any of their sizes fits. Each ran with ``make
 synth-unit UNIT=<unit> BAT_PARAMS="<parameters>" PNR_WORK=/tmp/lp_synth_<unit>
-NUM_CORES=2`` at commit ba25b7c, whose RTL is that of ad938d5, and slack is
-the worst setup slack before placement at the slow corner, as in section 3.
+NUM_CORES=2`` at commits ba25b7c (``bat_axi_rd``), b04240b (``bat_texstore``
+and ``bat_tag`` at 256 lines), c13e393 (``bat_walk``) and 26b7305 (``bat_tag``
+at 1,024 lines), whose RTL is that of ad938d5. Slack is the worst setup slack
+before placement at the slow corner, as in section 3.
 The table below gives the results.
 
 .. list-table::
