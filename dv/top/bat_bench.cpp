@@ -493,6 +493,12 @@ void Bench::schedule_poses(uint32_t frames, uint64_t first_vsync) {
 }
 
 void Bench::stage_pose(const bat_pose_t& pose, uint64_t timestamp) {
+  stage_motion(pose);
+  write_reg(BAT_POSE_TIME_LO_OFFSET, uint32_t(timestamp));
+  write_reg(BAT_POSE_TIME_HI_OFFSET, uint32_t(timestamp >> 32));
+}
+
+void Bench::stage_motion(const bat_pose_t& pose) {
   write_reg(BAT_POSE_QW_OFFSET, uint32_t(pose.q[0]));
   write_reg(BAT_POSE_QX_OFFSET, uint32_t(pose.q[1]));
   write_reg(BAT_POSE_QY_OFFSET, uint32_t(pose.q[2]));
@@ -500,8 +506,6 @@ void Bench::stage_pose(const bat_pose_t& pose, uint64_t timestamp) {
   write_reg(BAT_POSE_TX_OFFSET, uint32_t(pose.t[0]));
   write_reg(BAT_POSE_TY_OFFSET, uint32_t(pose.t[1]));
   write_reg(BAT_POSE_TZ_OFFSET, uint32_t(pose.t[2]));
-  write_reg(BAT_POSE_TIME_LO_OFFSET, uint32_t(timestamp));
-  write_reg(BAT_POSE_TIME_HI_OFFSET, uint32_t(timestamp >> 32));
 }
 
 void Bench::service_poses() {

@@ -110,6 +110,8 @@ class Bench {
   void service_poses();
   // Direct pose pushes, for cycle-exact cases
   void stage_pose(const bat_pose_t& pose, uint64_t timestamp);
+  // Quaternion and translation only, for a push stamped later
+  void stage_motion(const bat_pose_t& pose);
   void set_frame_poses(const std::vector<std::vector<bat_pose_t>>& poses) { frame_poses_ = poses; }
   // Changes to the configuration of a frame, applied after the poses and mesh swaps
   void set_frame_adjust(std::function<void(uint32_t, FrameConfig&)> adjust) {

@@ -198,13 +198,7 @@ void BackToBack::note_beats(uint64_t before, uint64_t after, uint64_t cycle, boo
 }
 
 void BackToBack::stage_motion(const bat_pose_t& pose) {
-  bench_.write_reg(BAT_POSE_QW_OFFSET, uint32_t(pose.q[0]));
-  bench_.write_reg(BAT_POSE_QX_OFFSET, uint32_t(pose.q[1]));
-  bench_.write_reg(BAT_POSE_QY_OFFSET, uint32_t(pose.q[2]));
-  bench_.write_reg(BAT_POSE_QZ_OFFSET, uint32_t(pose.q[3]));
-  bench_.write_reg(BAT_POSE_TX_OFFSET, uint32_t(pose.t[0]));
-  bench_.write_reg(BAT_POSE_TY_OFFSET, uint32_t(pose.t[1]));
-  bench_.write_reg(BAT_POSE_TZ_OFFSET, uint32_t(pose.t[2]));
+  bench_.stage_motion(pose);
 }
 
 void BackToBack::push_stamped(uint64_t timestamp) {

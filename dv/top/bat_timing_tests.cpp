@@ -244,13 +244,7 @@ void SlowStart::watch_memory() {
 }
 
 void SlowStart::stage_motion(const bat_pose_t& pose) {
-  bench_.write_reg(BAT_POSE_QW_OFFSET, uint32_t(pose.q[0]));
-  bench_.write_reg(BAT_POSE_QX_OFFSET, uint32_t(pose.q[1]));
-  bench_.write_reg(BAT_POSE_QY_OFFSET, uint32_t(pose.q[2]));
-  bench_.write_reg(BAT_POSE_QZ_OFFSET, uint32_t(pose.q[3]));
-  bench_.write_reg(BAT_POSE_TX_OFFSET, uint32_t(pose.t[0]));
-  bench_.write_reg(BAT_POSE_TY_OFFSET, uint32_t(pose.t[1]));
-  bench_.write_reg(BAT_POSE_TZ_OFFSET, uint32_t(pose.t[2]));
+  bench_.stage_motion(pose);
 }
 
 void SlowStart::push_stamped(uint64_t timestamp) {
@@ -601,13 +595,7 @@ void EarlyVsyncInHomography::run() {
 }
 
 void EarlyVsyncInHomography::stage_motion(const bat_pose_t& pose) {
-  bench_.write_reg(BAT_POSE_QW_OFFSET, uint32_t(pose.q[0]));
-  bench_.write_reg(BAT_POSE_QX_OFFSET, uint32_t(pose.q[1]));
-  bench_.write_reg(BAT_POSE_QY_OFFSET, uint32_t(pose.q[2]));
-  bench_.write_reg(BAT_POSE_QZ_OFFSET, uint32_t(pose.q[3]));
-  bench_.write_reg(BAT_POSE_TX_OFFSET, uint32_t(pose.t[0]));
-  bench_.write_reg(BAT_POSE_TY_OFFSET, uint32_t(pose.t[1]));
-  bench_.write_reg(BAT_POSE_TZ_OFFSET, uint32_t(pose.t[2]));
+  bench_.stage_motion(pose);
 }
 
 void EarlyVsyncInHomography::push_stamped(uint64_t timestamp) {
