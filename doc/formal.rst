@@ -84,7 +84,7 @@ not finish.
    * - ``bat_tag_bank_prove``
      - ``bat_tag_bank``, SLOTS 16 (2 sets of 8 ways), job, result, miss and
        release queues 2 deep
-     - smtbmc yices
+     - smtbmc bitwuzla
      - Unbounded, k-induction of depth 3
      - Proved
    * - ``bat_tag_bank_tag``
@@ -436,7 +436,9 @@ points below are not covered by the proofs and rest on simulation alone.
    of the two sets and work only at this size. pdr, run with an earlier and
    smaller set of these lemmas, did not close the properties within 600
    seconds, and abc bmc3 reached 18 of 20 cycles in 500 seconds, so the
-   proof uses k-induction. pdr was not run again with the final lemmas. Progress on a hit is proved
+   proof uses k-induction. pdr was not run again with the final lemmas. The
+   induction runs on bitwuzla, which closed it in 27 s where yices took 399 s
+   (``sby -f formal/bat_tag_bank.sby prove``, both on one loaded machine). Progress on a hit is proved
    only when the line is the one way that hits. That no two valid ways of a
    set hold one tile rests on the tags and on the checker's ``a_one_hit``
    in simulation.

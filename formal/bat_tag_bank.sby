@@ -19,7 +19,7 @@ tag: timeout 180
 lanes: timeout 180
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 lanes: abc bmc3
 bmc: abc bmc3
 tag: abc bmc3
