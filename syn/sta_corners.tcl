@@ -1,5 +1,5 @@
 # =============================================================================
-# sta_corners.tcl: routed slack per corner and unrouted nets
+# sta_corners.tcl: routed timing per corner and routing state
 # =============================================================================
 # Run through the flow's run target after finish, so the flow's settings are
 # in the environment. BAT_PNR_STAGE names an earlier database to report
@@ -11,7 +11,9 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 if { $stage == "6_final" } {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  read_spef $spef
+  puts "bat_spef [file normalize $spef]"
 } elseif { $stage == "5_1_grt" } {
   estimate_parasitics -global_routing
 } else {
@@ -19,44 +21,84 @@ if { $stage == "6_final" } {
 }
 puts "bat_stage $stage"
 
+# Recovery and removal are part of the pass criteria, so they are enabled
+# here rather than left to the timer's default.
+set sta_recovery_removal_checks_enabled 1
+
 # =============================================================================
-# Worst slack per corner
+# Clock and parasitics
 # =============================================================================
-foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $corner] 0]
-    if { $path == "" } {
-      puts "bat_slack $corner $check none"
-    } else {
-      puts [format "bat_slack %s %s %.1f %s" $corner $check [get_property $path slack] \
-        [get_full_name [get_property $path endpoint]]]
+foreach clock [all_clocks] {
+  puts [format "bat_clock %s period %.3f" [get_full_name $clock] [get_property $clock period]]
+}
+
+# A driver without a load (an unused input or macro output, or a clock
+# tree dummy load) has nothing to extract and is listed as unannotated.
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+foreach port $data_inputs {
+  set name [get_full_name $port]
+  set net [[[ord::get_db_block] findBTerm $name] getNet]
+  if { $net == "NULL" || [llength [$net getITerms]] == 0 } {
+    puts "bat_unloaded input $name"
+  }
+}
+foreach inst [[ord::get_db_block] getInsts] {
+  foreach iterm [$inst getITerms] {
+    if { [$iterm isOutputSignal] && [$iterm getNet] == "NULL" } {
+      puts "bat_unloaded driver [$inst getName]/[[$iterm getMTerm] getName]"
     }
   }
+}
+foreach net [[ord::get_db_block] getNets] {
+  set iterms [$net getITerms]
+  if { [$net isSpecial] || [llength $iterms] != 1 || [llength [$net getBTerms]] != 0 } {
+    continue
+  }
+  set iterm [lindex $iterms 0]
+  if { [$iterm isOutputSignal] } {
+    puts "bat_unloaded driver [[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
+  }
+}
+puts "bat_annotation"
+report_parasitic_annotation -report_unannotated
+puts "bat_annotation_end"
+
+# =============================================================================
+# Worst slack per corner and check
+# =============================================================================
+# The sign is tested here on the unrounded slack, and the value is printed
+# with more digits than the reports use.
+proc report_worst { corner delay checks } {
+  set worst [dict create]
+  foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+    set role [$path check_role]
+    set check [expr {[lsearch -exact {recovery removal} $role] >= 0 ? $role : [lindex $checks 0]}]
+    set slack [get_property $path slack]
+    if { ![dict exists $worst $check] || $slack < [lindex [dict get $worst $check] 0] } {
+      dict set worst $check [list $slack [get_full_name [get_property $path endpoint]]]
+    }
+  }
+  foreach check $checks {
+    if { ![dict exists $worst $check] } {
+      puts "bat_slack $corner $check none"
+      continue
+    }
+    lassign [dict get $worst $check] slack endpoint
+    set flag [expr {$slack < 0 ? "violated" : "met"}]
+    puts [format "bat_slack %s %s %.6f %s %s" $corner $check $slack $flag $endpoint]
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  report_worst $corner max {setup recovery}
+  report_worst $corner min {hold removal}
 }
 
 # =============================================================================
 # Port delays per corner
 # =============================================================================
-# One timed path from an input and one to an output are reported at each
-# corner and check, and the external delays are read back from them.
-proc first_timed_port { ports direction } {
-  set names {}
-  foreach port $ports {
-    lappend names [get_full_name $port]
-  }
-  foreach name [lsort $names] {
-    if { [llength [find_timing_paths -$direction [get_ports $name]]] > 0 } {
-      return $name
-    }
-  }
-  return ""
-}
-
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-set timed_input  [first_timed_port $data_inputs from]
-set timed_output [first_timed_port [all_outputs] to]
-
-# Every data port, for the delay check against the final SDC
+# The worst path of every data port is reported at each corner and check,
+# and its external delay is read back from it.
 foreach port $data_inputs {
   puts "bat_data_port input [get_full_name $port]"
 }
@@ -66,13 +108,15 @@ foreach port [all_outputs] {
 
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    puts "bat_port $corner $delay input $timed_input"
-    if { $timed_input != "" } {
-      report_checks -from [get_ports $timed_input] -path_delay $delay -corner $corner -digits 1
+    foreach port $data_inputs {
+      set name [get_full_name $port]
+      puts "bat_port $corner $delay input $name"
+      report_checks -from [get_ports $name] -path_delay $delay -corner $corner -digits 3
     }
-    puts "bat_port $corner $delay output $timed_output"
-    if { $timed_output != "" } {
-      report_checks -to [get_ports $timed_output] -path_delay $delay -corner $corner -digits 1
+    foreach port [all_outputs] {
+      set name [get_full_name $port]
+      puts "bat_port $corner $delay output $name"
+      report_checks -to [get_ports $name] -path_delay $delay -corner $corner -digits 3
     }
   }
 }
@@ -84,13 +128,14 @@ foreach corner $::env(CORNERS) {
 # latency in the port reports above must lie in this range.
 foreach corner $::env(CORNERS) {
   puts "bat_latency $corner"
-  report_clock_latency -scenes $corner -digits 1
+  report_clock_latency -scenes $corner -digits 3
 }
 
 # =============================================================================
 # Routing
 # =============================================================================
-# A signal net with more than one pin and no wire is unrouted.
+# A signal net with more than one pin and no wire is unrouted. A net with a
+# wire that misses a pin shows as partly annotated above.
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if { [$net isSpecial] } {
@@ -103,3 +148,4 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "bat_nets [llength [[ord::get_db_block] getNets]] unrouted $unrouted"
+puts "bat_end"
