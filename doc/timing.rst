@@ -908,19 +908,48 @@ to 62 percent of that delay (section 6.6), and the output hold checks at BC
 would then need delay cells. The budgets are unchanged (30 percent of the period at most and 5
 percent at least on every data port).
 
-After the flow, ``syn/sta_corners.tcl`` loads the final database with its
-extracted parasitics and lists the worst setup and hold slack of each corner,
-the external delays of one timed input and one timed output at each corner
-and check with the clock latency that each delay starts from, the range of
-clock latency over the unit's flops and macros at each corner, every data
-port, and every signal net with more than one pin and no wire. ``syn/check_pnr.py`` then
-reads that list, the router's DRC report, the final SDC and the flow's
-metrics. It fails on a missing report, a line it cannot parse, an unrouted
-net, a router DRC violation, negative setup or hold slack at either corner, a
-data port without its minimum or maximum delay in the final SDC, a port delay
-in the final SDC or in the reports that differs from the SDC, a port delay
-without a reference pin, or a port delay whose start is not a propagated
-clock latency inside that corner's range.
+After the flow, ``make pnr-check`` runs ``syn/sta_corners.tcl`` on the
+final database with its extracted parasitics, and ``syn/check_pnr.py`` then
+reads its log, the router's DRC report, the final SDC and the flow's
+metrics. The script lists the clock as the timer has it, the drivers left
+without parasitics, the worst setup, hold, recovery and removal slack of each
+corner with the sign tested on the unrounded value, the worst path of every
+data port at each corner and check, the range of clock latency over the
+unit's flops and macros at each corner, and every signal net with more than
+one pin and no wire. The layout passes only when every condition in the
+table below holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Read from
+   * - Every signal net routed, and no driver whose parasitics miss a load
+     - Net list and parasitic annotation of the timer
+   * - No router DRC violation and no router error
+     - DRC report and routing metrics
+   * - Clock ``clk`` at a period of 2,222 ps with 50 ps uncertainty
+     - Final SDC and the timer
+   * - No negative setup, hold, recovery or removal slack at WC and BC
+     - Worst path of each check
+   * - Minimum and maximum delay of every data port read back at both corners,
+       with the sign and value of the SDC, from a propagated clock latency
+       within the corner's range
+     - Worst path of each port, final SDC
+   * - No error, no warning other than those of the library load, and no line
+       that cannot be parsed
+     - Log of the timing script
+   * - One routed stage, the script run to its end, and every file no older
+       than the step before it in the flow
+     - Log of the timing script, file times
+
+Recovery and removal are timed on the asynchronous reset pins of the unit's
+flops, and a check without a timed path fails. The reset input is a false
+path in the unit constraints, so no recovery or removal path is timed from
+it. A data input without a load has no timed path either, so its delays
+cannot be read back and the check fails. Drivers without a load (unused
+inputs, unused macro outputs and the dummy loads of the clock tree) carry no
+parasitics and are not counted as unannotated.
 
 The floorplan and repair settings of ``syn/config.mk`` that matter for the
 layout are listed in the table below. The halo, the aspect ratio and the hold
