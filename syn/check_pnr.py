@@ -165,6 +165,7 @@ class CornerReport:
         self.ends = 0
         self.latencies = {}
         self.external = {}
+        self.through = []
         self.network = {}
         self.unannotated = {}
         self.unannotated_names = {"unannotated": [], "partially unannotated": []}
@@ -280,10 +281,15 @@ def parse_corners(path, failures):
                 report.network[port_key] = (float(match.group(1)), match.group(3))
             elif "external delay" in line:
                 match = EXTERNAL_LINE.match(line)
-                if not match or match.group(3) != port_key[2]:
+                if not match:
                     failures.append(f"{path}: unparsed line: {line}")
                     continue
-                report.external[port_key].append((float(match.group(1)), report.network[port_key]))
+                # A path from an input straight to an output shows both delays
+                value, kind = float(match.group(1)), match.group(3)
+                if kind == port_key[2]:
+                    report.external[port_key].append((value, report.network[port_key]))
+                else:
+                    report.through.append((port_key, kind, value))
         else:
             match = PREAMBLE_LINE.match(line)
             if not match:
@@ -385,6 +391,16 @@ def check_corners(report, path, corners, expected, files, failures):
                     target = expected.get((kind, delay))
                     failures.append(f"{corner} {delay} {kind} delay wrong on {len(wrong)} ports "
                                     f"(SDC gives {target} ps): {shorten(wrong, 3)}")
+
+    # The far end of a path from an input to an output
+    wrong = []
+    for (corner, delay, _, port), kind, value in report.through:
+        target = expected.get((kind, delay))
+        target = None if target is None else (target if kind == "input" else -target)
+        if target is None or abs(value - target) > TOLERANCE_PS:
+            wrong.append(f"{corner} {delay} {kind} {value} on the path of {port}")
+    if wrong:
+        failures.append(f"{len(wrong)} port delays wrong at the far end of a path: {shorten(wrong, 3)}")
 
     # Routing
     if report.nets is None:
