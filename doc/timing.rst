@@ -946,8 +946,8 @@ table below holds.
 Recovery and removal are timed on the asynchronous reset pins of the unit's
 flops, and a check without a timed path fails. The reset input is a false
 path in the unit constraints, so no recovery or removal path is timed from
-it. A data input without a load has no timed path either, so its delays
-cannot be read back and the check fails. Drivers without a load (unused
+it. A data input without a load and an output driven by a tie cell have no
+timed path either, so their delays cannot be read back and the check fails. Drivers without a load (unused
 inputs, unused macro outputs and the dummy loads of the clock tree) carry no
 parasitics and are not counted as unannotated.
 
