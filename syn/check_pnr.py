@@ -27,6 +27,7 @@ UNROUTED_LINE = re.compile(r"bat_unrouted (\S+)$")
 STAGE_LINE = re.compile(r"bat_stage (\w+)$")
 CLOCK_LINE = re.compile(rf"bat_clock (\S+) period ({NUMBER})$")
 SPEF_LINE = re.compile(r"bat_spef (\S+)$")
+CONSTANT_LINE = re.compile(r"bat_constant output (\S+)$")
 UNLOADED_LINE = re.compile(r"bat_unloaded (input|driver) (\S+)$")
 EXTERNAL_LINE = re.compile(rf"^\s*({NUMBER})\s+({NUMBER})\s+(?:[\^v]\s+)?(input|output) external delay$")
 NETWORK_LINE = re.compile(rf"^\s*({NUMBER})\s+({NUMBER})\s+clock network delay \((\w+)\)$")
@@ -156,6 +157,7 @@ class CornerReport:
         self.ports = []
         self.unloaded = set()
         self.floating = set()
+        self.constant = set()
         self.nets = None
         self.unrouted = []
         self.stages = []
@@ -236,6 +238,10 @@ def parse_corners(path, failures):
             if match:
                 kind, name = match.groups()
                 (report.unloaded if kind == "input" else report.floating).add(name.replace("\\", ""))
+                continue
+            match = CONSTANT_LINE.match(line)
+            if match:
+                report.constant.add(match.group(1))
                 continue
             match = NETS_LINE.match(line)
             if match:
@@ -356,6 +362,7 @@ def check_corners(report, path, corners, expected, files, failures):
                 missing = []
                 wrong = []
                 unloaded = []
+                constant = []
                 for port_kind, port in report.ports:
                     if port_kind != kind:
                         continue
@@ -365,7 +372,12 @@ def check_corners(report, path, corners, expected, files, failures):
                         missing.append(port)
                         continue
                     if len(found) != 1:
-                        (unloaded if port in report.unloaded else missing).append(port)
+                        if port in report.unloaded:
+                            unloaded.append(port)
+                        elif port in report.constant:
+                            constant.append(port)
+                        else:
+                            missing.append(port)
                         continue
                     value, network = found[0]
                     target = expected.get((kind, delay))
@@ -387,6 +399,9 @@ def check_corners(report, path, corners, expected, files, failures):
                 if unloaded:
                     failures.append(f"{corner} {delay} {kind} delay not read back on {len(unloaded)} "
                                     f"ports without a load: {shorten(unloaded)}")
+                if constant:
+                    failures.append(f"{corner} {delay} {kind} delay not read back on {len(constant)} "
+                                    f"ports driven by a tie cell: {shorten(constant)}")
                 if wrong:
                     target = expected.get((kind, delay))
                     failures.append(f"{corner} {delay} {kind} delay wrong on {len(wrong)} ports "
@@ -509,7 +524,7 @@ def main():
     print(f"  router DRC violations in the report {violations}")
     print(f"  clocks timed {report.clocks}")
     print(f"  unannotated drivers {report.unannotated}, inputs without a load {len(report.unloaded)}, "
-          f"cell outputs without a load {len(report.floating)}")
+          f"cell outputs without a load {len(report.floating)}, tied outputs {len(report.constant)}")
     for (corner, check), value in sorted(report.slacks.items()):
         if value:
             print(f"  {corner} {check:<8} worst slack {value[0]:>11.3f} ps {value[1]:<8} at {value[2]}")

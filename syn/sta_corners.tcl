@@ -42,6 +42,18 @@ foreach port $data_inputs {
     puts "bat_unloaded input $name"
   }
 }
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  set net [[[ord::get_db_block] findBTerm $name] getNet]
+  if { $net == "NULL" } {
+    continue
+  }
+  foreach iterm [$net getITerms] {
+    if { [string match "TIE*" [[[$iterm getInst] getMaster] getName]] } {
+      puts "bat_constant output $name"
+    }
+  }
+}
 foreach inst [[ord::get_db_block] getInsts] {
   foreach iterm [$inst getITerms] {
     if { [$iterm isOutputSignal] && [$iterm getNet] == "NULL" } {
