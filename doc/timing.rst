@@ -947,9 +947,10 @@ Recovery and removal are timed on the asynchronous reset pins of the unit's
 flops, and a check without a timed path fails. The reset input is a false
 path in the unit constraints, so no recovery or removal path is timed from
 it. A data input without a load and an output driven by a tie cell have no
-timed path either, so their delays cannot be read back and the check fails. Drivers without a load (unused
-inputs, unused macro outputs and the dummy loads of the clock tree) carry no
-parasitics and are not counted as unannotated.
+timed path either, so their delays cannot be read back and the check fails.
+Drivers without a load (unused inputs, unused macro outputs and the dummy
+loads of the clock tree) carry no parasitics and are not counted as
+unannotated.
 
 The floorplan and repair settings of ``syn/config.mk`` that matter for the
 layout are listed in the table below. The halo, the aspect ratio and the hold
