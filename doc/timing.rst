@@ -1628,6 +1628,70 @@ of theirs meets that limit and none is chosen. The line rests on two runs of
 at most 17,321 instances and is extended here to several times that, so only
 a layout run can show whether a size fits.
 
+6.9 ``bat_filter`` and ``bat_homography`` Runs
+----------------------------------------------
+
+Both runs were started together at commit ad938d5, each by ``make pnr`` on a
+clone of the repository outside the work tree, on a machine shared with
+simulation builds at a load average of about 10 to 20. ``bat_filter`` was run
+at PIX_PER_CLK 1 (section 6.8) with ``BAT_PARAMS="PIX_PER_CLK 1"`` and
+NUM_CORES 4 in a shell limited to 15 GB of virtual memory, and
+``bat_homography`` at its only size with NUM_CORES 3 in one limited to 21 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_filter``, PIX_PER_CLK 1
+     - ``bat_homography``
+   * - Synthesized cells
+     - 32,841
+     - 58,581
+   * - Instances after placement and repair
+     - 36,041
+     - 69,169 (after global routing)
+   * - Hold buffers at clock tree synthesis, after global routing
+     - 2,017, 21
+     - 7,642, 29
+   * - Setup and hold slack after global routing, WC (ps)
+     - Met
+     - 406.2, 20.0
+   * - Detailed routing
+     - 108 min, peak 10.46 GB, 0 violations after 6 iterations
+     - Stopped in its first iteration after 46 min, at 10.5 GB
+   * - Whole run
+     - 159 min, peak 10.46 GB
+     - Not finished
+   * - Setup slack WC, BC (ps)
+     - 128.4, 524.6
+     - Not reached
+   * - Hold slack WC, BC (ps)
+     - 34.5, 13.5
+     - Not reached
+   * - DRC violations, unrouted nets
+     - 0, 0 of 36,272
+     - Not reached
+
+The ``bat_filter`` run passed the check of section 6.1 as it was when the
+run was made. Its worst WC setup path ends at the output
+``filter_texstore_rd_slot[516]``. Under the check of section 6.1 as it is now
+(``make pnr-check`` on a copy of the run folder) the same figures are read,
+with 1,096 of 1,470 inputs and 734 of 764 outputs read back at both corners,
+no partly annotated driver and no DRC violation, and the check fails on three
+counts. The reset input is a false path, so no recovery or removal check has
+a timed path. 374 inputs have no load. The 30 outputs
+``filter_rob_write[30..59]`` are driven by tie cells. The copy of the
+``bat_mesh`` run of section 6.7 fails the same check on the first two counts
+(358 inputs without a load), with the figures of that section.
+
+``bat_homography`` reached detailed routing while ``bat_filter`` was still
+routing. The two routers then held 10.2 and 10.5 GB and the machine had 2 GB
+left, so the ``bat_homography`` router was stopped and the run abandoned. It
+is not counted as an attempt. Its database after global routing is kept in
+``/tmp/pnr_bat_homography``. ``bat_filter`` peaked at 10.46 GB for 36,041
+instances, on the line of section 6.8 (10.3 GB), which puts
+``bat_homography`` at about 18 GB.
+
 7. Netlist Checks
 =================
 
