@@ -324,8 +324,8 @@ module bat_homography
   sum_t level2_carry;
   sum_t csa_sum;
   sum_t csa_carry;
-  sum_t csa_sum_s6;
-  sum_t csa_carry_s6;
+  logic [SUM_W-1:0] csa_sum_s6;
+  logic [SUM_W-1:0] csa_carry_s6;
   logic [SUM_LOW_W:0] low_s7;
   logic [SUM_HIGH_W-1:0] high_sum_s7;
   logic [SUM_HIGH_W-1:0] high_carry_s7;
@@ -404,10 +404,12 @@ module bat_homography
     end
   end
 
+  // The stage 6 sums are kept unsigned and widened by concatenation, because
+  // the synthesized netlist sign-extended a size cast of a part-select of a
+  // signed register.
   always_ff @(posedge clk) begin
     if (ctl_q[STAGE_PRODUCT+1].write) begin
-      low_s7 <= (SUM_LOW_W + 1)'(csa_sum_s6[SUM_LOW_W-1:0])
-                + (SUM_LOW_W + 1)'(csa_carry_s6[SUM_LOW_W-1:0]);
+      low_s7 <= {1'b0, csa_sum_s6[SUM_LOW_W-1:0]} + {1'b0, csa_carry_s6[SUM_LOW_W-1:0]};
       high_sum_s7 <= csa_sum_s6[SUM_W-1:SUM_LOW_W];
       high_carry_s7 <= csa_carry_s6[SUM_W-1:SUM_LOW_W];
     end
