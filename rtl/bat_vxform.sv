@@ -184,8 +184,8 @@ module bat_vxform
   // ===========================================================================
   // Each sum of three terms goes through a carry-save stage and a split
   // carry-propagate add, so no stage holds an add wider than 28 bits.
-  sum_t [2:0] csa_sum_s6;
-  sum_t [2:0] csa_carry_s6;
+  logic [2:0][SUM_W-1:0] csa_sum_s6;
+  logic [2:0][SUM_W-1:0] csa_carry_s6;
   logic [2:0][SUM_LOW_W:0] low_s7;
   logic [2:0][SUM_HIGH_W-1:0] high_sum_s7;
   logic [2:0][SUM_HIGH_W-1:0] high_carry_s7;
@@ -222,11 +222,14 @@ module bat_vxform
     end
   end
 
+  // The stage 6 sums are kept unsigned and widened by concatenation, because
+  // the synthesized netlist sign-extended a size cast of a part-select of a
+  // signed register.
   always_ff @(posedge clk) begin
     if (valid_q[STAGE_CSA]) begin
       for (int row = 0; row < 3; row++) begin
-        low_s7[row] <= (SUM_LOW_W + 1)'(csa_sum_s6[row][SUM_LOW_W-1:0])
-                       + (SUM_LOW_W + 1)'(csa_carry_s6[row][SUM_LOW_W-1:0]);
+        low_s7[row] <= {1'b0, csa_sum_s6[row][SUM_LOW_W-1:0]}
+                       + {1'b0, csa_carry_s6[row][SUM_LOW_W-1:0]};
         high_sum_s7[row] <= csa_sum_s6[row][SUM_W-1:SUM_LOW_W];
         high_carry_s7[row] <= csa_carry_s6[row][SUM_W-1:SUM_LOW_W];
       end
