@@ -1687,8 +1687,9 @@ a timed path. 374 inputs have no load. The 30 outputs
 ``bat_homography`` reached detailed routing while ``bat_filter`` was still
 routing. The two routers then held 10.2 and 10.5 GB and the machine had 2 GB
 left, so the ``bat_homography`` router was stopped and the run abandoned. It
-is not counted as an attempt. Its database after global routing is kept in
-``/tmp/pnr_bat_homography``. ``bat_filter`` peaked at 10.46 GB for 36,041
+is not counted as an attempt. Its netlist also failed ``make gate-sim``
+(section 7), so the run cannot be resumed and the next one starts from the
+corrected RTL. ``bat_filter`` peaked at 10.46 GB for 36,041
 instances, on the line of section 6.8 (10.3 GB), which puts
 ``bat_homography`` at about 18 GB.
 
@@ -1886,10 +1887,21 @@ The table below gives the results.
        run (commit ad938d5, 58,581 cells)
      - Fail. No texel is fetched (FRAME_BYTES 0 in both eyes), and 7,405 to
        7,932 pixels of each frame and eye differ from the reference model,
-       every one of them the eye's border colour. The cause has not been
-       found
+       every one of them the eye's border colour
      - ``make gate-sim UNIT=bat_homography PNR_WORK=/tmp/pnr_bat_homography``
        at commit b04240b
+   * - The unit bench of ``bat_homography`` with the same netlist beside the
+       RTL, outputs and stored matrices from the netlist
+     - Fail, 2,136 errors with seed 1. The first flop to differ is
+       ``low_s7`` bit 33 of the stage 6 add
+     - Verilator with the netlist flattened as by ``make gate-sim``, in a
+       copy outside the repository
+   * - The same bench with the netlist of the corrected RTL (57,836 cells,
+       615.7 ps of slack before placement)
+     - Pass with seeds 1 to 3 and the hold test of seed 1, no difference
+       from the RTL
+     - ``make synth-unit UNIT=bat_homography`` at commit e2e5127, then the
+       bench above
    * - ``bat_axi_rd`` (OUTSTANDING 64), ``bat_texstore`` (PIX_PER_CLK 1,
        CACHE_LINES 1,024), ``bat_walk`` (PIX_PER_CLK 1, MAX_WIDTH 1,280) and
        ``bat_tag`` (PIX_PER_CLK 1, CACHE_LINES 256) netlists from X through
@@ -1902,6 +1914,15 @@ The table below gives the results.
        testbench (the unit's reset input tied high)
      - Fail in each, with unknown flags on all 32 cycles
      - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
+
+The ``bat_homography`` netlist added the low 33 bits of its two stage 6
+carry-save sums sign-extended, where the RTL zero-extends them. Both sums
+were registers of a signed type, and the RTL widened a part-select of each by
+a size cast, which is unsigned in the language. Small copies of that
+statement were synthesized correctly, so the fault needs more of the unit
+around it and was not reduced further. The sums are now unsigned vectors
+widened by concatenation, which leaves the RTL's behaviour unchanged.
+``bat_vxform`` used the same construct and got the same change.
 
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
 in the cycle after a read, and from its hold register in the other cycles.
