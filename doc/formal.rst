@@ -49,12 +49,13 @@ time and its reach (unbounded, bounded with its depth, or cover with its
 depth), read from the task's options, and then the summary line
 ``formal: N passed, N failed``. It fails unless every task returns PASS. A
 time-out, an error or an undecided result counts as a failure. Each task
-stops at its time limit, which is 600 seconds for the tag bank proof, 180
-seconds for the other tag bank tasks and the shared-ID tracker proof, 120
-seconds for the other tracker proof, the shared-ID bounded check and the wide
-frontier miter, and 60 seconds for the others, so a run ends within 31
-minutes even when every task runs out of time. The tag bank proof is the one task with a limit above 180
-seconds, because its induction step takes several minutes.
+stops at its time limit, which is 600 seconds for the three tag bank tasks,
+180 seconds for the shared-ID tracker proof, 120 seconds for the other
+tracker proof, the shared-ID bounded check and the wide frontier miter, and
+60 seconds for the others, so a run ends within 45 minutes even when every
+task runs out of time. The tag bank tasks have the longest limits, because
+the 12-cycle check of ``bat_tag_bank_tag`` took 79 s alone and ran out of
+180 s among the other CI jobs.
 
 3. Results
 ==========

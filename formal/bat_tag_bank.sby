@@ -15,8 +15,8 @@ tag: mode bmc
 tag: depth 12
 prove: timeout 600
 bmc: timeout 600
-tag: timeout 180
-lanes: timeout 180
+tag: timeout 600
+lanes: timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
