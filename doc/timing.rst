@@ -1902,6 +1902,23 @@ The table below gives the results.
        from the RTL
      - ``make synth-unit UNIT=bat_homography`` at commit e2e5127, then the
        bench above
+   * - ``top_first_proof`` with that corrected ``bat_homography`` netlist
+     - Pass, 102,683 cycles
+     - ``make gate-sim UNIT=bat_homography PNR_WORK=/tmp/hg_synth`` at
+       commit e2e5127
+   * - ``top_first_proof`` with the ``bat_vxform`` netlist of ``make
+       synth-unit`` at commit 974e159 (the RTL before the change)
+     - Fail. FRAME_BYTES of eye 0 falls below its unique tile bytes, and
+       pixels differ from the reference model from frame 0 on
+     - ``make gate-sim UNIT=bat_vxform PNR_WORK=/tmp/pnr_bat_vxform`` at
+       commit cae96fc
+   * - ``top_first_proof`` with the ``bat_vxform`` netlist of the corrected
+       RTL (67,692 cells, 695.4 ps of slack before placement)
+     - Fail. Pixels differ from the reference model by a few low bits from
+       frame 0 on, as with the earlier netlist, so the change did not remove
+       the fault of this unit, whose cause has not been found
+     - ``make synth-unit UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` and ``make
+       gate-sim UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` at commit cae96fc
    * - ``bat_axi_rd`` (OUTSTANDING 64), ``bat_texstore`` (PIX_PER_CLK 1,
        CACHE_LINES 1,024), ``bat_walk`` (PIX_PER_CLK 1, MAX_WIDTH 1,280) and
        ``bat_tag`` (PIX_PER_CLK 1, CACHE_LINES 256) netlists from X through
@@ -1922,7 +1939,9 @@ a size cast, which is unsigned in the language. Small copies of that
 statement were synthesized correctly, so the fault needs more of the unit
 around it and was not reduced further. The sums are now unsigned vectors
 widened by concatenation, which leaves the RTL's behaviour unchanged.
-``bat_vxform`` used the same construct and got the same change.
+``bat_vxform`` used the same construct and got the same change, but its
+netlist still differs from the RTL in ``make gate-sim``, for a cause not yet
+found.
 
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
 in the cycle after a read, and from its hold register in the other cycles.
