@@ -293,8 +293,11 @@ module bat_vxform
       valid_point_s9 <= dir_valid_s8 && w_above_min && w_below_max;
       norm_shift_s9  <= norm_shift;
       wm_s9          <= wm;
+      // The round bit is widened by concatenation, because the synthesized
+      // netlist sign-extended a size cast of a bit of a signed register.
       for (int row = 0; row < 2; row++) begin
-        rounded_s9[row] <= row_sum_s8[row][SUM_W-1:16] + ROUNDED_W'(row_sum_s8[row][15]);
+        rounded_s9[row] <= row_sum_s8[row][SUM_W-1:16]
+                           + {{(ROUNDED_W - 1) {1'b0}}, row_sum_s8[row][15]};
       end
     end
   end
