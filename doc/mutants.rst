@@ -215,9 +215,9 @@ anchoring.
    "M025","bat_seq","rtl/bat_seq.sv:276","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed","2:143bb934"
    "M026","bat_homography","rtl/bat_homography.sv:94","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1","1:0ae31197"
    "M027","bat_homography","rtl/bat_homography.sv:92","data","step_q          <= '0;","step_q          <= '1;","homography_s1","1:5f48bcb3"
-   "M028","bat_vxform","rtl/bat_vxform.sv:343","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
+   "M028","bat_vxform","rtl/bat_vxform.sv:349","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
-   "M030","bat_vxform","rtl/bat_vxform.sv:371","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
+   "M030","bat_vxform","rtl/bat_vxform.sv:377","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
    "M031","bat_filter","rtl/bat_filter.sv:180","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
    "M032","bat_tag","rtl/bat_tag_bank.sv:444","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
    "M033","bat_tag","rtl/bat_tag.sv:99","control","change_pending_q <= 1'b0;","change_pending_q <= 1'b1;","tag_walk_s1",""
