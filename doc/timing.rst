@@ -1915,8 +1915,19 @@ The table below gives the results.
    * - ``top_first_proof`` with the ``bat_vxform`` netlist of the corrected
        RTL (67,692 cells, 695.4 ps of slack before placement)
      - Fail. Pixels differ from the reference model by a few low bits from
-       frame 0 on, as with the earlier netlist, so the change did not remove
-       the fault of this unit, whose cause has not been found
+       frame 0 on, as with the earlier netlist
+   * - The unit bench of ``bat_vxform`` with that netlist beside the RTL,
+       outputs from the netlist
+     - Fail, 3,461 errors with seed 1. The first flop to differ is
+       ``rounded_s9`` in cycle 14, 2 below the RTL
+     - Verilator with the netlist flattened as by ``make gate-sim``, in a
+       copy outside the repository
+   * - The same bench with the netlist of the RTL with the round bit widened
+       by concatenation (67,411 cells, 516.1 ps of slack before placement)
+     - Pass with seeds 1 to 3, no difference from the RTL. ``make gate-sim``
+       was not run with it
+     - ``make synth-unit UNIT=bat_vxform`` at commit ab4e6ff, then the bench
+       above
      - ``make synth-unit UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` and ``make
        gate-sim UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` at commit cae96fc
    * - ``bat_axi_rd`` (OUTSTANDING 64), ``bat_texstore`` (PIX_PER_CLK 1,
@@ -1939,9 +1950,10 @@ a size cast, which is unsigned in the language. Small copies of that
 statement were synthesized correctly, so the fault needs more of the unit
 around it and was not reduced further. The sums are now unsigned vectors
 widened by concatenation, which leaves the RTL's behaviour unchanged.
-``bat_vxform`` used the same construct and got the same change, but its
-netlist still differs from the RTL in ``make gate-sim``, for a cause not yet
-found.
+``bat_vxform`` used the same construct and got the same change. Its netlist
+also added the round bit of its stage 9 result, a size cast of one bit of a
+signed register, as -1 where the RTL adds +1. That bit is now widened by
+concatenation as well.
 
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
 in the cycle after a read, and from its hold register in the other cycles.
