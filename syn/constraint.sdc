@@ -36,17 +36,13 @@ proc port_reference_pin {} {
   return [lindex [lsort $names] 0]
 }
 
-set data_inputs   [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+# rst_n is an input like the others: at the unit level it comes from
+# bat_top's reset synchronizer, a flop on the same clock, so it gets the same
+# budgets and its recovery and removal checks are timed at both corners.
+set data_inputs   [all_inputs -no_clocks]
 set reference_pin [get_pins [port_reference_pin]]
 
 set_input_delay  -max [expr {$clk_period * $in_max_pct}]  -clock clk -reference_pin $reference_pin $data_inputs
 set_input_delay  -min [expr {$clk_period * $in_min_pct}]  -clock clk -reference_pin $reference_pin $data_inputs
 set_output_delay -max [expr {$clk_period * $out_max_pct}] -clock clk -reference_pin $reference_pin [all_outputs]
 set_output_delay -min [expr {$clk_period * $out_min_pct}] -clock clk -reference_pin $reference_pin [all_outputs]
-
-# =============================================================================
-# Reset
-# =============================================================================
-# The reset input is asynchronous and is released through the reset
-# synchronizer, so it carries no input delay and is not timed from the port.
-set_false_path -from [get_ports rst_n]
