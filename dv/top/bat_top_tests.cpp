@@ -19,6 +19,7 @@
 #include "bat_gap_tests.h"
 #include "bat_geom_ref.h"
 #include "bat_shadow_tests.h"
+#include "bat_tag_stress_tests.h"
 #include "bat_regs.h"
 #include "bat_timing_tests.h"
 
@@ -2030,6 +2031,7 @@ int main(int argc, char** argv) {
   if (test == "smoke") {
     test_smoke(bench, sc);
   } else if (run_gap_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_tag_stress_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {

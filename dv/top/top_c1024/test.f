@@ -26,6 +26,7 @@ dv/checkers/bat_walk_cov.sv
 dv/checkers/bat_unpack_cov.sv
 --top-module bat_top
 -GCACHE_LINES=1024
+-CFLAGS -DBAT_CACHE_LINES=1024
 -CFLAGS -I../../dv/top
 -CFLAGS -I../../dv/model
 -CFLAGS -I../../sw
@@ -35,6 +36,7 @@ dv/top/bat_gap_tests.cpp
 dv/top/bat_random_tests.cpp
 dv/top/bat_shadow_tests.cpp
 dv/top/bat_timing_tests.cpp
+dv/top/bat_tag_stress_tests.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
 dv/top/bat_display.cpp

@@ -26,6 +26,7 @@ dv/checkers/bat_walk_cov.sv
 dv/checkers/bat_unpack_cov.sv
 --top-module bat_top
 -GOUTSTANDING=256
+-CFLAGS -DBAT_OUTSTANDING=256
 -CFLAGS -I../../dv/top
 -CFLAGS -I../../dv/model
 -CFLAGS -I../../sw
@@ -35,6 +36,7 @@ dv/top/bat_gap_tests.cpp
 dv/top/bat_random_tests.cpp
 dv/top/bat_shadow_tests.cpp
 dv/top/bat_timing_tests.cpp
+dv/top/bat_tag_stress_tests.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
 dv/top/bat_display.cpp
