@@ -95,23 +95,36 @@ std::set<uint64_t> pixel_tiles(const EyeResult& result, const EyeBuffer& buffer,
 // ===========================================================================
 // Stimulus measures
 // ===========================================================================
-// Longest run of neighbouring pixels of one line that all read one tile, so
-// that every lookup of the run goes to the same set of the same bank
-uint32_t longest_same_set_run(const EyeResult& result, const EyeBuffer& buffer, int eye) {
+// Longest run of neighbouring pixels of one line whose lookups all go to one
+// set of one bank, and the neighbours that read another tile of a shared set
+struct SetRun {
   uint32_t longest = 0;
+  uint64_t other_tile = 0;
+};
+
+SetRun same_set_runs(const EyeResult& result, const EyeBuffer& buffer, int eye) {
+  SetRun runs;
   for (uint32_t y = 0; y < result.height; ++y) {
-    std::map<uint64_t, uint32_t> running;
+    std::map<uint32_t, uint32_t> running;
+    std::map<uint32_t, std::set<uint64_t>> before;
     for (uint32_t x = 0; x < result.width; ++x) {
-      std::map<uint64_t, uint32_t> next;
+      std::map<uint32_t, std::set<uint64_t>> sets;
       for (uint64_t tile : pixel_tiles(result, buffer, eye, x, y)) {
-        auto found = running.find(tile);
-        next[tile] = found == running.end() ? 1 : found->second + 1;
-        longest = std::max(longest, next[tile]);
+        sets[bank_set(tile_of(buffer, eye, tile))].insert(tile);
+      }
+      std::map<uint32_t, uint32_t> next;
+      for (const auto& entry : sets) {
+        auto found = running.find(entry.first);
+        next[entry.first] = found == running.end() ? 1 : found->second + 1;
+        runs.longest = std::max(runs.longest, next[entry.first]);
+        auto earlier = before.find(entry.first);
+        if (earlier != before.end() && earlier->second != entry.second) ++runs.other_tile;
       }
       running.swap(next);
+      before.swap(sets);
     }
   }
-  return longest;
+  return runs;
 }
 
 // Share of the tiles of each band that the band before it also read
@@ -337,11 +350,12 @@ void test_same_set(Bench& bench, Scenario sc) {
 
   FrameResult model = bench.model_frame(0);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
-    uint32_t run_pixels = longest_same_set_run(model.eye[eye], bench.frame_config(0).buffer, eye);
-    std::printf("eye %d: longest run on one set %u pixels, %u clocks\n", eye, run_pixels,
-                run_pixels / BAT_PIX_PER_CLK);
-    bench.check(run_pixels >= 48, "eye " + std::to_string(eye) +
-                                      " has no run of 48 pixels on one set");
+    SetRun runs = same_set_runs(model.eye[eye], bench.frame_config(0).buffer, eye);
+    std::printf("eye %d: longest run on one set %u pixels, %u clocks, %llu neighbours read "
+                "another tile of a shared set\n", eye, runs.longest, runs.longest / BAT_PIX_PER_CLK,
+                (unsigned long long)runs.other_tile);
+    bench.check(runs.longest >= 48, "eye " + std::to_string(eye) +
+                                        " has no run of 48 pixels on one set");
   }
 
   auto bytes = run(bench, sc.frames);
