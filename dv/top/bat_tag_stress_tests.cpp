@@ -458,15 +458,17 @@ void test_miss_window(Bench& bench, Scenario sc) {
   sc.frames = 2;
   start(bench, sc);
 
-  // Texel reads of frame 0 return no earlier than 6,000 cycles after the
-  // slice 0 latch, mesh rows as usual
+  // Texel reads of frame 0 return no earlier than 4,000 cycles after the
+  // slice 0 latch, mesh rows as usual. The window fills within about 2,000
+  // cycles of the latch, and a hold of 7,500 cycles already costs an
+  // underflow line at two pixels per clock.
   const EyeBuffer& buffer = bench.frame_config(0).buffer;
   uint64_t latch = bench.first_vsync_cycle() +
                    latch_delay(sc.timing.first_active_line, 0, sc.slice_lines,
                                sc.timing.line_cycles, sc.latch_lead0);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     uint64_t size = uint64_t((buffer.height + 3) / 4) * buffer.pitch;
-    bench.mem().add_hold(AxiHoldRange{buffer.base[eye], size, latch + 6000});
+    bench.mem().add_hold(AxiHoldRange{buffer.base[eye], size, latch + 4000});
   }
 
   auto bytes = run(bench, sc.frames);
