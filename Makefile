@@ -192,19 +192,30 @@ synth-unit:
 	  | tee $(PNR_WORK)/$(UNIT)/sta_setup.log
 
 # make pnr lays out one unit at its default size, then reads its routed
-# timing per corner and checks the flow's reports with syn/check_pnr.py
+# timing per corner and checks the flow's reports with syn/check_pnr.py.
+# BLOCKS="<module> ..." first lays out each of those submodules of the unit
+# as a macro from the same config and SDC, at the parameters given in
+# <module>_PARAMS, and the unit is then laid out around them.
+BLOCKS ?=
+
+BLOCK_FLOW   = $(call ORFS,$(UNIT),$(1)) BAT_NICKNAME=$(UNIT)_$(1) BAT_PARAMS="$($(1)_PARAMS)"
+UNIT_FLOW    = $(call ORFS,$(UNIT),$(UNIT)) BAT_BLOCKS="$(BLOCKS)"
+CORNER_CHECK = $(2) run RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl RUN_LOG_NAME_STEM=sta_corners || status=1; \
+               python3 syn/check_pnr.py --work $(PNR_WORK)/$(UNIT) --design $(1) || status=1;
+
 pnr:
 	mkdir -p $(PNR_WORK)/$(UNIT)
-	$(call ORFS,$(UNIT),$(UNIT))
+	$(foreach block,$(BLOCKS),$(call BLOCK_FLOW,$(block)) generate_abstract && ) true
+	$(UNIT_FLOW)
 	$(MAKE) pnr-check
 
-# PNR_STAGE=5_1_grt or 4_cts reports an unfinished layout, and then fails
-PNR_STAGE ?= 6_final
-
+# Every block is checked as well, and the check fails if any of them fails.
+# The timer's log is read even when its run fails, to show what is missing.
 pnr-check:
-	BAT_PNR_STAGE=$(PNR_STAGE) $(call ORFS,$(UNIT),$(UNIT)) run \
-	  RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl RUN_LOG_NAME_STEM=sta_corners
-	python3 syn/check_pnr.py --work $(PNR_WORK)/$(UNIT) --unit $(UNIT)
+	status=0; \
+	$(foreach block,$(BLOCKS),$(call CORNER_CHECK,$(UNIT)_$(block),$(call BLOCK_FLOW,$(block)))) \
+	$(call CORNER_CHECK,$(UNIT),$(UNIT_FLOW)) \
+	exit $$status
 
 # =============================================================================
 # Netlist checks, outside CI

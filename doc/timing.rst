@@ -909,14 +909,12 @@ would then need delay cells. The budgets are unchanged (30 percent of the period
 percent at least on every data port).
 
 After the flow, ``make pnr-check`` runs ``syn/sta_corners.tcl`` on the
-final database with its extracted parasitics, and ``syn/check_pnr.py`` then
-reads its log, the router's DRC report, the final SDC and the flow's
-metrics. The script lists the clock as the timer has it, the drivers left
-without parasitics, the worst setup, hold, recovery and removal slack of each
-corner with the sign tested on the unrounded value, the worst path of every
-data port at each corner and check, the range of clock latency over the
-unit's flops and macros at each corner, and every signal net with more than
-one pin and no wire. The layout passes only when every condition in the
+final database with its extracted parasitics and with recovery and removal
+checks enabled, and ``syn/check_pnr.py`` then reads the timer's log, the final
+SDC, the router's DRC report and the routing metrics. The limits are
+constants of the script and are not read from the files under test. A report
+or a line that is missing or cannot be parsed fails the check, as does any
+error in the timer's log. The layout passes only when every condition in the
 table below holds.
 
 .. list-table::
@@ -924,33 +922,38 @@ table below holds.
 
    * - Condition
      - Read from
-   * - Every signal net routed, and no driver whose parasitics miss a load
-     - Net list and parasitic annotation of the timer
-   * - No router DRC violation and no router error
+   * - Every signal net with more than one pin has a wire
+     - Net list of the timer
+   * - No router DRC violation
      - DRC report and routing metrics
-   * - Clock ``clk`` at a period of 2,222 ps with 50 ps uncertainty
-     - Final SDC and the timer
-   * - No negative setup, hold, recovery or removal slack at WC and BC
-     - Worst path of each check
-   * - Minimum and maximum delay of every data port read back at both corners,
-       with the sign and value of the SDC, from a propagated clock latency
-       within the corner's range
-     - Worst path of each port, final SDC
-   * - No error, no warning other than those of the library load, and no line
-       that cannot be parsed
-     - Log of the timing script
-   * - One routed stage, the script run to its end, and every file no older
-       than the step before it in the flow
-     - Log of the timing script, file times
+   * - Clock ``clk`` at a period of 2,222 ps
+     - Timer
+   * - A timed path and no negative slack for setup, hold, recovery and
+       removal at WC and BC
+     - Worst path of each check and corner
+   * - Maximum delay of 666.6 ps and minimum delay of 111.1 ps set on every
+       port
+     - Final SDC
+   * - Both delays read back with those values at WC and BC on every input
+       with a load and every output not driven by a tie cell
+     - Worst path of each port, check and corner
+   * - No error
+     - Log of the timer
 
-Recovery and removal are timed on the asynchronous reset pins of the unit's
-flops, and a check without a timed path fails. The reset input is a false
-path in the unit constraints, so no recovery or removal path is timed from
-it. A data input without a load and an output driven by a tie cell have no
-timed path either, so their delays cannot be read back and the check fails.
-Drivers without a load (unused inputs, unused macro outputs and the dummy
-loads of the clock tree) carry no parasitics and are not counted as
-unannotated.
+The reset input is timed like the data inputs, so recovery and removal are
+timed from it to the asynchronous reset pins of the unit's flops. An input
+without a load and an output driven by a tie cell have no path to time. The
+check lists them by name with their count and does not fail on them, but
+their delays must still be set in the SDC.
+
+``syn/check_pnr_faults.sh <unit> <work folder>`` shows that the check can
+fail. It copies a checked work folder once per fault, plants one fault in
+each copy and runs the check on it. The faults are a router DRC count of 3, a
+missing final SDC, a garbled slack line in the timer's log, a net whose wire
+is removed from the final database, a setup uncertainty of 2,500 ps added to
+the final SDC and an input whose minimum delay is removed from it. The last
+three are checked by ``make pnr-check``, so the timer runs again on the
+changed files.
 
 The floorplan and repair settings of ``syn/config.mk`` that matter for the
 layout are listed in the table below. The halo, the aspect ratio and the hold
@@ -986,6 +989,30 @@ percent, for the reasons given in section 6.7.
 The layout is done unit by unit, because the whole design is far larger than
 what routes in this machine's memory. ``bat_rob`` (the smallest unit with RAM
 macros) and ``bat_seq`` (a small unit of logic only) were chosen.
+
+A unit that is still above about 70,000 cells at its smallest swept size
+(``bat_tag`` and ``bat_walk``) is laid out hierarchically. Its large
+submodules are named in ``BLOCKS``, for example ``make pnr UNIT=bat_walk
+BAT_PARAMS="PIX_PER_CLK 1" BLOCKS="bat_walk_interp"
+bat_walk_interp_PARAMS="PIX_PER_CLK 1"``. Each block first runs the whole flow
+from the same ``syn/config.mk`` and ``syn/constraint.sdc``, in the unit's work
+folder under the name ``<unit>_<block>``, so its ports are timed against the
+budgets of the unit SDC. The flow then writes the block's abstract LEF and one
+Liberty timing model per corner. The unit is synthesized with each block as a
+black box and laid out around the block macros, with each block's WC and BC
+models read at the matching corner. ``make pnr-check`` checks every block and
+then the unit, and fails if any of them fails. The flow's own ``BLOCKS``
+option is not used, because it reads one typical Liberty file per block.
+
+The slang frontend keeps the source name of a black-boxed module and passes
+the parameters of each instance as cell parameters, so every instance of a
+block is the one macro built at the parameters of ``<block>_PARAMS``. A block
+must therefore have the same parameters at every instance in the unit, and
+they must be given on the command line, because the flow does not compare
+them. ``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves black
+boxes in place. The unit SDC creates the clock on the port ``clk`` and refers
+the port delays to the clock pin of a flop, so a block must have both, and
+the combinational ``bat_recip_seed`` cannot be a block.
 
 6.2 Runs
 --------

@@ -1,16 +1,19 @@
 # =============================================================================
 # config.mk: OpenROAD flow settings for ASAP7
 # =============================================================================
-# Set by the project Makefile: BAT_ROOT (repository), BAT_DESIGN (top module)
-# and BAT_PARAMS (name value pairs).
+# Set by the project Makefile: BAT_ROOT (repository), BAT_DESIGN (top module),
+# BAT_PARAMS (name value pairs), BAT_NICKNAME (result folder) and BAT_BLOCKS
+# (submodules already laid out as macros).
 
-BAT_ROOT   ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-BAT_DESIGN ?= bat_top
-BAT_PARAMS ?=
+BAT_ROOT     ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BAT_DESIGN   ?= bat_top
+BAT_PARAMS   ?=
+BAT_NICKNAME ?= $(BAT_DESIGN)
+BAT_BLOCKS   ?=
 
 export PLATFORM          = asap7
 export DESIGN_NAME       = $(BAT_DESIGN)
-export DESIGN_NICKNAME   = $(BAT_DESIGN)
+export DESIGN_NICKNAME   = $(BAT_NICKNAME)
 
 # =============================================================================
 # Sources
@@ -39,25 +42,36 @@ export SYNTH_MINIMUM_KEEP_SIZE = $(BAT_SYNTH_KEEP)
 endif
 
 # =============================================================================
-# Corners and libraries
-# =============================================================================
-export CORNER       = WC
-export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# An empty adder map keeps the generic adder mapping of the frontend
-export ADDER_MAP_FILE :=
-
-# =============================================================================
 # Macros
 # =============================================================================
 BAT_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
               fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
               fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+BAT_MACRO_LIBS := $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(macro).lib)
 
-export ADDITIONAL_LEFS  = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(macro).lef)
-export ADDITIONAL_LIBS  = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(macro).lib)
+# Blocks of a hierarchical layout, built first under the unit's work folder
+# with the nickname <unit>_<block>. The flow's own BLOCKS option is not used,
+# because it expects one typical library per block and the block run here
+# writes one library per corner.
+BAT_BLOCK_DIR  = $(WORK_HOME)/results/$(PLATFORM)/$(BAT_DESIGN)_$(1)/base
+BAT_BLOCK_LEFS = $(foreach block,$(BAT_BLOCKS),$(call BAT_BLOCK_DIR,$(block))/$(block).lef)
+BAT_BLOCK_LIBS = $(foreach block,$(BAT_BLOCKS),$(call BAT_BLOCK_DIR,$(block))/$(block)_$(1).lib)
+
+export ADDITIONAL_LEFS = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(macro).lef) \
+                         $(BAT_BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(BAT_MACRO_LIBS) $(call BAT_BLOCK_LIBS,WC)
+export ADDITIONAL_GDS  = $(foreach block,$(BAT_BLOCKS),$(call BAT_BLOCK_DIR,$(block))/6_final.gds)
+
+# =============================================================================
+# Corners and libraries
+# =============================================================================
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(BAT_MACRO_LIBS) $(call BAT_BLOCK_LIBS,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BAT_MACRO_LIBS) $(call BAT_BLOCK_LIBS,BC)
+
+# An empty adder map keeps the generic adder mapping of the frontend
+export ADDER_MAP_FILE :=
 
 # The RAM macros have their pins on one side and block M1 to M4 over their
 # whole area. A 6 um halo leaves rows between neighbours, so cells that global

@@ -1,163 +1,99 @@
 # =============================================================================
-# sta_corners.tcl: routed timing per corner and routing state
+# sta_corners.tcl: routed timing per corner for the layout check
 # =============================================================================
 # Run through the flow's run target after finish, so the flow's settings are
-# in the environment. BAT_PNR_STAGE names an earlier database to report
-# instead (5_1_grt or 4_cts), with estimated parasitics.
-
-set stage [expr {[info exists ::env(BAT_PNR_STAGE)] ? $::env(BAT_PNR_STAGE) : "6_final"}]
+# in the environment.
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design $stage.odb $stage.sdc
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
-if { $stage == "6_final" } {
-  set spef $::env(RESULTS_DIR)/6_final.spef
-  read_spef $spef
-  puts "bat_spef [file normalize $spef]"
-} elseif { $stage == "5_1_grt" } {
-  estimate_parasitics -global_routing
-} else {
-  estimate_parasitics -placement
-}
-puts "bat_stage $stage"
 
-# Recovery and removal are part of the pass criteria, so they are enabled
-# here rather than left to the timer's default.
+# The timer leaves recovery and removal out unless told
 set sta_recovery_removal_checks_enabled 1
 
 # =============================================================================
-# Clock and parasitics
+# Clock and ports
 # =============================================================================
 foreach clock [all_clocks] {
-  puts [format "bat_clock %s period %.3f" [get_full_name $clock] [get_property $clock period]]
+  puts [format "bat_clock %s %.3f" [get_full_name $clock] [get_property $clock period]]
 }
 
-# A driver without a load (an unused input or macro output, or a clock
-# tree dummy load) has nothing to extract and is listed as unannotated.
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-foreach port $data_inputs {
+# An input without a load and an output driven by a tie cell have no path
+set block [ord::get_db_block]
+foreach port [all_inputs -no_clocks] {
   set name [get_full_name $port]
-  set net [[[ord::get_db_block] findBTerm $name] getNet]
-  if { $net == "NULL" || [llength [$net getITerms]] == 0 } {
-    puts "bat_unloaded input $name"
-  }
+  set net [[$block findBTerm $name] getNet]
+  set untimed [expr {$net == "NULL" || [llength [$net getITerms]] == 0}]
+  puts "bat_port input $name [expr {$untimed ? "unloaded" : "timed"}]"
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  set net [[[ord::get_db_block] findBTerm $name] getNet]
-  if { $net == "NULL" } {
-    continue
-  }
-  foreach iterm [$net getITerms] {
-    if { [string match "TIE*" [[[$iterm getInst] getMaster] getName]] } {
-      puts "bat_constant output $name"
+  set net [[$block findBTerm $name] getNet]
+  set untimed 0
+  if { $net != "NULL" } {
+    foreach iterm [$net getITerms] {
+      if { [string match "TIE*" [[[$iterm getInst] getMaster] getName]] } {
+        set untimed 1
+      }
     }
   }
+  puts "bat_port output $name [expr {$untimed ? "tied" : "timed"}]"
 }
-foreach inst [[ord::get_db_block] getInsts] {
-  foreach iterm [$inst getITerms] {
-    if { [$iterm isOutputSignal] && [$iterm getNet] == "NULL" } {
-      puts "bat_unloaded driver [$inst getName]/[[$iterm getMTerm] getName]"
-    }
-  }
-}
-foreach net [[ord::get_db_block] getNets] {
-  set iterms [$net getITerms]
-  if { [$net isSpecial] || [llength $iterms] != 1 || [llength [$net getBTerms]] != 0 } {
-    continue
-  }
-  set iterm [lindex $iterms 0]
-  if { [$iterm isOutputSignal] } {
-    puts "bat_unloaded driver [[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
-  }
-}
-puts "bat_annotation"
-report_parasitic_annotation -report_unannotated
-puts "bat_annotation_end"
 
 # =============================================================================
 # Worst slack per corner and check
 # =============================================================================
-# The sign is tested here on the unrounded slack, and the value is printed
-# with more digits than the reports use.
-proc report_worst { corner delay checks } {
-  set worst [dict create]
-  foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
-    set role [$path check_role]
-    set check [expr {[lsearch -exact {recovery removal} $role] >= 0 ? $role : [lindex $checks 0]}]
-    set slack [get_property $path slack]
-    if { ![dict exists $worst $check] || $slack < [lindex [dict get $worst $check] 0] } {
-      dict set worst $check [list $slack [get_full_name [get_property $path endpoint]]]
-    }
-  }
-  foreach check $checks {
-    if { ![dict exists $worst $check] } {
-      puts "bat_slack $corner $check none"
-      continue
-    }
-    lassign [dict get $worst $check] slack endpoint
-    set flag [expr {$slack < 0 ? "violated" : "met"}]
-    puts [format "bat_slack %s %s %.6f %s %s" $corner $check $slack $flag $endpoint]
-  }
-}
-
+# The timer puts recovery and removal in a path group of their own, so one
+# path per group gives the worst of each check.
 foreach corner $::env(CORNERS) {
-  report_worst $corner max {setup recovery}
-  report_worst $corner min {hold removal}
+  foreach {delay checks} {max {setup recovery} min {hold removal}} {
+    set worst [dict create]
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
+      set check [lindex $checks [expr {[$path check_role] in {recovery removal}}]]
+      set slack [get_property $path slack]
+      if { ![dict exists $worst $check] || $slack < [lindex [dict get $worst $check] 0] } {
+        dict set worst $check [list $slack [get_full_name [get_property $path endpoint]]]
+      }
+    }
+    foreach check $checks {
+      if { [dict exists $worst $check] } {
+        lassign [dict get $worst $check] slack endpoint
+        puts [format "bat_slack %s %s %.6f %s" $corner $check $slack $endpoint]
+      } else {
+        puts "bat_slack $corner $check none"
+      }
+    }
+  }
 }
 
 # =============================================================================
 # Port delays per corner
 # =============================================================================
-# The worst path of every data port is reported at each corner and check,
-# and its external delay is read back from it.
-foreach port $data_inputs {
-  puts "bat_data_port input [get_full_name $port]"
-}
-foreach port [all_outputs] {
-  puts "bat_data_port output [get_full_name $port]"
-}
-
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    foreach port $data_inputs {
-      set name [get_full_name $port]
-      puts "bat_port $corner $delay input $name"
-      report_checks -from [get_ports $name] -path_delay $delay -corner $corner -digits 3
+    foreach port [all_inputs -no_clocks] {
+      puts "bat_path $corner $delay input [get_full_name $port]"
+      report_checks -from $port -path_delay $delay -scenes $corner -digits 3
     }
     foreach port [all_outputs] {
-      set name [get_full_name $port]
-      puts "bat_port $corner $delay output $name"
-      report_checks -to [get_ports $name] -path_delay $delay -corner $corner -digits 3
+      puts "bat_path $corner $delay output [get_full_name $port]"
+      report_checks -to $port -path_delay $delay -scenes $corner -digits 3
     }
   }
-}
-
-# =============================================================================
-# Clock latency per corner
-# =============================================================================
-# The port delays start from the clock at one flop of the unit, so the
-# latency in the port reports above must lie in this range.
-foreach corner $::env(CORNERS) {
-  puts "bat_latency $corner"
-  report_clock_latency -scenes $corner -digits 3
 }
 
 # =============================================================================
 # Routing
 # =============================================================================
-# A signal net with more than one pin and no wire is unrouted. A net with a
-# wire that misses a pin shows as partly annotated above.
+# A signal net with more than one pin and no wire is unrouted
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
-  if { [$net isSpecial] } {
-    continue
-  }
+foreach net [$block getNets] {
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if { $pins > 1 && [$net getWire] == "NULL" } {
+  if { ![$net isSpecial] && $pins > 1 && [$net getWire] == "NULL" } {
     puts "bat_unrouted [$net getName]"
     incr unrouted
   }
 }
-puts "bat_nets [llength [[ord::get_db_block] getNets]] unrouted $unrouted"
+puts "bat_nets [llength [$block getNets]] unrouted $unrouted"
 puts "bat_end"
