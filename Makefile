@@ -195,7 +195,9 @@ synth-unit:
 # timing per corner and checks the flow's reports with syn/check_pnr.py.
 # BLOCKS="<module> ..." first lays out each of those submodules of the unit
 # as a macro from the same config and SDC, at the parameters given in
-# <module>_PARAMS, and the unit is then laid out around them.
+# <module>_PARAMS, and the unit is then laid out around them. Every instance
+# of a block must have the block's parameters, which syn/block_params.py
+# checks first.
 BLOCKS ?=
 
 BLOCK_FLOW   = $(call ORFS,$(UNIT),$(1)) BAT_NICKNAME=$(UNIT)_$(1) BAT_PARAMS="$($(1)_PARAMS)"
@@ -205,6 +207,8 @@ CORNER_CHECK = $(2) run RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl RUN_LOG_NAME_ST
 
 pnr:
 	mkdir -p $(PNR_WORK)/$(UNIT)
+	$(if $(strip $(BLOCKS)),python3 syn/block_params.py --unit $(UNIT) --params "$(BAT_PARAMS)" \
+	  $(foreach block,$(BLOCKS),--block $(block) "$($(block)_PARAMS)"))
 	$(foreach block,$(BLOCKS),$(call BLOCK_FLOW,$(block)) generate_abstract && ) true
 	$(UNIT_FLOW)
 	$(MAKE) pnr-check

@@ -1006,10 +1006,12 @@ option is not used, because it reads one typical Liberty file per block.
 
 The slang frontend keeps the source name of a black-boxed module and passes
 the parameters of each instance as cell parameters, so every instance of a
-block is the one macro built at the parameters of ``<block>_PARAMS``. A block
-must therefore have the same parameters at every instance in the unit, and
-they must be given on the command line, because the flow does not compare
-them. ``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves black
+block is the one macro built at the parameters of ``<block>_PARAMS``. Before
+any block is built, ``syn/block_params.py`` elaborates the unit with its
+blocks as black boxes, beside one instance of each block at its given
+parameters, and fails if any instance differs from it in any parameter. A
+module whose instances differ, such as ``bat_mul`` in ``bat_seq`` or the tag
+banks of ``bat_tag`` (parameter BANK), cannot be a block. ``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves black
 boxes in place. The unit SDC creates the clock on the port ``clk`` and refers
 the port delays to the clock pin of a flop, so a block must have both, and
 the combinational ``bat_recip_seed`` cannot be a block.
