@@ -948,12 +948,30 @@ their delays must still be set in the SDC.
 
 ``syn/check_pnr_faults.sh <unit> <work folder>`` shows that the check can
 fail. It copies a checked work folder once per fault, plants one fault in
-each copy and runs the check on it. The faults are a router DRC count of 3, a
-missing final SDC, a garbled slack line in the timer's log, a net whose wire
-is removed from the final database, a setup uncertainty of 2,500 ps added to
-the final SDC and an input whose minimum delay is removed from it. The last
-three are checked by ``make pnr-check``, so the timer runs again on the
-changed files.
+each copy and checks the copy. The last three faults in the table below are
+planted in the flow's results, so ``make pnr-check`` runs the timer again on
+them. The script was run on copies of the ``bat_seq`` and ``bat_recip``
+layouts made from commit 8d17a99, which both pass ``make pnr-check``, and
+every fault failed the check on both. The table below gives the first
+message of each ``bat_seq`` copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - First message of the check
+   * - Router DRC count of 3 in the routing metrics
+     - Router DRC count 3
+   * - Final SDC removed
+     - Missing report
+   * - Slack line of the timer's log garbled
+     - Unparsed line
+   * - Wire of one net removed from the final database
+     - 1 of 11,375 nets unrouted
+   * - Setup uncertainty of 2,500 ps added to the final SDC
+     - Setup at WC with a slack of -2,363.9 ps
+   * - Minimum delay of one input removed from the final SDC
+     - Input min delay not 111.1 ps in the SDC on 1 ports
 
 The floorplan and repair settings of ``syn/config.mk`` that matter for the
 layout are listed in the table below. The halo, the aspect ratio and the hold
@@ -1011,10 +1029,11 @@ any block is built, ``syn/block_params.py`` elaborates the unit with its
 blocks as black boxes, beside one instance of each block at its given
 parameters, and fails if any instance differs from it in any parameter. A
 module whose instances differ, such as ``bat_mul`` in ``bat_seq`` or the tag
-banks of ``bat_tag`` (parameter BANK), cannot be a block. ``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves black
-boxes in place. The unit SDC creates the clock on the port ``clk`` and refers
-the port delays to the clock pin of a flop, so a block must have both, and
-the combinational ``bat_recip_seed`` cannot be a block.
+banks of ``bat_tag`` (parameter BANK), cannot be a block.
+``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves black boxes in
+place. The unit SDC creates the clock on the port ``clk`` and refers the port
+delays to the clock pin of a flop, so a block must have both, and the
+combinational ``bat_recip_seed`` cannot be a block.
 
 6.2 Runs
 --------
