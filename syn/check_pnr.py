@@ -12,7 +12,7 @@ import sys
 # Pass criteria, fixed here rather than read from the files under test
 CLOCK = ("clk", 2222.0)
 CORNERS = ("WC", "BC")
-CHECKS = {"max": ("setup", "recovery"), "min": ("hold", "removal")}
+CHECKS = ("setup", "recovery", "hold", "removal")
 PORT_DELAY = {"max": 666.6, "min": 111.1}
 TOLERANCE = 0.01
 
@@ -88,7 +88,7 @@ def check_timing(log, failures):
     if log["clocks"] != [CLOCK]:
         failures.append(f"timed clocks {log['clocks']}, expected {CLOCK[0]} at {CLOCK[1]} ps")
     for corner in CORNERS:
-        for check in CHECKS["max"] + CHECKS["min"]:
+        for check in CHECKS:
             if (corner, check) not in log["slacks"]:
                 failures.append(f"no {check} slack at {corner}")
             elif log["slacks"][(corner, check)] is None:
@@ -108,10 +108,8 @@ def check_ports(log, sdc, failures):
                 wrong.setdefault(f"{kind} {delay} delay not {value} ps in the SDC", []).append(
                     f"{port} ({'unset' if set_value is None else set_value})")
             target = value if kind == "input" else -value
-            for corner in CORNERS:
+            for corner in CORNERS if state == "timed" else ():
                 found = log["external"].get((corner, delay, kind, port))
-                if state != "timed":
-                    continue
                 if not found or len(found) > 1:
                     wrong.setdefault(f"{kind} {delay} delay not read back once at {corner}", []).append(port)
                 elif abs(found[0] - target) > TOLERANCE:
