@@ -47,7 +47,7 @@ endif
 BAT_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
               fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
               fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-BAT_MACRO_LIBS := $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(macro).lib)
+BAT_MACRO_LIBS = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(macro).lib)
 
 # Blocks of a hierarchical layout, built first under the unit's work folder
 # with the nickname <unit>_<block>. The flow's own BLOCKS option is not used,
