@@ -59,8 +59,17 @@ BAT_BLOCK_LIBS = $(foreach block,$(BAT_BLOCKS),$(call BAT_BLOCK_DIR,$(block))/$(
 
 export ADDITIONAL_LEFS = $(foreach macro,$(BAT_MACROS),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(macro).lef) \
                          $(BAT_BLOCK_LEFS)
-export ADDITIONAL_LIBS = $(BAT_MACRO_LIBS) $(call BAT_BLOCK_LIBS,WC)
+export ADDITIONAL_LIBS = $(BAT_MACRO_LIBS)
 export ADDITIONAL_GDS  = $(foreach block,$(BAT_BLOCKS),$(call BAT_BLOCK_DIR,$(block))/6_final.gds)
+
+# Synthesis takes a block as a black box from the frontend, not from its
+# Liberty model. The frontend keeps the instance's parameters on the black
+# box, which a Liberty cell of the same name does not have, and the layout
+# tools cannot read, so syn/synth_blocks.tcl removes them.
+ifneq ($(strip $(BAT_BLOCKS)),)
+export SYNTH_BLACKBOXES       = $(BAT_BLOCKS)
+export SYNTH_CANONICALIZE_TCL = $(BAT_ROOT)/syn/synth_blocks.tcl
+endif
 
 # =============================================================================
 # Corners and libraries
