@@ -71,6 +71,17 @@ export SYNTH_BLACKBOXES       = $(BAT_BLOCKS)
 export SYNTH_CANONICALIZE_TCL = $(BAT_ROOT)/syn/synth_blocks.tcl
 endif
 
+# Power grids of the platform for a block (pins on M5 inside an M4 and M5
+# ring) and for a unit around blocks (M6 straps joined to each block's M5).
+# The unit grid joins every macro on M5 and M6, so a unit cannot yet hold
+# both blocks and RAM macros, whose power pins are on M4.
+BAT_PDN_DIR = $(FLOW_HOME)/platforms/$(PLATFORM)/openRoad/pdn
+ifneq ($(BAT_NICKNAME),$(BAT_DESIGN))
+export PDN_TCL = $(BAT_PDN_DIR)/BLOCK_grid_strategy.tcl
+else ifneq ($(strip $(BAT_BLOCKS)),)
+export PDN_TCL = $(BAT_PDN_DIR)/BLOCKS_grid_strategy.tcl
+endif
+
 # =============================================================================
 # Corners and libraries
 # =============================================================================
