@@ -1022,18 +1022,31 @@ models read at the matching corner. ``make pnr-check`` checks every block and
 then the unit, and fails if any of them fails. The flow's own ``BLOCKS``
 option is not used, because it reads one typical Liberty file per block.
 
-The slang frontend keeps the source name of a black-boxed module and passes
-the parameters of each instance as cell parameters, so every instance of a
-block is the one macro built at the parameters of ``<block>_PARAMS``. Before
-any block is built, ``syn/block_params.py`` elaborates the unit with its
-blocks as black boxes, beside one instance of each block at its given
-parameters, and fails if any instance differs from it in any parameter. A
-module whose instances differ, such as ``bat_mul`` in ``bat_seq`` or the tag
-banks of ``bat_tag`` (parameter BANK), cannot be a block.
-``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves black boxes in
-place. The unit SDC creates the clock on the port ``clk`` and refers the port
+The slang frontend keeps the source name of a black-boxed module and puts the
+parameters of each instance on the black box, localparams included. The
+OpenROAD Verilog reader stops with a syntax error on an instance with
+parameters, and the Yosys hierarchy check stops on a parameter that the
+block's Liberty cell does not have. The block is therefore black-boxed in the
+frontend (``SYNTH_BLACKBOXES``) rather than through its Liberty model, and
+``syn/synth_blocks.tcl`` removes the parameters of its instances after
+elaboration. ``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves
+black boxes in place.
+
+Every instance of a block is thus the one macro built at the parameters of
+``<block>_PARAMS``. Before any block is built, ``syn/block_params.py``
+elaborates the unit with its blocks as black boxes, beside one instance of
+each block at its given parameters, and fails if any instance differs from it
+in any parameter. A module whose instances differ, such as ``bat_mul`` in
+``bat_seq`` or the tag banks of ``bat_tag`` (parameter BANK), cannot be a
+block. The unit SDC creates the clock on the port ``clk`` and refers the port
 delays to the clock pin of a flop, so a block must have both, and the
 combinational ``bat_recip_seed`` cannot be a block.
+
+A block is given the platform's block power grid, with its power pins on M5
+inside a ring on M4 and M5, and a unit around blocks is given the platform's
+grid that joins its M6 straps to each block's M5. That grid joins every macro
+on M5 and M6, so a unit cannot yet hold both blocks and RAM macros, whose
+power pins are on M4.
 
 6.2 Runs
 --------
