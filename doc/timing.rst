@@ -1048,6 +1048,18 @@ grid that joins its M6 straps to each block's M5. That grid joins every macro
 on M5 and M6, so a unit cannot yet hold both blocks and RAM macros, whose
 power pins are on M4.
 
+The hierarchical flow was tried on ``bat_walk`` at PIX_PER_CLK 1 and
+MAX_WIDTH 1,280 with ``bat_walk_corner`` as its one block, by the flow steps
+of ``make pnr`` run one at a time with ``NUM_CORES=2``. The block (6,663 cells
+from synthesis) was laid out up to global routing, and its abstract was
+written from the global-routed database (``ABSTRACT_SOURCE=5_1_grt``) to save
+time. The unit then synthesized to 73,755 cells and the block macro, its
+floorplan placed the macro and built the power grid, and the timer at the
+floorplan timed setup and hold on the block's pins at both corners. No block
+has been routed to the end, and the unit was not placed, routed or checked,
+because the machine did not have the memory free for it in the time
+available.
+
 6.2 Runs
 --------
 
