@@ -966,6 +966,8 @@ message of each ``bat_seq`` copy.
      - Missing report
    * - Slack line of the timer's log garbled
      - Unparsed line
+   * - Error line added to the timer's log
+     - Timer error
    * - Wire of one net removed from the final database
      - 1 of 11,375 nets unrouted
    * - Setup uncertainty of 2,500 ps added to the final SDC

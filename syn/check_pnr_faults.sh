@@ -49,6 +49,10 @@ garbled_line() {
   sed -i '0,/^bat_slack WC setup/s//bat_slack WC setup x/' $logs/sta_corners.log
 }
 
+timer_error() {
+  sed -i '0,/^bat_nets/s//[ERROR STA-0000] planted\n&/' $logs/sta_corners.log
+}
+
 unrouted_net() {
   cat > unroute.tcl <<EOF
 read_db $results/6_final.odb
@@ -75,6 +79,7 @@ port_without_delay() {
 run_case drc "DRC count 3" no drc_count
 run_case report "missing report" no missing_report
 run_case garbled "unparsed line" no garbled_line
+run_case error "timer error" no timer_error
 run_case unrouted "nets unrouted" yes unrouted_net
 run_case slack "setup at WC: slack -" yes negative_slack
 run_case nodelay "min delay not 111.1 ps in the SDC on 1 ports" yes port_without_delay
