@@ -909,14 +909,12 @@ would then need delay cells. The budgets are unchanged (30 percent of the period
 percent at least on every data port).
 
 After the flow, ``make pnr-check`` runs ``syn/sta_corners.tcl`` on the
-final database with its extracted parasitics, and ``syn/check_pnr.py`` then
-reads its log, the router's DRC report, the final SDC and the flow's
-metrics. The script lists the clock as the timer has it, the drivers left
-without parasitics, the worst setup, hold, recovery and removal slack of each
-corner with the sign tested on the unrounded value, the worst path of every
-data port at each corner and check, the range of clock latency over the
-unit's flops and macros at each corner, and every signal net with more than
-one pin and no wire. The layout passes only when every condition in the
+final database with its extracted parasitics and with recovery and removal
+checks enabled, and ``syn/check_pnr.py`` then reads the timer's log, the final
+SDC, the router's DRC report and the routing metrics. The limits are
+constants of the script and are not read from the files under test. A report
+or a line that is missing or cannot be parsed fails the check, as does any
+error in the timer's log. The layout passes only when every condition in the
 table below holds.
 
 .. list-table::
@@ -924,33 +922,58 @@ table below holds.
 
    * - Condition
      - Read from
-   * - Every signal net routed, and no driver whose parasitics miss a load
-     - Net list and parasitic annotation of the timer
-   * - No router DRC violation and no router error
+   * - Every signal net with more than one pin has a wire
+     - Net list of the timer
+   * - No router DRC violation
      - DRC report and routing metrics
-   * - Clock ``clk`` at a period of 2,222 ps with 50 ps uncertainty
-     - Final SDC and the timer
-   * - No negative setup, hold, recovery or removal slack at WC and BC
-     - Worst path of each check
-   * - Minimum and maximum delay of every data port read back at both corners,
-       with the sign and value of the SDC, from a propagated clock latency
-       within the corner's range
-     - Worst path of each port, final SDC
-   * - No error, no warning other than those of the library load, and no line
-       that cannot be parsed
-     - Log of the timing script
-   * - One routed stage, the script run to its end, and every file no older
-       than the step before it in the flow
-     - Log of the timing script, file times
+   * - Clock ``clk`` at a period of 2,222 ps
+     - Timer
+   * - A timed path and no negative slack for setup, hold, recovery and
+       removal at WC and BC
+     - Worst path of each check and corner
+   * - Maximum delay of 666.6 ps and minimum delay of 111.1 ps set on every
+       port
+     - Final SDC
+   * - Both delays read back with those values at WC and BC on every input
+       with a load and every output not driven by a tie cell
+     - Worst path of each port, check and corner
+   * - No error
+     - Log of the timer
 
-Recovery and removal are timed on the asynchronous reset pins of the unit's
-flops, and a check without a timed path fails. The reset input is a false
-path in the unit constraints, so no recovery or removal path is timed from
-it. A data input without a load and an output driven by a tie cell have no
-timed path either, so their delays cannot be read back and the check fails.
-Drivers without a load (unused inputs, unused macro outputs and the dummy
-loads of the clock tree) carry no parasitics and are not counted as
-unannotated.
+The reset input is timed like the data inputs, so recovery and removal are
+timed from it to the asynchronous reset pins of the unit's flops. An input
+without a load and an output driven by a tie cell have no path to time. The
+check lists them by name with their count and does not fail on them, but
+their delays must still be set in the SDC.
+
+``syn/check_pnr_faults.sh <unit> <work folder>`` shows that the check can
+fail. It copies a checked work folder once per fault, plants one fault in
+each copy and checks the copy. The last three faults in the table below are
+planted in the flow's results, so ``make pnr-check`` runs the timer again on
+them. The script was run on copies of the ``bat_seq`` and ``bat_recip``
+layouts made from commit 8d17a99, which both pass ``make pnr-check``, and
+every fault failed the check on both. The table below gives the first
+message of each ``bat_seq`` copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - First message of the check
+   * - Router DRC count of 3 in the routing metrics
+     - Router DRC count 3
+   * - Final SDC removed
+     - Missing report
+   * - Slack line of the timer's log garbled
+     - Unparsed line
+   * - Error line added to the timer's log
+     - Timer error
+   * - Wire of one net removed from the final database
+     - 1 of 11,375 nets unrouted
+   * - Setup uncertainty of 2,500 ps added to the final SDC
+     - Setup at WC with a slack of -2,363.9 ps
+   * - Minimum delay of one input removed from the final SDC
+     - Input min delay not 111.1 ps in the SDC on 1 ports
 
 The floorplan and repair settings of ``syn/config.mk`` that matter for the
 layout are listed in the table below. The halo, the aspect ratio and the hold
@@ -986,6 +1009,58 @@ percent, for the reasons given in section 6.7.
 The layout is done unit by unit, because the whole design is far larger than
 what routes in this machine's memory. ``bat_rob`` (the smallest unit with RAM
 macros) and ``bat_seq`` (a small unit of logic only) were chosen.
+
+A unit that is still above about 70,000 cells at its smallest swept size
+(``bat_tag`` and ``bat_walk``) is laid out hierarchically. Its large
+submodules are named in ``BLOCKS``, for example ``make pnr UNIT=bat_walk
+BAT_PARAMS="PIX_PER_CLK 1" BLOCKS="bat_walk_interp"
+bat_walk_interp_PARAMS="PIX_PER_CLK 1"``. Each block first runs the whole flow
+from the same ``syn/config.mk`` and ``syn/constraint.sdc``, in the unit's work
+folder under the name ``<unit>_<block>``, so its ports are timed against the
+budgets of the unit SDC. The flow then writes the block's abstract LEF and one
+Liberty timing model per corner. The unit is synthesized with each block as a
+black box and laid out around the block macros, with each block's WC and BC
+models read at the matching corner. ``make pnr-check`` checks every block and
+then the unit, and fails if any of them fails. The flow's own ``BLOCKS``
+option is not used, because it reads one typical Liberty file per block.
+
+The slang frontend keeps the source name of a black-boxed module and puts the
+parameters of each instance on the black box, localparams included. The
+OpenROAD Verilog reader stops with a syntax error on an instance with
+parameters, and the Yosys hierarchy check stops on a parameter that the
+block's Liberty cell does not have. The block is therefore black-boxed in the
+frontend (``SYNTH_BLACKBOXES``) rather than through its Liberty model, and
+``syn/synth_blocks.tcl`` removes the parameters of its instances after
+elaboration. ``SYNTH_HIERARCHICAL`` is not needed, because flattening leaves
+black boxes in place.
+
+Every instance of a block is thus the one macro built at the parameters of
+``<block>_PARAMS``. Before any block is built, ``syn/block_params.py``
+elaborates the unit with its blocks as black boxes, beside one instance of
+each block at its given parameters, and fails if any instance differs from it
+in any parameter. A module whose instances differ, such as ``bat_mul`` in
+``bat_seq`` or the tag banks of ``bat_tag`` (parameter BANK), cannot be a
+block. The unit SDC creates the clock on the port ``clk`` and refers the port
+delays to the clock pin of a flop, so a block must have both, and the
+combinational ``bat_recip_seed`` cannot be a block.
+
+A block is given the platform's block power grid, with its power pins on M5
+inside a ring on M4 and M5, and a unit around blocks is given the platform's
+grid that joins its M6 straps to each block's M5. That grid joins every macro
+on M5 and M6, so a unit cannot yet hold both blocks and RAM macros, whose
+power pins are on M4.
+
+The hierarchical flow was tried on ``bat_walk`` at PIX_PER_CLK 1 and
+MAX_WIDTH 1,280 with ``bat_walk_corner`` as its one block, by the flow steps
+of ``make pnr`` run one at a time with ``NUM_CORES=2``. The block (6,663 cells
+from synthesis) was laid out up to global routing, and its abstract was
+written from the global-routed database (``ABSTRACT_SOURCE=5_1_grt``) to save
+time. The unit then synthesized to 73,755 cells and the block macro, its
+floorplan placed the macro and built the power grid, and the timer at the
+floorplan timed setup and hold on the block's pins at both corners. No block
+has been routed to the end, and the unit was not placed, routed or checked,
+because the machine did not have the memory free for it in the time
+available.
 
 6.2 Runs
 --------
