@@ -1070,8 +1070,8 @@ their own sections.
      - Organisation
      - Macros
    * - Request queue, per eye
-     - 1,024 x 453
-     - Two banks of 512 x 453
+     - 1,024 x 228 samples and 1,024 x 201 slots
+     - Two banks of 512 entries for each
      - 8 x fakeram7_256x256
    * - Band store, per eye
      - 2 x 4 x 2,880 pixels of 30 bits, 3 buffers with PIX_PER_CLK 4
@@ -1089,8 +1089,8 @@ their own sections.
      - 512 x 9
      - Two banks of 256 x 9
      - none, flops
-   * - Pending and pair queues
-     - 16 x 298 and 16 x 378
+   * - Pair queue
+     - 16 x 378
      - One register per entry
      - none, flops
 
@@ -1334,22 +1334,38 @@ made in the mapper's last stage and registered with the request. A pop of
 the request queue releases up to 6 references per bank, which the bank's
 release pipeline applies one set per clock (section 4.5).
 
-The request queue stores one entry per group. Band, line, flags and miss
-number are held once, and each pair lane adds its pix_valid, xpair, lane
-slots, releases and samples. With one pixel per clock only the slot 0
-samples are stored. The entry widths are given in the table below.
+The request queue is built as two FIFOs of REQ_DEPTH entries, one entry per
+group in each. The sample queue takes a group's samples as the group leaves
+the mapper, and the slot queue takes the rest once the bank results are in,
+so the samples never wait in flops for the lookups. Both are popped together,
+and the queue holds at most REQ_DEPTH groups from the mapper to the filter,
+including those whose lookups are still running. In the slot queue band,
+line, flags and miss number are held once, and each pair lane adds its
+pix_valid, xpair, releases and lane slots. A lane's slot always lies in the
+bank of the lane's tile class, so only the slot within the bank is stored,
+and the bank number is put back as the request leaves. With one pixel per
+clock only the slot 0 samples are stored. The entry widths are given in the
+table below.
 
 .. list-table::
    :header-rows: 1
 
    * - PIX_PER_CLK
-     - Queue entry (bits)
+     - Sample queue entry (bits)
+     - Slot queue entry (bits), CACHE_LINES 256
+     - Slot queue entry (bits), CACHE_LINES 8,192
    * - 1
-     - 339
+     - 114
+     - 141
+     - 201
    * - 2
-     - 453
+     - 228
+     - 141
+     - 201
    * - 4
-     - 875
+     - 456
+     - 251
+     - 371
 
 A pair lane is split as with two pixels per clock, and each lane decides on
 its own. A group in which any lane splits goes out as two requests. The

@@ -51,18 +51,15 @@ module bat_tag
 
   // Held request, waiting for its successor to close its runs
   typedef struct packed {
-    bat_tag_flags_t [PAIR_LANES-1:0]           flags;
-    lane_samp_t [PAIR_LANES-1:0]               samp;
-    group_lanes_t                              lane_use;
-    bat_tile_t [PAIR_LANES-1:0][NUM_LANES-1:0] lane_tile;
-    group_lanes_t                              new_run;
-    logic [TAG_BANKS-1:0]                      job_mask;
+    bat_tag_flags_t [PAIR_LANES-1:0] flags;
+    group_lanes_t                    lane_use;
+    group_lanes_t                    new_run;
+    logic [TAG_BANKS-1:0]            job_mask;
   } held_t;
 
   // Request waiting for its bank results
   typedef struct packed {
     bat_tag_flags_t [PAIR_LANES-1:0] flags;
-    lane_samp_t [PAIR_LANES-1:0]     samp;
     group_lanes_t                    lane_use;
     group_lanes_t                    new_run;
     group_lanes_t                    release_lane;
@@ -119,6 +116,7 @@ module bat_tag
   lane_samp_t [PAIR_LANES-1:0] mapped_samp;
   group_lanes_t mapped_lane_use;
   bat_tile_t [PAIR_LANES-1:0][NUM_LANES-1:0] mapped_lane_tile;
+  group_lanes_t mapped_lane_same;
   logic [TAG_BANKS-1:0][REFS-1:0][REFS-1:0] mapped_ref_equal;
 
   bat_tag_map #(
@@ -137,6 +135,7 @@ module bat_tag
       .mapped_samp     (mapped_samp),
       .mapped_lane_use (mapped_lane_use),
       .mapped_lane_tile(mapped_lane_tile),
+      .mapped_lane_same(mapped_lane_same),
       .mapped_ref_equal(mapped_ref_equal),
       .step_stall      (tag_regs_step_stall),
       .busy            (map_busy)
@@ -157,6 +156,7 @@ module bat_tag
   logic [TAG_BANKS-1:0] job_ready;
   logic jobs_ready;
   logic pending_ready;
+  logic samp_ready;
   logic push_held;
   logic accept_mapped;
   pending_t pending_push;
@@ -167,8 +167,7 @@ module bat_tag
         run_open[pair_lane][lane] = held_valid_q && !held_q.flags[pair_lane].last_of_band
             && held_q.lane_use[pair_lane][lane] && !mapped_flags[pair_lane].frame_start;
         run_same[pair_lane][lane] = run_open[pair_lane][lane]
-            && mapped_lane_use[pair_lane][lane]
-            && (mapped_lane_tile[pair_lane][lane] == held_q.lane_tile[pair_lane][lane]);
+            && mapped_lane_use[pair_lane][lane] && mapped_lane_same[pair_lane][lane];
         new_run[pair_lane][lane] = mapped_lane_use[pair_lane][lane] && !run_same[pair_lane][lane];
       end
     end
@@ -226,9 +225,11 @@ module bat_tag
 
   // Every bank must have room, which keeps the tile compares off the ready path
   assign jobs_ready = (job_ready == '1);
+  // The samples go to the request queue as the request is taken, so it
+  // needs room there too
   assign push_held = held_valid_q && pending_ready
-      && (held_q.flags[0].last_of_band || (mapped_valid && jobs_ready));
-  assign accept_mapped = mapped_valid && jobs_ready && (!held_valid_q || push_held);
+      && (held_q.flags[0].last_of_band || (mapped_valid && jobs_ready && samp_ready));
+  assign accept_mapped = mapped_valid && jobs_ready && samp_ready && (!held_valid_q || push_held);
   assign mapped_ready = accept_mapped;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,16 +243,13 @@ module bat_tag
   always_ff @(posedge clk) begin
     if (accept_mapped) begin
       held_q.flags <= mapped_flags;
-      held_q.samp <= mapped_samp;
       held_q.lane_use <= mapped_lane_use;
-      held_q.lane_tile <= mapped_lane_tile;
       held_q.new_run <= new_run;
       held_q.job_mask <= job_mask;
     end
   end
 
   assign pending_push.flags = held_q.flags;
-  assign pending_push.samp = held_q.samp;
   assign pending_push.lane_use = held_q.lane_use;
   assign pending_push.new_run = held_q.new_run;
   assign pending_push.release_lane = held_q.lane_use & ~(run_same &{$bits(
@@ -362,8 +360,8 @@ module bat_tag
   logic assemble;
   logic queue_ready;
   bat_request_t [PAIR_LANES-1:0] request_push;
-  logic [PAIR_LANES-1:0][NUM_LANES-1:0][SLOT_W-1:0] lane_slot_q;
-  logic [PAIR_LANES-1:0][NUM_LANES-1:0][SLOT_W-1:0] lane_slot;
+  logic [PAIR_LANES-1:0][NUM_LANES-1:0][LOCAL_W-1:0] lane_slot_q;
+  logic [PAIR_LANES-1:0][NUM_LANES-1:0][LOCAL_W-1:0] lane_slot;
   logic [$clog2(PENDING_DEPTH+1)-1:0] pending_count;
 
   bat_fifo #(
@@ -391,7 +389,8 @@ module bat_tag
           int lane;
           lane = chan * TAG_BANKS + bank;
           lane_slot[pair_lane][lane] = pending_head.new_run[pair_lane][lane] ?
-              results[bank].slot[pair_lane*NUM_CHANNELS+chan] : lane_slot_q[pair_lane][lane];
+              results[bank].slot[pair_lane*NUM_CHANNELS+chan][LOCAL_W-1:0]
+              : lane_slot_q[pair_lane][lane];
         end
       end
     end
@@ -420,10 +419,9 @@ module bat_tag
       request_push[pair_lane].release_lane = pending_head.release_lane[pair_lane];
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         request_push[pair_lane].lane[lane].valid = pending_head.lane_use[pair_lane][lane];
-        request_push[pair_lane].lane[lane].slot  = lane_slot[pair_lane][lane];
+        request_push[pair_lane].lane[lane].slot  = SLOT_W'(lane_slot[pair_lane][lane]);
       end
       request_push[pair_lane].samp = '0;
-      request_push[pair_lane].samp[LANE_PIXELS-1:0] = pending_head.samp[pair_lane];
     end
   end
 
@@ -434,10 +432,14 @@ module bat_tag
 
   bat_tag_queue #(
       .REQ_DEPTH  (REQ_DEPTH),
-      .PIX_PER_CLK(PIX_PER_CLK)
+      .PIX_PER_CLK(PIX_PER_CLK),
+      .SLOTS      (SLOTS)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
+      .samp_valid   (accept_mapped),
+      .samp_ready   (samp_ready),
+      .samp         (mapped_samp),
       .push_valid   (assemble),
       .push_ready   (queue_ready),
       .push_request (request_push),

@@ -27,6 +27,7 @@ module bat_tag_map
     output bat_samp_t      [PAIR_LANES-1:0][LANE_PIXELS-1:0][NUM_CHANNELS-1:0] mapped_samp,
     output logic           [PAIR_LANES-1:0][  NUM_LANES-1:0]                   mapped_lane_use,
     output bat_tile_t      [PAIR_LANES-1:0][  NUM_LANES-1:0]                   mapped_lane_tile,
+    output logic           [PAIR_LANES-1:0][  NUM_LANES-1:0]                   mapped_lane_same,
     output logic           [ TAG_BANKS-1:0][       REFS-1:0][        REFS-1:0] mapped_ref_equal,
     output logic                                                               step_stall,
     output logic                                                               busy
@@ -264,11 +265,13 @@ module bat_tag_map
     bat_tag_flags_t [PAIR_LANES-1:0]           flags;
     logic [PAIR_LANES-1:0][NUM_LANES-1:0]      lane_use;
     bat_tile_t [PAIR_LANES-1:0][NUM_LANES-1:0] lane_tile;
+    logic [PAIR_LANES-1:0][NUM_LANES-1:0]      lane_same;
     logic [TAG_BANKS-1:0][REFS-1:0][REFS-1:0]  ref_equal;
   } mapped_t;
 
   logic [PAIR_LANES-1:0][1:0] pix_mask_s2;
   mapped_t mapped_s2;
+  mapped_t mapped_s3;
 
   always_comb begin
     for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
@@ -311,6 +314,15 @@ module bat_tag_map
       end
     end
 
+    // Lane tiles against the previous request, which stage 3 still holds
+    // whether or not it has been taken
+    for (int pair_lane = 0; pair_lane < PAIR_LANES; pair_lane++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        mapped_s2.lane_same[pair_lane][lane] =
+            (mapped_s2.lane_tile[pair_lane][lane] == mapped_s3.lane_tile[pair_lane][lane]);
+      end
+    end
+
     // References of one bank asking for the same tile, index pair lane * 3 +
     // channel, only the pairs below the diagonal are built
     mapped_s2.ref_equal = '0;
@@ -329,7 +341,6 @@ module bat_tag_map
   // Stage 3: mapped request register
   // ===========================================================================
   logic mapped_valid_s3;
-  mapped_t mapped_s3;
   lane_samp_t [PAIR_LANES-1:0] samp_s3;
 
   assign accept_s3 = !mapped_valid_s3 || mapped_ready;
@@ -354,6 +365,7 @@ module bat_tag_map
   assign mapped_samp = samp_s3;
   assign mapped_lane_use = mapped_s3.lane_use;
   assign mapped_lane_tile = mapped_s3.lane_tile;
+  assign mapped_lane_same = mapped_s3.lane_same;
   assign mapped_ref_equal = mapped_s3.ref_equal;
   assign busy = pair_valid_s1 || texel_valid_s2 || mapped_valid_s3;
 

@@ -8,38 +8,53 @@ module bat_tag_queue
 #(
     parameter  int REQ_DEPTH   = 1024,
     parameter  int PIX_PER_CLK = 2,
-    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK)
+    parameter  int SLOTS       = 2048,
+    localparam int PAIR_LANES  = pair_lanes(PIX_PER_CLK),
+    localparam int LANE_PIXELS = lane_pixels(PIX_PER_CLK)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              push_valid,
-    output logic                              push_ready,
-    // Slot 1 samples are zero with one pixel per clock and are not stored
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    input  logic                                                                 samp_valid,
+    output logic                                                                 samp_ready,
+    input  bat_samp_t        [PAIR_LANES-1:0][LANE_PIXELS-1:0][NUM_CHANNELS-1:0] samp,
+    input  logic                                                                 push_valid,
+    output logic                                                                 push_ready,
+    // Samples come in through samp, and only the local bits of a slot are kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bat_request_t     [PAIR_LANES-1:0] push_request,
+    input  bat_request_t     [PAIR_LANES-1:0]                                    push_request,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [    MISS_W-1:0] frontier,
-    input  logic             [ TAG_BANKS-1:0] release_ready,
-    output logic                              req_valid,
-    input  logic                              req_ready,
-    output bat_request_t     [PAIR_LANES-1:0] request,
-    output bat_tag_release_t [ TAG_BANKS-1:0] release_lanes,
-    output logic                              empty
+    input  logic             [    MISS_W-1:0]                                    frontier,
+    input  logic             [ TAG_BANKS-1:0]                                    release_ready,
+    output logic                                                                 req_valid,
+    input  logic                                                                 req_ready,
+    output bat_request_t     [PAIR_LANES-1:0]                                    request,
+    output bat_tag_release_t [ TAG_BANKS-1:0]                                    release_lanes,
+    output logic                                                                 empty
 );
 
   localparam int QUEUE_COUNT_W = $clog2(REQ_DEPTH + 1);
-  localparam int LANE_PIXELS = lane_pixels(PIX_PER_CLK);
   localparam int REFS = NUM_CHANNELS * PAIR_LANES;
+  localparam int LOCAL_W = $clog2(SLOTS);
+  localparam int BANK_W = $clog2(TAG_BANKS);
+
+  typedef bat_samp_t [LANE_PIXELS-1:0][NUM_CHANNELS-1:0] lane_samp_t;
+  typedef lane_samp_t [PAIR_LANES-1:0] samp_entry_t;
 
   // ===========================================================================
   // Queue entry, one per group with the fields shared by its lanes once
   // ===========================================================================
+  // A lane's slot always lies in the bank of its tile class, so only the
+  // slot within the bank is stored
   typedef struct packed {
-    logic [1:0]                                    pix_valid;
-    logic [XPAIR_W-1:0]                            xpair;
-    logic [NUM_LANES-1:0]                          release_lane;
-    bat_lane_slot_t [NUM_LANES-1:0]                lane;
-    bat_samp_t [LANE_PIXELS-1:0][NUM_CHANNELS-1:0] samp;
+    logic               valid;
+    logic [LOCAL_W-1:0] local_slot;
+  } local_lane_t;
+
+  typedef struct packed {
+    logic [1:0]                  pix_valid;
+    logic [XPAIR_W-1:0]          xpair;
+    logic [NUM_LANES-1:0]        release_lane;
+    local_lane_t [NUM_LANES-1:0] lane;
   } lane_entry_t;
 
   typedef struct packed {
@@ -54,6 +69,7 @@ module bat_tag_queue
 
   entry_t push_entry;
   entry_t head_entry;
+  samp_entry_t samp_head;
 
   always_comb begin
     push_entry.epoch = push_request[0].epoch;
@@ -66,8 +82,11 @@ module bat_tag_queue
       push_entry.lane[pair_lane].pix_valid = push_request[pair_lane].pix_valid;
       push_entry.lane[pair_lane].xpair = push_request[pair_lane].xpair;
       push_entry.lane[pair_lane].release_lane = push_request[pair_lane].release_lane;
-      push_entry.lane[pair_lane].lane = push_request[pair_lane].lane;
-      push_entry.lane[pair_lane].samp = push_request[pair_lane].samp[LANE_PIXELS-1:0];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        push_entry.lane[pair_lane].lane[lane].valid = push_request[pair_lane].lane[lane].valid;
+        push_entry.lane[pair_lane].lane[lane].local_slot =
+            push_request[pair_lane].lane[lane].slot[LOCAL_W-1:0];
+      end
     end
   end
 
@@ -82,18 +101,49 @@ module bat_tag_queue
       request[pair_lane].xpair = head_entry.lane[pair_lane].xpair;
       request[pair_lane].miss_seq = head_entry.miss_seq;
       request[pair_lane].release_lane = head_entry.lane[pair_lane].release_lane;
-      request[pair_lane].lane = head_entry.lane[pair_lane].lane;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        request[pair_lane].lane[lane].valid = head_entry.lane[pair_lane].lane[lane].valid;
+        request[pair_lane].lane[lane].slot = SLOT_W'({
+          BANK_W'(lane % TAG_BANKS), head_entry.lane[pair_lane].lane[lane].local_slot
+        });
+      end
       request[pair_lane].samp = '0;
-      request[pair_lane].samp[LANE_PIXELS-1:0] = head_entry.lane[pair_lane].samp;
+      request[pair_lane].samp[LANE_PIXELS-1:0] = samp_head[pair_lane];
     end
   end
 
   logic head_valid;
+  logic samp_head_valid;
   logic passed;
   logic pop;
   logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic [QUEUE_COUNT_W-1:0] samp_count;
   logic [MISS_W-1:0] lead;
 
+  // ===========================================================================
+  // Sample queue
+  // ===========================================================================
+  // Samples are queued as the request leaves the mapper, ahead of its
+  // lookups, so this queue is never shorter than the slot queue and holds at
+  // most REQ_DEPTH requests past the mapper.
+  bat_fifo #(
+      .WIDTH($bits(samp_entry_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_samp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(samp_valid),
+      .push_ready(samp_ready),
+      .push_data (samp),
+      .pop_valid (samp_head_valid),
+      .pop_ready (pop),
+      .pop_data  (samp_head),
+      .count     (samp_count)
+  );
+
+  // ===========================================================================
+  // Slot queue
+  // ===========================================================================
   bat_fifo #(
       .WIDTH($bits(entry_t)),
       .DEPTH(REQ_DEPTH)
@@ -129,15 +179,16 @@ module bat_tag_queue
     end
   end
 
-  assign req_valid = head_valid && passed && ((head_release_bank & ~release_ready) == '0);
+  assign req_valid = head_valid && samp_head_valid && passed
+      && ((head_release_bank & ~release_ready) == '0);
   assign pop = req_valid && req_ready;
-  assign empty = (queue_count == '0);
+  assign empty = (queue_count == '0) && (samp_count == '0);
 
   // ===========================================================================
   // Releases of the popped group, one cycle later
   // ===========================================================================
   logic [TAG_BANKS-1:0][REFS-1:0] release_valid_q;
-  logic [TAG_BANKS-1:0][REFS-1:0][SLOT_W-1:0] release_slot_q;
+  logic [TAG_BANKS-1:0][REFS-1:0][LOCAL_W-1:0] release_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,7 +208,7 @@ module bat_tag_queue
       for (int bank = 0; bank < TAG_BANKS; bank++) begin
         for (int ref_index = 0; ref_index < REFS; ref_index++) begin
           release_slot_q[bank][ref_index] <= head_entry.lane[ref_index/NUM_CHANNELS]
-              .lane[(ref_index%NUM_CHANNELS)*TAG_BANKS+bank].slot;
+              .lane[(ref_index%NUM_CHANNELS)*TAG_BANKS+bank].local_slot;
         end
       end
     end
@@ -167,7 +218,9 @@ module bat_tag_queue
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
       release_lanes[bank] = '0;
       release_lanes[bank].valid[REFS-1:0] = release_valid_q[bank];
-      release_lanes[bank].slot[REFS-1:0] = release_slot_q[bank];
+      for (int ref_index = 0; ref_index < REFS; ref_index++) begin
+        release_lanes[bank].slot[ref_index] = SLOT_W'(release_slot_q[bank][ref_index]);
+      end
     end
   end
 
