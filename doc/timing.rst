@@ -1548,8 +1548,9 @@ RTL.
   RAM holds at most 4,096 bits and is built from flops, and the unit has
   26,783 flops. It still holds 155,981 cells, against 219,082 at 8,192 lines
   in section 3. At 1,024 lines (run in ``/tmp/lp_synth_bat_tag_c1024``) it
-  has 222,482 cells, more than at 256, and which of its parts holds them,
-  and the count at 512 lines, were not measured.
+  has 222,482 cells, more than at 256. The split of that build over its
+  parts and the count at 512 lines were not measured. The split at 256
+  lines is given at the end of this section.
 * ``bat_walk``: MAX_WIDTH sets only a constant that the active width is
   compared with, so PIX_PER_CLK sets the size. One and two pixels per clock
   share the pair lanes, the band buffers and the depth of the column queues,
@@ -1627,6 +1628,107 @@ the estimate is above 12 GB at each swept size that was measured, so no size
 of theirs meets that limit and none is chosen. The line rests on two runs of
 at most 17,321 instances and is extended here to several times that, so only
 a layout run can show whether a size fits.
+
+The split of ``bat_tag`` at 256 lines over its parts was measured with
+``make synth-unit UNIT=bat_tag BAT_PARAMS="PIX_PER_CLK 1 CACHE_LINES 256"
+SYNTH_KEEP=1000 PNR_WORK=<folder> NUM_CORES=2`` at commit 8d17a99, and again
+at commit 1994a95, which keeps the samples of the requests waiting for their
+lookups in the request queue's RAM instead of flops (Belfort-ATW
+Microarchitecture, section 9.3). Kept modules stop constants and unused bits
+at their boundaries, so this netlist is larger than the flat one (177,021
+cells against 155,981 at 8d17a99). The table below gives the cells and flops
+of each part, with the four banks added together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells, 8d17a99
+     - Flops, 8d17a99
+     - Cells, 1994a95
+     - Flops, 1994a95
+   * - Bank stage logic and line state, 4 banks
+     - 49,140
+     - 7,292
+     - 49,416
+     - 7,292
+   * - Bank job queues (``u_job_fifo``), 4
+     - 28,308
+     - 5,768
+     - 28,308
+     - 5,768
+   * - Bank tag RAMs in flops (``u_tag_ram``), 4
+     - 27,047
+     - 6,336
+     - 27,036
+     - 6,336
+   * - Bank release pipelines (``u_release``), 4
+     - 16,369
+     - 2,616
+     - 16,533
+     - 2,616
+   * - Bank result queues (``u_result_fifo``), 4
+     - 12,504
+     - 2,536
+     - 12,504
+     - 2,536
+   * - Pending queue (``u_pending_fifo``)
+     - 15,531
+     - 2,957
+     - 5,940
+     - 1,133
+   * - Request queue FIFOs, without macros
+     - 9,225
+     - 1,076
+     - 9,201
+     - 885
+   * - Miss address pipeline (``u_miss``)
+     - 6,511
+     - 999
+     - 6,511
+     - 999
+   * - Mapper (``u_map``)
+     - 5,383
+     - 915
+     - 5,445
+     - 927
+   * - Run logic, assembly and release registers
+     - 4,008
+     - 884
+     - 1,788
+     - 338
+   * - Frontier (``u_frontier``)
+     - 2,955
+     - 291
+     - 2,955
+     - 291
+   * - RAM macros
+     - 40 fakeram7_256x34
+     - None
+     - 16 fakeram7_128x64, 20 fakeram7_256x32
+     - None
+   * - Total
+     - 177,021
+     - 31,670
+     - 165,673
+     - 29,121
+
+Most cells of the unit store a bit. The library has no flop with an enable,
+so a stored bit takes a flop, an enable multiplexer and its share of the
+read multiplexer. The bank parts have from 4.3 (tag RAMs) to 6.8 (stage
+logic) cells per flop.
+The state that grows with the cache (tags, counts, stamps and line flags)
+comes to about 10,500 bits at 256 lines, held in flops because each bank
+array is under 4,096 bits. The remainder is queues and stage registers of a
+fixed size. Each bank queues 8 jobs of 179 bits, sized for two pair lanes in
+every build, and 8 results of 78 bits, and its stage 1 keeps copies of the
+RAM words it read. Before 1994a95 the unit also kept 16 waiting requests of
+184 bits in flops, of which 114 were samples.
+
+Commit 1994a95 removes 11,348 cells and 2,549 flops, 6.4% of the unit, and
+replaces the 40 macros of the request queue by 36 smaller ones. The worst
+setup slack before placement went from 240.2 ps to 319.1 ps. The bank parts,
+which hold 71% of the cells, were not changed.
 
 6.9 ``bat_filter`` and ``bat_homography`` Runs
 ----------------------------------------------
