@@ -1716,11 +1716,10 @@ of each part, with the four banks added together.
 Most cells of the unit store a bit. The library has no flop with an enable,
 so a stored bit takes a flop, an enable multiplexer and its share of the
 read multiplexer. The bank parts have from 4.3 (tag RAMs) to 6.8 (stage
-logic) cells per flop.
-The state that grows with the cache (tags, counts, stamps and line flags)
-comes to about 10,500 bits at 256 lines, held in flops because each bank
-array is under 4,096 bits. The remainder is queues and stage registers of a
-fixed size. Each bank queues 8 jobs of 179 bits, sized for two pair lanes in
+logic) cells per flop. The state that grows with the cache (tags, counts,
+stamps and line flags) comes to about 10,500 bits at 256 lines, held in
+flops because each bank array is under 4,096 bits. The remainder is queues
+and stage registers of a fixed size. Each bank queues 8 jobs of 179 bits, sized for two pair lanes in
 every build, and 8 results of 78 bits, and its stage 1 keeps copies of the
 RAM words it read. Before 1994a95 the unit also kept 16 waiting requests of
 184 bits in flops, of which 114 were samples.
@@ -1728,7 +1727,8 @@ RAM words it read. Before 1994a95 the unit also kept 16 waiting requests of
 Commit 1994a95 removes 11,348 cells and 2,549 flops, 6.4% of the unit, and
 replaces the 40 macros of the request queue by 36 smaller ones. The worst
 setup slack before placement went from 240.2 ps to 319.1 ps. The bank parts,
-which hold 71% of the cells, were not changed.
+which hold 71% of the cells, were not changed. The ``bat_tag`` row of
+section 3, at the default size, predates 1994a95 and was not run again.
 
 6.9 ``bat_filter`` and ``bat_homography`` Runs
 ----------------------------------------------
