@@ -1727,8 +1727,16 @@ RAM words it read. Before 1994a95 the unit also kept 16 waiting requests of
 Commit 1994a95 removes 11,348 cells and 2,549 flops, 6.4% of the unit, and
 replaces the 40 macros of the request queue by 36 smaller ones. The worst
 setup slack before placement went from 240.2 ps to 319.1 ps. The bank parts,
-which hold 71% of the cells, were not changed. The ``bat_tag`` row of
-section 3, at the default size, predates 1994a95 and was not run again.
+which hold 71% of the cells, were not changed. The flat netlist of the same
+build, by the same command without ``SYNTH_KEEP``, went from 155,981 cells
+and 26,783 flops at 8d17a99 to 139,276 cells and 23,562 flops at 1994a95,
+with a worst slack of 461.2 ps against 258.1 ps. It loses more than the kept
+netlist, because the bits of the banks' result slots above the slot within
+the bank are no longer read and are removed (672 flops, 7 bits of 3 slots in
+8 entries of 4 banks). On the line of this section 139,276 cells
+give about 152,600 to 182,200 instances and 41 to 49 GB, so the unit still
+does not fit 12 GB at this size. The ``bat_tag`` row of section 3, at the
+default size, predates 1994a95 and was not run again.
 
 6.9 ``bat_filter`` and ``bat_homography`` Runs
 ----------------------------------------------
