@@ -1330,7 +1330,9 @@ one request to that bank, one per pair lane and channel (``LANE_REFS``, index
 lane times 3 plus channel). References to one tile are merged into one
 lookup, which is placed at the first of them, so a job has at most 6 lookups
 and the bank still checks one per clock. The tile compares of the merge are
-made in the mapper's last stage and registered with the request. A pop of
+made in the mapper's last stage and registered with the request, and so is
+the compare of each lane tile with the previous request's, which decides
+whether a run continues. A pop of
 the request queue releases up to 6 references per bank, which the bank's
 release pipeline applies one set per clock (section 4.5).
 
