@@ -28,7 +28,8 @@ module bat_tag_chk
     input logic         [     MISS_W-1:0] newest,
     input logic         [     MISS_W-1:0] frontier,
     input logic         [CACHE_LINES-1:0] line_pending,
-    input logic         [  TAG_BANKS-1:0] bank_refs_none
+    input logic         [  TAG_BANKS-1:0] bank_refs_none,
+    input logic                           samp_blocked
 );
 
   localparam int LINE_W = $clog2(CACHE_LINES);
@@ -207,6 +208,14 @@ module bat_tag_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     unit_idle && idle_run_q == 2'd2 && newest == frontier |-> none_pending);
 
+  // ===========================================================================
+  // Full request queue
+  // ===========================================================================
+  // A mapped request that the banks would take waits for room in the sample
+  // queue, which holds every request past the mapper
+  c_samp_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) samp_blocked);
+
 endmodule
 
 bind bat_tag bat_tag_chk #(
@@ -241,5 +250,6 @@ bind bat_tag bat_tag_chk #(
       g_bank[2].u_bank.u_bat_tag_bank_chk.refs_none,
       g_bank[1].u_bank.u_bat_tag_bank_chk.refs_none,
       g_bank[0].u_bank.u_bat_tag_bank_chk.refs_none
-    })
+    }),
+    .samp_blocked(mapped_valid && jobs_ready && !samp_ready)
 );
