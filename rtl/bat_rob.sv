@@ -551,6 +551,14 @@ module bat_rob
   // Each buffer registers its own write in front of its RAMs. The band match
   // and the address sum then end at a register instead of fanning out to the
   // address pins of every column RAM of every buffer.
+  //
+  // At four pixels per clock one address gate of a buffer drives the pins of
+  // its 48 macros, and synthesis leaves that net unbuffered. There a buffer's
+  // RAMs are read in every cycle of a line that reads it, from a register of
+  // their own, so the address and enable no longer wait for the output
+  // credit. A read without credit fetches the word the next beat reads again.
+  localparam bit READ_WHOLE_LINE = (PIX_PER_CLK == 4);
+
   typedef struct packed {
     logic [ADDR_W-1:0]   addr;
     logic [WORD_PIX-1:0] mask;
@@ -567,7 +575,25 @@ module bat_rob
     logic buffer_read;
     logic buffer_write;
 
-    assign buffer_read  = gen_read && gen_buf_q[buffer];
+    if (READ_WHOLE_LINE) begin : g_line_read
+      logic line_read_q;
+
+      // Set with the line's buffer, cleared after its last beat
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          line_read_q <= 1'b0;
+        end else if (pending_take) begin
+          line_read_q <= start_complete && start_buf[buffer];
+        end else if (gen_done) begin
+          line_read_q <= 1'b0;
+        end
+      end
+
+      assign buffer_read = line_read_q;
+    end else begin : g_beat_read
+      assign buffer_read = gen_read && gen_buf_q[buffer];
+    end
+
     assign buffer_write = ram_wr_en && write_target[buffer];
 
     // Write register

@@ -356,6 +356,11 @@ module bat_rob_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       store_wr_valid_q[index] |-> !(gen_read && gen_buf_q[index]));
 
+    // Stronger form that the address select at four pixels per clock relies on
+    a_store_write_no_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      store_wr_valid_q[index] |-> !(gen_active_q && !gen_black_q && gen_buf_q[index]));
+
     a_complete_after_write :
     assert property (@(posedge clk) disable iff (!rst_n)
       buf_state_q[index] == BUF_COMPLETE |-> !store_wr_valid_q[index]);
