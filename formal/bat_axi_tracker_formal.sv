@@ -24,7 +24,6 @@ module bat_axi_tracker_formal
     input logic [   ENTRY_W-1:0] beat_entry_s2,
     input logic [BEAT_CNT_W-1:0] beat_number_s2,
     input logic                  free_push_valid,
-    input logic                  free_push_ready,
     input logic [   INDEX_W-1:0] beat_index_s2
 );
 
@@ -144,10 +143,6 @@ module bat_axi_tracker_formal
   end
 
   always_comb begin
-    a_free_list_room : assert (!checks_on || !free_push_valid || free_push_ready);
-  end
-
-  always_comb begin
     a_ready_while_free : assert (!checks_on || held_q == '1 || alloc_ready);
   end
 
@@ -213,6 +208,5 @@ bind bat_axi_tracker bat_axi_tracker_formal #(
     .beat_entry_s2  (beat_entry_s2),
     .beat_number_s2 (beat_number_s2),
     .free_push_valid(free_push_valid),
-    .free_push_ready(free_push_ready),
     .beat_index_s2  (beat_index_s2)
 );

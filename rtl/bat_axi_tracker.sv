@@ -36,7 +36,6 @@ module bat_axi_tracker
 
   localparam int ID_COUNT = 1 << AXI_ID_W;
   localparam bit ID_SHARED = OUTSTANDING > ID_COUNT;
-  localparam int FREE_COUNT_W = $clog2(OUTSTANDING + 1);
 
   if (OUTSTANDING != (1 << INDEX_W) || OUTSTANDING < 2 || OUTSTANDING > 2 * ID_COUNT)
   begin : g_bad_outstanding
@@ -44,53 +43,63 @@ module bat_axi_tracker
   end
 
   // ===========================================================================
-  // Free list
+  // Free entries
   // ===========================================================================
-  // Entries are first handed out from a counter and return through the FIFO,
-  // so the list needs no fill sweep after reset.
+  // One flag per entry. The lowest free entry is picked from the flags of the
+  // next cycle and registered, so an issue sees its entry number and ready
+  // straight from flops.
   logic [INDEX_W-1:0] beat_index_s2;
-  logic [INDEX_W:0] fresh_next_q;
-  logic fresh_available;
-  logic free_pop_valid;
-  logic free_pop_ready;
-  logic [INDEX_W-1:0] free_pop_index;
+  logic [OUTSTANDING-1:0] free_q;
+  logic [OUTSTANDING-1:0] free_next;
   logic free_push_valid;
-  // Only the checker reads these, since every entry fits the list and a push
-  // always finds room
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic free_push_ready;
-  logic [FREE_COUNT_W-1:0] free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic alloc_ready_q;
+  logic [INDEX_W-1:0] alloc_index_q;
 
-  assign fresh_available = (fresh_next_q != (INDEX_W + 1)'(OUTSTANDING));
-  assign alloc_ready = fresh_available || free_pop_valid;
-  assign alloc_index = fresh_available ? fresh_next_q[INDEX_W-1:0] : free_pop_index;
-  assign free_pop_ready = alloc_en && !fresh_available;
+  // Lowest set flag by a tree of pairs, each node written over its left child
+  function automatic logic [INDEX_W:0] lowest_free(logic [OUTSTANDING-1:0] flags);
+    logic [OUTSTANDING-1:0] node_valid;
+    logic [OUTSTANDING-1:0][INDEX_W-1:0] node_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_next_q <= '0;
-    end else if (alloc_en && fresh_available) begin
-      fresh_next_q <= fresh_next_q + 1'b1;
+    node_valid = flags;
+    for (int leaf = 0; leaf < OUTSTANDING; leaf++) begin
+      node_index[leaf] = INDEX_W'(leaf);
     end
-  end
+
+    for (int level = 0; level < INDEX_W; level++) begin
+      for (int node = 0; node < (OUTSTANDING >> (level + 1)); node++) begin
+        node_index[node] = node_valid[2*node] ? node_index[2*node] : node_index[2*node+1];
+        node_valid[node] = node_valid[2*node] || node_valid[2*node+1];
+      end
+    end
+
+    return {node_valid[0], node_index[0]};
+  endfunction
 
   assign free_push_valid = beat_valid_s2 && beat_last_s2;
 
-  bat_fifo #(
-      .WIDTH(INDEX_W),
-      .DEPTH(OUTSTANDING)
-  ) u_free_list (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(free_push_valid),
-      .push_ready(free_push_ready),
-      .push_data (beat_index_s2),
-      .pop_valid (free_pop_valid),
-      .pop_ready (free_pop_ready),
-      .pop_data  (free_pop_index),
-      .count     (free_count)
-  );
+  always_comb begin
+    free_next = free_q;
+    if (alloc_en) begin
+      free_next[alloc_index] = 1'b0;
+    end
+    if (free_push_valid) begin
+      free_next[beat_index_s2] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q        <= '1;
+      alloc_ready_q <= 1'b1;
+      alloc_index_q <= '0;
+    end else begin
+      free_q                         <= free_next;
+      {alloc_ready_q, alloc_index_q} <= lowest_free(free_next);
+    end
+  end
+
+  assign alloc_ready = alloc_ready_q;
+  assign alloc_index = alloc_index_q;
 
   // ===========================================================================
   // Beat to entry
@@ -218,28 +227,54 @@ module bat_axi_tracker
   end
 
   // ===========================================================================
-  // Beat count and sticky error per entry
+  // Beat count and sticky error per ID
   // ===========================================================================
-  logic [OUTSTANDING-1:0][BEAT_CNT_W-1:0] beat_count_q;
-  logic [OUTSTANDING-1:0] error_seen_q;
+  // Only the oldest read of an ID takes beats, and its count and flag are
+  // cleared by its last beat before the next read of that ID takes one, so
+  // one record per ID serves every entry. The record is read in stage 1 and
+  // updated in stage 2 by one shared incrementer, and a beat of the same ID
+  // in stage 2 is forwarded to the read.
+  localparam int RECORDS = ID_SHARED ? ID_COUNT : OUTSTANDING;
+  localparam int RECORD_W = $clog2(RECORDS);
 
-  for (genvar entry = 0; entry < OUTSTANDING; entry++) begin : g_entry
-    logic beat_hit;
+  typedef struct packed {
+    logic                  error_seen;
+    logic [BEAT_CNT_W-1:0] count;
+  } beat_record_t;
 
-    assign beat_hit = beat_valid_s2 && (beat_index_s2 == INDEX_W'(entry));
+  beat_record_t [RECORDS-1:0] record_q;
+  logic [RECORD_W-1:0] record_index_s1;
+  logic [RECORD_W-1:0] record_index_s2;
+  beat_record_t record_s1;
+  beat_record_t record_s2;
+  beat_record_t record_next_s2;
 
+  assign record_index_s1 = lookup_index_s1[RECORD_W-1:0];
+
+  assign record_next_s2.count = beat_last_s2 ? '0 : record_s2.count + 1'b1;
+  assign record_next_s2.error_seen = !beat_last_s2 && (record_s2.error_seen || beat_error_s2);
+
+  assign record_s1 = (beat_valid_s2 && record_index_s2 == record_index_s1) ? record_next_s2
+      : record_q[record_index_s1];
+
+  always_ff @(posedge clk) begin
+    if (beat_valid_s1) begin
+      record_index_s2 <= record_index_s1;
+      record_s2       <= record_s1;
+    end
+  end
+
+  for (genvar record = 0; record < RECORDS; record++) begin : g_record
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        beat_count_q[entry] <= '0;
-        error_seen_q[entry] <= 1'b0;
-      end else if (beat_hit) begin
-        beat_count_q[entry] <= beat_last_s2 ? '0 : beat_count_q[entry] + 1'b1;
-        error_seen_q[entry] <= !beat_last_s2 && (error_seen_q[entry] || beat_error_s2);
+        record_q[record] <= '0;
+      end else if (beat_valid_s2 && record_index_s2 == RECORD_W'(record)) begin
+        record_q[record] <= record_next_s2;
       end
     end
   end
 
-  assign beat_number_s2 = beat_count_q[beat_index_s2];
-  assign beat_error_seen_s2 = error_seen_q[beat_index_s2];
+  assign beat_number_s2 = record_s2.count;
+  assign beat_error_seen_s2 = record_s2.error_seen;
 
 endmodule

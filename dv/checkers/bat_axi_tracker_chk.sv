@@ -20,7 +20,6 @@ module bat_axi_tracker_chk
     input logic                  beat_last_s1,
     input logic [   INDEX_W-1:0] lookup_index_s1,
     input logic                  free_push_valid,
-    input logic                  free_push_ready,
     input logic [   INDEX_W-1:0] beat_index_s2,
     input logic [   ENTRY_W-1:0] alloc_entry,
     input logic                  beat_valid_s2,
@@ -86,9 +85,6 @@ module bat_axi_tracker_chk
 
   a_release_busy_entry :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) free_push_valid |-> busy_q[beat_index_s2]);
-
-  a_free_list_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) free_push_valid |-> free_push_ready);
 
   a_ready_while_free :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (busy_q != '1) |-> alloc_ready);
@@ -185,7 +181,6 @@ bind bat_axi_tracker bat_axi_tracker_chk #(
     .beat_last_s1   (beat_last_s1),
     .lookup_index_s1(lookup_index_s1),
     .free_push_valid(free_push_valid),
-    .free_push_ready(free_push_ready),
     .beat_index_s2  (beat_index_s2),
     .alloc_entry    (alloc_entry),
     .beat_valid_s2  (beat_valid_s2),
