@@ -1085,10 +1085,6 @@ their own sections.
      - 512 x 83
      - Two copies
      - 12 x fakeram7_256x32
-   * - Read tracker free list
-     - 512 x 9
-     - Two banks of 256 x 9
-     - none, flops
    * - Pending and pair queues
      - 16 x 298 and 16 x 378
      - One register per entry
@@ -1123,6 +1119,15 @@ therefore never meet on one buffer. If a claim of a busy buffer broke this,
 the read would keep the port and the write would be dropped.
 ``bat_rob_chk`` asserts that they never meet.
 
+At four pixels per clock a buffer's RAMs are read in every cycle of a line
+that reads the buffer, not only in the cycles that issue a beat. The read
+enable and the address select then come from a register set with the line,
+because a gate in front of the address pins drives 48 macros and leaves no
+time for the output credit. A read without a beat fetches the word that the
+next beat reads again. A write to that buffer is dropped for the whole line,
+and ``bat_rob_chk`` asserts that the registered write of a buffer never meets
+a line that reads it.
+
 8.4 Mesh Vertex Ring
 --------------------
 
@@ -1145,6 +1150,18 @@ bit per entry naming the copy that holds the record. An issue writes the copy
 that the beat of that cycle does not read, so issues and beats never wait for
 each other. ``bat_axi_tracker_chk`` asserts that the two never use one copy
 in a cycle.
+
+Free entries are kept as one flag per entry. Each cycle the flags of the next
+cycle, with the issue cleared and the last beat's entry set, go through a
+tree of pairs to the lowest free entry, which is registered together with a
+ready flag. An issue therefore takes the lowest free entry, and after reset
+the entries are handed out in order from 0.
+
+Only the oldest read of an ID takes beats, and its last beat clears its beat
+count and error flag before the next read of that ID takes one. The tracker
+therefore keeps one record per ID (256 at 512 entries, one per entry below).
+A beat reads its record in stage 1, and one incrementer updates it in stage
+2. A beat of the same ID in stage 2 is forwarded to the read.
 
 9. Pixel Rate
 =============

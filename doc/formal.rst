@@ -10,8 +10,8 @@ Belfort-ATW Formal Proofs
 =========
 
 The proofs cover the invariants that random simulation reaches least often.
-These are line reuse in the tag banks, the miss frontier, the read tracker
-free list and the FIFO wrapper. Each unit is elaborated alone at a reduced
+These are line reuse in the tag banks, the miss frontier, the read tracker's
+free entries and the FIFO wrapper. Each unit is elaborated alone at a reduced
 size with Yosys ``read_slang`` and checked with SymbiYosys.
 
 A proof wrapper ``formal/bat_<unit>_formal.sv`` is bound into the unit. It
@@ -316,12 +316,9 @@ below.
      - An allocation never hands out a held entry
      - ``a_alloc_free_entry``
    * - ``a_release_held_entry``
-     - The free list never receives an entry that is already free, so no
-       entry is freed twice
+     - A release never frees an entry that is already free, so no entry is
+       freed twice
      - ``a_release_busy_entry``
-   * - ``a_free_list_room``
-     - A release always finds room in the free list
-     - ``a_free_list_room``
    * - ``a_ready_while_free``
      - Allocation is ready while any entry is free, so no entry leaks
      - ``a_ready_while_free``
@@ -453,9 +450,11 @@ points below are not covered by the proofs and rest on simulation alone.
    pdr did not finish within 400 seconds, and a bound of 20 cycles did not
    finish within 120 seconds. The per-ID decode over 256 IDs is checked in
    simulation only.
-4. The proved tracker size of 4 entries and the bounded size of 8, with
-   unique or shared IDs, all use the flop free list. The RAM free list used at 64 entries and more is the
-   RAM branch of ``bat_fifo``, which has only a bounded result.
+4. The tracker keeps one free flag per entry and one beat record per ID at
+   every size, so the proved size of 4 entries and the bounded size of 8 run
+   the same free-entry and record logic as the product. The pick of the
+   lowest free entry is a tree of 2 levels at 4 entries, 3 at 8 and 9 at 512,
+   and the trees at 64, 256 and 512 entries are checked in simulation only.
 5. The FIFO RAM branch is checked for 14 cycles at DEPTH 17. The bound is
    shorter than the 17 pushes needed to fill it, so the full-FIFO behaviour
    of the RAM branch is not reached. A bound of 20 cycles did not finish
