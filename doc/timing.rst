@@ -109,13 +109,13 @@ no other setting, unless noted below the table.
      - ``g_row_mul[1].u_mul_col1.pp_low_low_s1[32]``
      - 32
    * - ``bat_axi_rd``
-     - 107,267
-     - 17,457
+     - 74,476
+     - 12,972
      - 12 fakeram7_256x32
-     - 544.4
-     - Input ``mesh_axi_req_valid[0]``
-     - Output ``mesh_axi_req_ready[0]``
-     - 5
+     - 372.1
+     - Input ``mesh_axi_req_valid[1]``
+     - Output ``tag_axi_miss_ready[0]``
+     - 12
    * - ``bat_walk``
      - 123,943
      - 17,523
@@ -141,13 +141,13 @@ no other setting, unless noted below the table.
      - ``rob_walk_abandon_band[3]``
      - 12
    * - ``bat_rob``, PIX_PER_CLK 4
-     - 15,732
-     - 51,243
+     - 15,852
+     - 51,255
      - 144 fakeram7_256x32
-     - 72.5
-     - ``u_out_fifo.count[1]``
-     - ``g_buffer[0].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_256x32.u_macro``
-     - 11
+     - 267.5
+     - ``g_buffer[2].buffer_read``
+     - ``g_buffer[2].g_column[0].u_band_store.g_macros.g_row[0].g_column[0].u_tile.g_256x32.u_macro``
+     - 6
    * - ``bat_filter``
      - 65,237
      - 7,732
@@ -285,14 +285,34 @@ band's last line, by ``make synth-unit UNIT=bat_rob`` and with
 that ignored-start test, from the input ``seq_rob_line`` through the band
 compare to the abandon band register, and the register-to-register slack is
 1,514.1 ps. The row at four pixels per clock is on the unit with three band
-buffers and a write register in front of each buffer's RAMs. Before that
-register the run gave -379.1 ps, from the input ``filter_rob_write`` through
-the band match to the address pins of every band-store macro. Its worst path
-starts at the output queue count and ends at the same pins through the read
-select of the address multiplexer, and 1,555.3 ps of it sit in the last gate,
-which synthesis leaves unbuffered in front of the macro pins. None of the
-changed logic is on that path, and the run before the change gave 113.2 ps on
-it.
+buffers, a write register in front of each buffer's RAMs, and the read of a
+buffer's RAMs in every cycle of a line from a register of its own
+(Belfort-ATW Microarchitecture, section 8.3). Before the write register the
+run gave -379.1 ps, from the input ``filter_rob_write`` through the band
+match to the address pins of every band-store macro. With the write register
+and the read gated by the output credit it gave 72.5 ps (15,732 cells, 51,243
+square micrometres), from the output queue count through the credit check
+and the read select of the address multiplexer to the same pins, through 11
+cells. That run was repeated at commit 8d17a99 with
+``PNR_WORK=/tmp/axirob_rob4_base`` and gave the same figures. In that path
+and in the one of the table, about 1,555 ps sit in the last gate, which
+drives the address pins of a buffer's 48 macros and which synthesis leaves
+unbuffered. The read register leaves only the fan-out buffers of the read
+select in front of that gate. At one and two pixels per clock the read stays
+gated by the credit. The default netlist, run with
+``PNR_WORK=/tmp/axirob_rob2``, differs from the one before the change only
+in its source-line attributes, and the row at four pixels per clock was run
+with ``PNR_WORK=/tmp/axirob_rob4``, both with NUM_CORES 2.
+
+The ``bat_axi_rd`` row is of the read tracker with one free flag per entry
+and one beat record per ID (Belfort-ATW Microarchitecture, section 8.5),
+measured by ``make synth-unit UNIT=bat_axi_rd`` with
+``PNR_WORK=/tmp/axirob_a512_flat`` and NUM_CORES 2. The tracker with a free
+list and a beat count per entry gave 107,267 cells, 17,457 square
+micrometres and 544.4 ps, on the same kind of path from an input request
+valid to an output ready through 5 cells. The path of the row passes a chain
+of 8 buffers that synthesis built to carry one arbitration signal to 605
+gates. Section 6.8 gives the cells by part.
 
 The ``bat_tag_bank`` rows are of the bank with its counts and stamps in RAM,
 at its default 2,048 slots, measured with ``make synth-unit
@@ -349,10 +369,10 @@ budgets leave 839 ps for a path from an input to an output.
      - 1,280.5
      - 697.9
    * - ``bat_axi_rd``
-     - 900.4
-     - 713.7
-     - 1,112.1
-     - 544.4
+     - 1,161.9
+     - 717.8
+     - 925.5
+     - 372.1
    * - ``bat_walk``
      - 580.9
      - 205.4
@@ -369,8 +389,8 @@ budgets leave 839 ps for a path from an input to an output.
      - 1,125.5
      - No path
    * - ``bat_rob``, PIX_PER_CLK 4
-     - 72.5
-     - 932.1
+     - 267.5
+     - 889.4
      - 1,097.7
      - No path
    * - ``bat_filter``
@@ -457,6 +477,14 @@ not repeated.
        reset release
      - Unconstrained
      - 1,242.1
+   * - ``bat_rob``, PIX_PER_CLK 4
+     - Output queue count through the credit check and the read select to
+       the address pins of a buffer's 48 band-store macros
+     - A buffer's RAMs are read in every cycle of a line that reads it, from
+       a register set with the line, so the read no longer waits for the
+       credit
+     - 72.5
+     - 267.5
 
 The ``bat_walk`` figure before the fix was measured with
 ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, because the coordinate
@@ -1489,12 +1517,12 @@ The table below gives the results.
      - Worst path
    * - ``bat_axi_rd``
      - OUTSTANDING 64
-     - 61,254
-     - 7,424
+     - 59,097
+     - 7,177
      - 6 fakeram7_64x28
-     - 640.7
-     - Input ``mesh_axi_req_valid[0]`` to output ``tag_axi_miss_ready[0]``,
-       5 levels
+     - 511.8
+     - Input ``mesh_axi_req_valid[0]`` to output ``tag_axi_miss_ready[1]``,
+       8 levels
    * - ``bat_texstore``
      - PIX_PER_CLK 1, CACHE_LINES 1,024
      - 63,560
@@ -1531,10 +1559,13 @@ The size of each unit follows the top parameters as below, read from its
 RTL.
 
 * ``bat_axi_rd``: OUTSTANDING sets the read tracker, which holds a state
-  entry, a beat count and an error flag for every read in flight, and its
-  free list. The texel unpacking and the rest of the unit take no parameter.
-  From 512 reads (107,267 cells in section 3) to 64 the unit loses 46,013
-  cells, and at 64 it still holds 61,254, of which 4,141 are flops.
+  entry for every read in flight, one free flag per entry and one beat
+  record per ID. The texel unpacking and the rest of the unit take no
+  parameter. The row above is of that tracker, run with
+  ``PNR_WORK=/tmp/axirob_a64_flat`` at commit 8f2e048. The earlier tracker,
+  with a free list and a beat count and error flag per entry, gave 61,254
+  cells, 7,424 square micrometres and 640.7 ps at the commit given above, of
+  which 4,141 cells were flops. The unit at 64 reads now has 3,759 flops.
 * ``bat_texstore``: PIX_PER_CLK sets the number of read lanes (24 at one
   pixel per clock, 48 at two and 96 at four), and each lane has four RAMs.
   CACHE_LINES sets their depth, a quarter of the lines. From 1,024 lines up
@@ -1556,6 +1587,82 @@ RTL.
   and the interpolator makes one pixel per clock instead of two. The unit
   has 80,779 cells at one pixel per clock, against 123,943 at two in
   section 3.
+
+The cells of ``bat_axi_rd`` by part are listed below, for the tracker with a
+free list and per-entry beat counts (before) and for the present one
+(after). They were measured by ``make synth-unit UNIT=bat_axi_rd
+SYNTH_KEEP=1000`` at OUTSTANDING 512 and with ``BAT_PARAMS="OUTSTANDING
+64"``, in work folders under ``/tmp/axirob_``. That option keeps every module
+above 1,000 NAND2 equivalents as a module of its own, and these runs count 2
+to 4 percent more cells than the flat runs above and in section 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - 512, before
+     - 512, after
+     - 64, before
+     - 64, after
+   * - 48 ``bat_srgb_table`` instances
+     - 36,976
+     - 36,976
+     - 37,121
+     - 37,068
+   * - Rest of ``bat_unpack``
+     - 10,002
+     - 9,964
+     - 9,908
+     - 9,930
+   * - ``bat_axi_tracker`` without its free list
+     - 27,564
+     - 20,014
+     - 3,143
+     - 2,970
+   * - Free list (``bat_fifo`` and its two banks)
+     - 26,003
+     - None
+     - 2,442
+     - None
+   * - Entry store macros
+     - 12
+     - 12
+     - 6
+     - 6
+   * - ``bat_axi_rd`` itself
+     - 10,364
+     - 10,364
+     - 10,344
+     - 10,344
+   * - Total
+     - 110,921
+     - 77,330
+     - 62,964
+     - 60,318
+
+In the earlier tracker the free list held 512 entry numbers of 9 bits. Its
+two banks of 256 x 9 stay under the 4,096-bit limit of the RAM wrapper, so
+each was built from flops with a 256-to-1 read multiplexer, and the ASAP7
+library has no flop with an enable, so every stored bit also took a
+multiplexer. The beat count and error flag were kept per entry, each with
+its own incrementer, and read through a 512-to-1 multiplexer. The tracker
+now keeps one free flag per entry with a tree that picks the lowest free one,
+and one beat record per ID with one shared incrementer (Belfort-ATW
+Microarchitecture, section 8.5). At 512 reads its 3,102 flops are the 512
+free flags, the 512 copy bits of the entry store, the order count and head
+bit of each of the 256 IDs and the 256 records of 5 bits. The parts inside
+the tracker were not measured one by one.
+
+The sRGB tables now take 61 percent of the unit at 64 reads. The read data
+port takes a beat in every cycle, so all 16 texels of a beat are converted in
+one cycle, three components each, and each of the 48 conversions is a
+256-entry table of 16-bit values of about 770 cells. The
+rest of ``bat_unpack`` holds the 24 half-float conversions that the two
+halves of a tile share and the format multiplexer of 768 bits. ``bat_axi_rd``
+itself holds the beat pipeline (two 512-bit beat registers and the fill and
+mesh output registers) and the address queue, 2,527 flops, most of them
+with an enable and so with a multiplexer. None of these was changed, so the
+unit still holds 59,097 cells at 64 reads.
 
 The table below gives the estimate of the line above for every unit not yet
 laid out, at the size it would be laid out at. The cells of
@@ -1598,9 +1705,9 @@ runs at commit ad938d5.
      - No
    * - ``bat_axi_rd``
      - OUTSTANDING 64, the smallest
-     - 61,254
-     - 67,100 to 80,200
-     - 18.7 to 22.1 GB
+     - 59,097
+     - 64,800 to 77,300
+     - 18.1 to 21.4 GB
      - No
    * - ``bat_texstore``
      - PIX_PER_CLK 1 and CACHE_LINES 1,024, the fewest cells
