@@ -490,6 +490,11 @@ The ``bat_walk`` figure before the fix was measured with
 ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, because the coordinate
 delay line was still inferred as a memory at that point.
 
+After the ``bat_rob`` fix every ``rob`` run of ``dv/tests.list`` (five at
+each pixel rate), ``top_smoke``,
+``top_first_proof`` and every ``top_p4`` run (34) pass. The fix and the
+tracker change of section 6.8 were run together, with ``COVERAGE=0``.
+
 5. Top Level and Eye
 ====================
 
@@ -1663,6 +1668,15 @@ itself holds the beat pipeline (two 512-bit beat registers and the fill and
 mesh output registers) and the address queue, 2,527 flops, most of them
 with an enable and so with a multiplexer. None of these was changed, so the
 unit still holds 59,097 cells at 64 reads.
+
+With the changed tracker a read can still be issued in every cycle while an
+entry is free, and an entry freed by a last beat in stage 2 can be issued in
+the next cycle. An issue now takes the lowest free entry, so the ARIDs differ
+from the first reuse of an entry on. After the change the five ``axi_rd``
+runs, the five ``bat_axi_tracker`` proof tasks, mutant M013, ``top_smoke``,
+``top_first_proof``, ``top_reset``, ``top_mem_random``, ``top_mem_random_s5``,
+``top_fill_error_16f`` and the smoke and first-proof runs of ``top_os64``,
+``top_os256`` and ``top_p4`` pass.
 
 The table below gives the estimate of the line above for every unit not yet
 laid out, at the size it would be laid out at. The cells of
