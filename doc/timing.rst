@@ -1675,8 +1675,12 @@ the next cycle. An issue now takes the lowest free entry, so the ARIDs differ
 from the first reuse of an entry on. After the change the five ``axi_rd``
 runs, the five ``bat_axi_tracker`` proof tasks, mutant M013, ``top_smoke``,
 ``top_first_proof``, ``top_reset``, ``top_mem_random``, ``top_mem_random_s5``,
-``top_fill_error_16f`` and the smoke and first-proof runs of ``top_os64``,
-``top_os256`` and ``top_p4`` pass.
+``top_fill_error_16f``, the smoke and first-proof runs of ``top_os64``,
+``top_os256`` and ``top_p4``, ``perf_throughput``, ``perf_both_stalls``,
+``perf_both_s8_combined`` and ``perf_p4_throughput`` pass. ``make gate-reset
+UNIT=bat_axi_rd`` on the netlist of section 3 passes. The gate-level reset
+testbench of ``bat_rob`` fixes PIX_PER_CLK, so the netlist at four pixels per
+clock was not checked that way.
 
 The table below gives the estimate of the line above for every unit not yet
 laid out, at the size it would be laid out at. The cells of
