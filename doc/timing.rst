@@ -304,15 +304,15 @@ gated by the credit. The default netlist, run with
 in its source-line attributes, and the row at four pixels per clock was run
 with ``PNR_WORK=/tmp/axirob_rob4``, both with NUM_CORES 2.
 
-The ``bat_axi_rd`` row is of the read tracker with one free flag per entry
-and one beat record per ID (Belfort-ATW Microarchitecture, section 8.5),
-measured by ``make synth-unit UNIT=bat_axi_rd`` with
+The ``bat_axi_rd`` row is of the read tracker with one free flag per entry and
+one beat record per ID (Belfort-ATW Microarchitecture, section 8.5), measured
+by ``make synth-unit UNIT=bat_axi_rd`` at commit 8f2e048 with
 ``PNR_WORK=/tmp/axirob_a512_flat`` and NUM_CORES 2. The tracker with a free
-list and a beat count per entry gave 107,267 cells, 17,457 square
-micrometres and 544.4 ps, on the same kind of path from an input request
-valid to an output ready through 5 cells. The path of the row passes a chain
-of 8 buffers that synthesis built to carry one arbitration signal to 605
-gates. Section 6.8 gives the cells by part.
+list and a beat count per entry gave 107,267 cells, 17,457 square micrometres
+and 544.4 ps, on the same kind of path from an input request valid to an
+output ready through 5 cells. The path of the row passes a chain of 8 buffers
+that synthesis built to carry one arbitration signal to 605 gates. Section 6.8
+gives the cells by part.
 
 The ``bat_tag_bank`` rows are of the bank with its counts and stamps in RAM,
 at its default 2,048 slots, measured with ``make synth-unit
@@ -490,10 +490,10 @@ The ``bat_walk`` figure before the fix was measured with
 ``SYNTH_MEMORY_MAX_BITS=8192`` on the command line, because the coordinate
 delay line was still inferred as a memory at that point.
 
-After the ``bat_rob`` fix every ``rob`` run of ``dv/tests.list`` (five at
-each pixel rate), ``top_smoke``,
-``top_first_proof`` and every ``top_p4`` run (34) pass. The fix and the
-tracker change of section 6.8 were run together, with ``COVERAGE=0``.
+After the ``bat_rob`` fix every ``rob`` run of ``dv/tests.list`` (five at each
+pixel rate), ``top_smoke``, ``top_first_proof`` and every ``top_p4`` run (34)
+pass. The fix and the tracker change of section 6.8 were run together, with
+``COVERAGE=0``.
 
 5. Top Level and Eye
 ====================
