@@ -40,7 +40,9 @@ module bat_walk_interp
   localparam int HALVES = (PIXELS > 1) ? 2 : 1;  // tops of even and odd pixels
   localparam int GROUP_COLUMNS = BLOCK_WIDTH / PIXELS;
   localparam int GROUP_COLUMN_W = $clog2(GROUP_COLUMNS);
-  localparam int SETUP_STAGES = 3;
+  localparam int SETUP_STAGES = 2;
+  localparam int SETUP_LANES = NUM_CHANNELS * AXES;
+  localparam int SETUP_LANE_W = $clog2(SETUP_LANES);
   localparam int CREDIT_W = $clog2(PAIR_FIFO_DEPTH + 1);
   localparam int BLOCK_W = XPAIR_W - 3;
 
@@ -52,16 +54,14 @@ module bat_walk_interp
   typedef logic signed [DIST_W-1:0] dist_t;
   typedef bat_walk_coord_t coord_t;
 
-  // Block constants, [channel][axis] or [pixel][channel][axis]
+  // Next block, [pixel][channel][axis] or [channel][axis]
   typedef struct packed {
     logic [BAND_TAG_W-1:0]                          band;
     logic [BLOCK_W-1:0]                             block;
     logic                                           last;
     logic [NUM_CHANNELS-1:0]                        invalid;
-    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] acc;
+    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top;
     lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step;
-    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next;
-    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next;
     lane_t [NUM_CHANNELS-1:0][AXES-1:0]             top_stride;
     lane_t [NUM_CHANNELS-1:0][AXES-1:0]             step_stride;
   } block_setup_t;
@@ -121,25 +121,32 @@ module bat_walk_interp
   // ===========================================================================
   // The left column of the next block waits here, and the FIFO head is its
   // right column. A band's first column only becomes the waiting left one.
-  // Data registers take enables without the stop term, which keeps the stop
-  // input's fan-out to the control flops. What they load in a stop cycle is
-  // never read.
-  logic                                            left_valid_q;
-  bat_corner_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0] left_q;
-  logic        [    BLOCK_W-1:0]                   left_block_q;
-  logic        [ SETUP_STAGES:1]                   setup_valid_q;
-  logic                                            bank_valid_q;
-  logic                                            bank_load;
-  logic                                            bank_take;
-  logic                                            setup_take;
-  logic                                            setup_start;
-  logic                                            left_load;
+  // The setup reads the head one channel axis per clock and pops it with the
+  // last one. Data registers take enables without the stop term, which keeps
+  // the stop input's fan-out to the control flops. What they load in a stop
+  // cycle is never read.
+  logic                                             left_valid_q;
+  bat_corner_t [ CORNER_ROWS-1:0][NUM_CHANNELS-1:0] left_q;
+  logic        [     BLOCK_W-1:0]                   left_block_q;
+  logic                                             setup_active_q;
+  logic        [SETUP_LANE_W-1:0]                   setup_lane_q;
+  logic        [  SETUP_STAGES:1]                   setup_valid_q;
+  logic                                             bank_valid_q;
+  logic                                             bank_load;
+  logic                                             bank_take;
+  logic                                             setup_take;
+  logic                                             setup_feed;
+  logic                                             setup_lane_last;
+  logic                                             setup_pop;
+  logic                                             left_load;
 
   assign left_load = column_valid && column.first && !stop;
-  assign setup_take = column_valid && !column.first && left_valid_q && !bank_valid_q
-                   && (setup_valid_q == '0);
-  assign setup_start = setup_take && !stop;
-  assign column_ready = left_load || setup_start;
+  assign setup_take = column_valid && !column.first && left_valid_q
+                   && (setup_active_q || (!bank_valid_q && (setup_valid_q == '0)));
+  assign setup_feed = setup_take && !stop;
+  assign setup_lane_last = (setup_lane_q == SETUP_LANE_W'(SETUP_LANES - 1));
+  assign setup_pop = setup_feed && setup_lane_last;
+  assign column_ready = left_load || setup_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,13 +155,13 @@ module bat_walk_interp
       left_valid_q <= 1'b0;
     end else if (left_load) begin
       left_valid_q <= 1'b1;
-    end else if (setup_start) begin
+    end else if (setup_pop) begin
       left_valid_q <= !column.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((column_valid && column.first) || setup_take) begin
+    if ((column_valid && column.first) || (setup_take && setup_lane_last)) begin
       left_q <= column.corner;
     end
   end
@@ -164,8 +171,22 @@ module bat_walk_interp
       left_block_q <= '0;
     end else if (left_load) begin
       left_block_q <= '0;
-    end else if (setup_start) begin
+    end else if (setup_pop) begin
       left_block_q <= left_block_q + BLOCK_W'(1);
+    end
+  end
+
+  // Channel axis sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_active_q <= 1'b0;
+      setup_lane_q   <= '0;
+    end else if (stop || setup_pop) begin
+      setup_active_q <= 1'b0;
+      setup_lane_q   <= '0;
+    end else if (setup_feed) begin
+      setup_active_q <= 1'b1;
+      setup_lane_q   <= setup_lane_q + SETUP_LANE_W'(1);
     end
   end
 
@@ -174,25 +195,22 @@ module bat_walk_interp
   // ===========================================================================
   // Per channel and axis, with corners c00, c10 (top) and c01, c11 (bottom):
   // top(a) = 16 c00 + a (c10 - c00) and step(a) = bottom(a) - top(a), so the
-  // pixel at column a and line j is 4 top(a) + j step(a).
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] corner00_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_diff_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] bottom_diff_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] down_diff_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_diff_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] skew_s2;
-  lane_t [HALVES-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_half_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step_base_s2;
-  lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_s3;
-  lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_stride_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step_stride_s3;
-  logic [SETUP_STAGES:1][BAND_TAG_W-1:0] setup_band_q;
-  logic [SETUP_STAGES:1][BLOCK_W-1:0] setup_block_q;
-  logic [SETUP_STAGES:1] setup_last_q;
-  logic [SETUP_STAGES:1][NUM_CHANNELS-1:0] setup_invalid_q;
-  logic [NUM_CHANNELS-1:0] start_invalid;
-  block_setup_t bank_q;
+  // pixel at column a and line j is 4 top(a) + j step(a). One channel axis
+  // goes through the setup per clock, because a block takes at least 16
+  // clocks to run and the setup of the next one only has to finish by then.
+  lane_t                                             corner00_s1;
+  lane_t                                             top_diff_s1;
+  lane_t                                             bottom_diff_s1;
+  lane_t                                             down_diff_s1;
+  lane_t                                             top_diff_s2;
+  lane_t                                             skew_s2;
+  lane_t        [      HALVES-1:0]                   top_half_s2;
+  lane_t                                             step_base_s2;
+  lane_t        [      PIXELS-1:0]                   top_s2;
+  lane_t        [      PIXELS-1:0]                   step_s2;
+  logic         [  SETUP_STAGES:1][SETUP_LANE_W-1:0] setup_lane_index_q;
+  logic         [NUM_CHANNELS-1:0]                   start_invalid;
+  block_setup_t                                      bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,22 +218,27 @@ module bat_walk_interp
     end else if (stop) begin
       setup_valid_q <= '0;
     end else begin
-      setup_valid_q <= {setup_valid_q[SETUP_STAGES-1:1], setup_start};
+      setup_valid_q <= {setup_valid_q[SETUP_STAGES-1:1], setup_feed};
     end
   end
 
-  // Corner coordinates per channel and axis, [row] of the left and right column
-  lane_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0][AXES-1:0] left_coord;
-  lane_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0][AXES-1:0] right_coord;
+  // Corner coordinates of the channel axis in turn, [row] of the left and
+  // right column
+  lane_t [CORNER_ROWS-1:0][SETUP_LANES-1:0] left_lanes;
+  lane_t [CORNER_ROWS-1:0][SETUP_LANES-1:0] right_lanes;
+  lane_t [CORNER_ROWS-1:0]                  left_coord;
+  lane_t [CORNER_ROWS-1:0]                  right_coord;
 
   always_comb begin
     for (int row = 0; row < CORNER_ROWS; row++) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        left_coord[row][channel][0]  = lane_t'(left_q[row][channel].u);
-        left_coord[row][channel][1]  = lane_t'(left_q[row][channel].v);
-        right_coord[row][channel][0] = lane_t'(column.corner[row][channel].u);
-        right_coord[row][channel][1] = lane_t'(column.corner[row][channel].v);
+        left_lanes[row][AXES*channel]    = lane_t'(left_q[row][channel].u);
+        left_lanes[row][AXES*channel+1]  = lane_t'(left_q[row][channel].v);
+        right_lanes[row][AXES*channel]   = lane_t'(column.corner[row][channel].u);
+        right_lanes[row][AXES*channel+1] = lane_t'(column.corner[row][channel].v);
       end
+      left_coord[row]  = left_lanes[row][setup_lane_q];
+      right_coord[row] = right_lanes[row][setup_lane_q];
     end
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       start_invalid[channel] = !(left_q[0][channel].valid_point
@@ -228,105 +251,69 @@ module bat_walk_interp
   // Stage 1: corner differences
   always_ff @(posedge clk) begin
     if (setup_take) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int axis = 0; axis < AXES; axis++) begin
-          corner00_s1[channel][axis] <= left_coord[0][channel][axis];
-          top_diff_s1[channel][axis] <= right_coord[0][channel][axis]
-                                      - left_coord[0][channel][axis];
-          bottom_diff_s1[channel][axis] <= right_coord[1][channel][axis]
-                                         - left_coord[1][channel][axis];
-          down_diff_s1[channel][axis] <= left_coord[1][channel][axis]
-                                       - left_coord[0][channel][axis];
-        end
-      end
-      setup_band_q[1]    <= column.band;
-      setup_block_q[1]   <= left_block_q;
-      setup_last_q[1]    <= column.last;
-      setup_invalid_q[1] <= start_invalid;
+      corner00_s1           <= left_coord[0];
+      top_diff_s1           <= right_coord[0] - left_coord[0];
+      bottom_diff_s1        <= right_coord[1] - left_coord[1];
+      down_diff_s1          <= left_coord[1] - left_coord[0];
+      setup_lane_index_q[1] <= setup_lane_q;
     end
   end
 
   // Stage 2: tops of pixels 0 and 1, skew and the step of pixel 0
   always_ff @(posedge clk) begin
     if (setup_valid_q[1]) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int axis = 0; axis < AXES; axis++) begin
-          skew_s2[channel][axis] <= bottom_diff_s1[channel][axis] - top_diff_s1[channel][axis];
-          top_half_s2[0][channel][axis] <= corner00_s1[channel][axis] <<< 4;
-          if (HALVES > 1) begin
-            top_half_s2[HALVES-1][channel][axis] <= (corner00_s1[channel][axis] <<< 4)
-                                                  + top_diff_s1[channel][axis];
-          end
-          step_base_s2[channel][axis] <= down_diff_s1[channel][axis] <<< 4;
-          top_diff_s2[channel][axis]  <= top_diff_s1[channel][axis];
-        end
+      skew_s2        <= bottom_diff_s1 - top_diff_s1;
+      top_half_s2[0] <= corner00_s1 <<< 4;
+      if (HALVES > 1) begin
+        top_half_s2[HALVES-1] <= (corner00_s1 <<< 4) + top_diff_s1;
       end
-      setup_band_q[2]    <= setup_band_q[1];
-      setup_block_q[2]   <= setup_block_q[1];
-      setup_last_q[2]    <= setup_last_q[1];
-      setup_invalid_q[2] <= setup_invalid_q[1];
+      step_base_s2          <= down_diff_s1 <<< 4;
+      top_diff_s2           <= top_diff_s1;
+      setup_lane_index_q[2] <= setup_lane_index_q[1];
     end
   end
 
-  // Stage 3: pixel tops and steps, strides of one group column
+  // Pixel tops and steps
   // The step of pixel 3 in a four-pixel group sums three operands, the only
-  // setup stage that does.
-  always_ff @(posedge clk) begin
-    if (setup_valid_q[2]) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int axis = 0; axis < AXES; axis++) begin
-          for (int pixel = 0; pixel < PIXELS; pixel++) begin
-            if (pixel == 3) begin
-              top_s3[pixel][channel][axis] <= top_half_s2[HALVES-1][channel][axis]
-                                            + (top_diff_s2[channel][axis] <<< 1);
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis]
-                                             + skew_s2[channel][axis]
-                                             + (skew_s2[channel][axis] <<< 1);
-            end else if (pixel == 2) begin
-              top_s3[pixel][channel][axis] <= top_half_s2[0][channel][axis]
-                                            + (top_diff_s2[channel][axis] <<< 1);
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis]
-                                             + (skew_s2[channel][axis] <<< 1);
-            end else if (pixel == 1) begin
-              top_s3[pixel][channel][axis] <= top_half_s2[HALVES-1][channel][axis];
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis] + skew_s2[channel][axis];
-            end else begin
-              top_s3[pixel][channel][axis]  <= top_half_s2[0][channel][axis];
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis];
-            end
-          end
-          top_stride_s3[channel][axis]  <= top_diff_s2[channel][axis] <<< PIXELS_LOG2;
-          step_stride_s3[channel][axis] <= skew_s2[channel][axis] <<< PIXELS_LOG2;
-        end
+  // setup sum that does.
+  always_comb begin
+    for (int pixel = 0; pixel < PIXELS; pixel++) begin
+      if (pixel == 3) begin
+        top_s2[pixel]  = top_half_s2[HALVES-1] + (top_diff_s2 <<< 1);
+        step_s2[pixel] = step_base_s2 + skew_s2 + (skew_s2 <<< 1);
+      end else if (pixel == 2) begin
+        top_s2[pixel]  = top_half_s2[0] + (top_diff_s2 <<< 1);
+        step_s2[pixel] = step_base_s2 + (skew_s2 <<< 1);
+      end else if (pixel == 1) begin
+        top_s2[pixel]  = top_half_s2[HALVES-1];
+        step_s2[pixel] = step_base_s2 + skew_s2;
+      end else begin
+        top_s2[pixel]  = top_half_s2[0];
+        step_s2[pixel] = step_base_s2;
       end
-      setup_band_q[3]    <= setup_band_q[2];
-      setup_block_q[3]   <= setup_block_q[2];
-      setup_last_q[3]    <= setup_last_q[2];
-      setup_invalid_q[3] <= setup_invalid_q[2];
     end
   end
 
-  // Stage 4: next block bank
+  // Next block bank, filled one channel axis per clock
   always_ff @(posedge clk) begin
-    if (setup_valid_q[3]) begin
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          for (int axis = 0; axis < AXES; axis++) begin
-            bank_q.acc[pixel][channel][axis] <= top_s3[pixel][channel][axis] <<< 2;
-            bank_q.step[pixel][channel][axis] <= step_s3[pixel][channel][axis];
-            bank_q.top_next[pixel][channel][axis] <= top_s3[pixel][channel][axis]
-                                                   + top_stride_s3[channel][axis];
-            bank_q.step_next[pixel][channel][axis] <= step_s3[pixel][channel][axis]
-                                                    + step_stride_s3[channel][axis];
+    if (setup_take && (setup_lane_q == '0)) begin
+      bank_q.band    <= column.band;
+      bank_q.block   <= left_block_q;
+      bank_q.last    <= column.last;
+      bank_q.invalid <= start_invalid;
+    end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int axis = 0; axis < AXES; axis++) begin
+        if (setup_valid_q[2]
+            && (setup_lane_index_q[2] == SETUP_LANE_W'(AXES * channel + axis))) begin
+          for (int pixel = 0; pixel < PIXELS; pixel++) begin
+            bank_q.top[pixel][channel][axis]  <= top_s2[pixel];
+            bank_q.step[pixel][channel][axis] <= step_s2[pixel];
           end
+          bank_q.top_stride[channel][axis]  <= top_diff_s2 <<< PIXELS_LOG2;
+          bank_q.step_stride[channel][axis] <= skew_s2 <<< PIXELS_LOG2;
         end
       end
-      bank_q.top_stride  <= top_stride_s3;
-      bank_q.step_stride <= step_stride_s3;
-      bank_q.band        <= setup_band_q[3];
-      bank_q.block       <= setup_block_q[3];
-      bank_q.last        <= setup_last_q[3];
-      bank_q.invalid     <= setup_invalid_q[3];
     end
   end
 
@@ -335,7 +322,8 @@ module bat_walk_interp
       bank_valid_q <= 1'b0;
     end else if (stop) begin
       bank_valid_q <= 1'b0;
-    end else if (setup_valid_q[SETUP_STAGES]) begin
+    end else if (setup_valid_q[SETUP_STAGES]
+                 && (setup_lane_index_q[SETUP_STAGES] == SETUP_LANE_W'(SETUP_LANES - 1))) begin
       bank_valid_q <= 1'b1;
     end else if (bank_load) begin
       bank_valid_q <= 1'b0;
@@ -355,9 +343,10 @@ module bat_walk_interp
   logic                                                   run_last_q;
   logic  [  NUM_CHANNELS-1:0]                             run_invalid_q;
   lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] acc_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_q;
   lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_q;
-  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next_q;
-  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next;
   lane_t [  NUM_CHANNELS-1:0][        AXES-1:0]           top_stride_q;
   lane_t [  NUM_CHANNELS-1:0][        AXES-1:0]           step_stride_q;
   logic  [      CREDIT_W-1:0]                             credit_q;
@@ -401,29 +390,45 @@ module bat_walk_interp
     end
   end
 
+  // The top and step of the next group column, one stride on
+  always_comb begin
+    for (int pixel = 0; pixel < PIXELS; pixel++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int axis = 0; axis < AXES; axis++) begin
+          top_next[pixel][channel][axis] = top_q[pixel][channel][axis]
+                                         + top_stride_q[channel][axis];
+          step_next[pixel][channel][axis] = step_q[pixel][channel][axis]
+                                          + step_stride_q[channel][axis];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (bank_take) begin
       run_band_q    <= bank_q.band;
       run_block_q   <= bank_q.block;
       run_last_q    <= bank_q.last;
       run_invalid_q <= bank_q.invalid;
-      acc_q         <= bank_q.acc;
+      top_q         <= bank_q.top;
       step_q        <= bank_q.step;
-      step_next_q   <= bank_q.step_next;
-      top_next_q    <= bank_q.top_next;
       top_stride_q  <= bank_q.top_stride;
       step_stride_q <= bank_q.step_stride;
+      for (int pixel = 0; pixel < PIXELS; pixel++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          for (int axis = 0; axis < AXES; axis++) begin
+            acc_q[pixel][channel][axis] <= bank_q.top[pixel][channel][axis] <<< 2;
+          end
+        end
+      end
     end else if (advance) begin
       for (int pixel = 0; pixel < PIXELS; pixel++) begin
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
           for (int axis = 0; axis < AXES; axis++) begin
             if (column_end) begin
-              acc_q[pixel][channel][axis] <= top_next_q[pixel][channel][axis] <<< 2;
-              step_q[pixel][channel][axis] <= step_next_q[pixel][channel][axis];
-              top_next_q[pixel][channel][axis] <= top_next_q[pixel][channel][axis]
-                                                + top_stride_q[channel][axis];
-              step_next_q[pixel][channel][axis] <= step_next_q[pixel][channel][axis]
-                                                 + step_stride_q[channel][axis];
+              acc_q[pixel][channel][axis]  <= top_next[pixel][channel][axis] <<< 2;
+              top_q[pixel][channel][axis]  <= top_next[pixel][channel][axis];
+              step_q[pixel][channel][axis] <= step_next[pixel][channel][axis];
             end else begin
               acc_q[pixel][channel][axis] <= acc_q[pixel][channel][axis]
                                            + step_q[pixel][channel][axis];
