@@ -19,7 +19,7 @@ module bat_walk_fade
     input logic           [  OUT_STAGES-1:1]           stage_valid,
     input bat_walk_lane_t [NUM_CHANNELS-1:0][AXES-1:0] acc,
 
-    // Pixel at the last stage
+    // Coordinates at stage 1, fade at the last stage
     output bat_walk_coord_t [NUM_CHANNELS-1:0][  AXES-1:0] coord,
     output logic            [NUM_CHANNELS-1:0][FADE_W-1:0] fade
 );
@@ -66,16 +66,12 @@ module bat_walk_fade
   // ===========================================================================
   // Stages 2 to 4: distance to the buffer edge
   // ===========================================================================
-  // Packed, so that synthesis keeps the coordinate delay line in flops
-  // instead of inferring one wide memory from it.
-  pixel_coord_t [OUT_STAGES:2] coord_q;
   dist_t edge_s2[NUM_CHANNELS][4];
   dist_t edge_s3[NUM_CHANNELS][2];
   dist_t dist_s4[NUM_CHANNELS];
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      coord_q[2] <= coord_s1;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         edge_s2[channel][0] <= dist_t'(coord_s1[channel][0]);
         edge_s2[channel][1] <= dist_t'(coord_s1[channel][1]);
@@ -87,7 +83,6 @@ module bat_walk_fade
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      coord_q[3] <= coord_q[2];
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         edge_s3[channel][0] <= (edge_s2[channel][1] < edge_s2[channel][0]) ?
             edge_s2[channel][1] : edge_s2[channel][0];
@@ -99,7 +94,6 @@ module bat_walk_fade
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      coord_q[4] <= coord_q[3];
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         dist_s4[channel] <= (edge_s3[channel][1] < edge_s3[channel][0]) ?
             edge_s3[channel][1] : edge_s3[channel][0];
@@ -127,14 +121,6 @@ module bat_walk_fade
     );
   end
 
-  for (genvar stage = 5; stage <= OUT_STAGES; stage++) begin : g_coord_delay
-    always_ff @(posedge clk) begin
-      if (stage_valid[stage-1]) begin
-        coord_q[stage] <= coord_q[stage-1];
-      end
-    end
-  end
-
   // fade = min(256, max(0, fl(dist G, 16))), unity when the gain is zero
   always_ff @(posedge clk) begin
     if (stage_valid[OUT_STAGES-1]) begin
@@ -152,6 +138,6 @@ module bat_walk_fade
     end
   end
 
-  assign coord = coord_q[OUT_STAGES];
+  assign coord = coord_s1;
 
 endmodule

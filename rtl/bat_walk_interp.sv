@@ -77,13 +77,6 @@ module bat_walk_interp
     logic [NUM_CHANNELS-1:0]   invalid;
   } group_tag_t;
 
-  // One pair FIFO entry, the lane records are formed at its output
-  typedef struct packed {
-    group_tag_t                                      tag;
-    coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] coord;
-    logic [PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] fade;
-  } group_entry_t;
-
   // ===========================================================================
   // Frame values
   // ===========================================================================
@@ -484,7 +477,6 @@ module bat_walk_interp
   // ===========================================================================
   // Output stages
   // ===========================================================================
-  group_tag_t [OUT_STAGES:1] out_tag_q;
   group_tag_t issue_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -506,17 +498,6 @@ module bat_walk_interp
     issue_tag.invalid      = marker_issue ? '0 : run_invalid_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (issue || marker_issue) begin
-      out_tag_q[1] <= issue_tag;
-    end
-    for (int stage = 2; stage <= OUT_STAGES; stage++) begin
-      if (out_valid_q[stage-1]) begin
-        out_tag_q[stage] <= out_tag_q[stage-1];
-      end
-    end
-  end
-
   coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][  AXES-1:0] out_coord;
   logic   [PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] out_fade;
 
@@ -536,37 +517,40 @@ module bat_walk_interp
   end
 
   // ===========================================================================
-  // Pair FIFO
+  // Pair queue
   // ===========================================================================
-  // The credit counter keeps the FIFO from overflowing, the ready flag and the
-  // count are read only by the bound checker
+  // Each group writes its tag to the queue at issue and its coordinates one
+  // clock later, and becomes visible with its fade at the last output stage.
+  // The credit counter keeps the queue from overflowing, and the count is
+  // read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic fifo_push_ready;
-  logic [$clog2(PAIR_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic       [$clog2(PAIR_FIFO_DEPTH+1)-1:0]                               fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  group_entry_t out_entry;
-  group_entry_t fifo_entry;
 
-  // A marker carries no fade or border flag
-  always_comb begin
-    out_entry.tag   = out_tag_q[OUT_STAGES];
-    out_entry.coord = out_coord;
-    out_entry.fade  = out_tag_q[OUT_STAGES].empty ? '0 : out_fade;
-  end
+  group_tag_t                                                               head_tag;
+  coord_t     [                   PIXELS-1:0][NUM_CHANNELS-1:0][  AXES-1:0] head_coord;
+  logic       [                   PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] head_fade;
 
-  bat_fifo #(
-      .WIDTH($bits(group_entry_t)),
-      .DEPTH(PAIR_FIFO_DEPTH)
-  ) u_pair_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(out_valid_q[OUT_STAGES]),
-      .push_ready(fifo_push_ready),
-      .push_data (out_entry),
-      .pop_valid (pair_valid),
-      .pop_ready (pair_ready),
-      .pop_data  (fifo_entry),
-      .count     (fifo_count)
+  bat_walk_pair_queue #(
+      .TAG_BITS  ($bits(group_tag_t)),
+      .COORD_BITS($bits(out_coord)),
+      .FADE_BITS ($bits(out_fade)),
+      .DEPTH     (PAIR_FIFO_DEPTH)
+  ) u_pair_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tag_write  (issue || marker_issue),
+      .tag_data   (issue_tag),
+      .coord_write(out_valid_q[1]),
+      .coord_data (out_coord),
+      .push_valid (out_valid_q[OUT_STAGES]),
+      .fade_data  (out_fade),
+      .pop_valid  (pair_valid),
+      .pop_ready  (pair_ready),
+      .pop_tag    (head_tag),
+      .pop_coord  (head_coord),
+      .pop_fade   (head_fade),
+      .count      (fifo_count)
   );
 
   assign pair_pop = pair_valid && pair_ready;
@@ -576,39 +560,37 @@ module bat_walk_interp
   // ===========================================================================
   // Lane g of a four-pixel group holds pixels 2g and 2g + 1 with xpair
   // 2 column + g. A one-pixel group fills slot 0 only, and its pix_valid
-  // tells the even pixel of the pair from the odd one.
+  // tells the even pixel of the pair from the odd one. A marker carries no
+  // fade.
   logic [XPAIR_W-1:0] group_xpair;
   logic [        1:0] group_pix_valid;
 
   if (PIXELS == 1) begin : g_one_pixel
-    assign group_xpair = {fifo_entry.tag.block, fifo_entry.tag.column[GROUP_COLUMN_W-1:1]};
-    assign group_pix_valid = fifo_entry.tag.empty ? 2'b00 :
-                             fifo_entry.tag.column[0] ? 2'b10 : 2'b01;
+    assign group_xpair = {head_tag.block, head_tag.column[GROUP_COLUMN_W-1:1]};
+    assign group_pix_valid = head_tag.empty ? 2'b00 : head_tag.column[0] ? 2'b10 : 2'b01;
   end else begin : g_pairs
-    assign group_xpair = XPAIR_W'({fifo_entry.tag.block, fifo_entry.tag.column})
-                      << (PAIR_LANES - 1);
-    assign group_pix_valid = fifo_entry.tag.empty ? 2'b00 : 2'b11;
+    assign group_xpair = XPAIR_W'({head_tag.block, head_tag.column}) << (PAIR_LANES - 1);
+    assign group_pix_valid = head_tag.empty ? 2'b00 : 2'b11;
   end
 
   always_comb begin
     for (int lane = 0; lane < PAIR_LANES; lane++) begin
       pair[lane]              = '0;
-      pair[lane].frame_start  = fifo_entry.tag.frame_start;
-      pair[lane].last_of_band = fifo_entry.tag.last_of_band;
-      pair[lane].empty        = fifo_entry.tag.empty;
+      pair[lane].frame_start  = head_tag.frame_start;
+      pair[lane].last_of_band = head_tag.last_of_band;
+      pair[lane].empty        = head_tag.empty;
       pair[lane].pix_valid    = group_pix_valid;
-      pair[lane].band         = fifo_entry.tag.band[BAND_W-1:0];
-      pair[lane].epoch        = fifo_entry.tag.band[BAND_W];
-      pair[lane].line         = fifo_entry.tag.line;
+      pair[lane].band         = head_tag.band[BAND_W-1:0];
+      pair[lane].epoch        = head_tag.band[BAND_W];
+      pair[lane].line         = head_tag.line;
       pair[lane].xpair        = group_xpair | XPAIR_W'(lane);
       for (int slot = 0; slot < LANE_PIXELS; slot++) begin
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          pair[lane].pix[slot].chan[channel].invalid = fifo_entry.tag.invalid[channel];
-          pair[lane].pix[slot].chan[channel].fade = fifo_entry.fade[LANE_PIXELS*lane+slot][channel];
-          pair[lane].pix[slot].chan[channel].u =
-              fifo_entry.coord[LANE_PIXELS*lane+slot][channel][0];
-          pair[lane].pix[slot].chan[channel].v =
-              fifo_entry.coord[LANE_PIXELS*lane+slot][channel][1];
+          pair[lane].pix[slot].chan[channel].invalid = head_tag.invalid[channel];
+          pair[lane].pix[slot].chan[channel].fade =
+              head_tag.empty ? '0 : head_fade[LANE_PIXELS*lane+slot][channel];
+          pair[lane].pix[slot].chan[channel].u = head_coord[LANE_PIXELS*lane+slot][channel][0];
+          pair[lane].pix[slot].chan[channel].v = head_coord[LANE_PIXELS*lane+slot][channel][1];
         end
       end
     end

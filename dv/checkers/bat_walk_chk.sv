@@ -250,7 +250,7 @@ module bat_walk_interp_chk
     input logic                column_first,
     input logic                left_valid_q,
     input logic                fifo_push,
-    input logic                fifo_push_ready,
+    input logic [CREDIT_W-1:0] fifo_count,
     input logic [CREDIT_W-1:0] credit_q,
     input logic                bank_valid_q,
     input logic                setup_done,
@@ -261,8 +261,14 @@ module bat_walk_interp_chk
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CREDIT_W'(PAIR_FIFO_DEPTH));
 
+  // Entries written or waiting in the pair queue hold a credit each
   a_pair_fifo_space :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_push |-> fifo_count < CREDIT_W'(PAIR_FIFO_DEPTH));
+
+  a_pair_fifo_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, fifo_count} + {1'b0, credit_q} <= (CREDIT_W + 1)'(PAIR_FIFO_DEPTH));
 
   // A band's later columns only follow its first one
   a_column_has_left :
@@ -334,7 +340,7 @@ bind bat_walk_interp bat_walk_interp_chk #(
     .column_first    (column.first),
     .left_valid_q    (left_valid_q),
     .fifo_push       (out_valid_q[OUT_STAGES]),
-    .fifo_push_ready (fifo_push_ready),
+    .fifo_count      (fifo_count),
     .credit_q        (credit_q),
     .bank_valid_q    (bank_valid_q),
     .setup_done      (setup_valid_q[SETUP_STAGES]),

@@ -4,6 +4,7 @@ rtl/bat_walk_pkg.sv
 rtl/bat_mesh.sv
 rtl/bat_walk_corner.sv
 rtl/bat_walk_fade.sv
+rtl/bat_walk_pair_queue.sv
 rtl/bat_walk_interp.sv
 rtl/bat_walk.sv
 dv/checkers/bat_fifo_chk.sv
