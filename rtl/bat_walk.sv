@@ -510,9 +510,7 @@ module bat_walk
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                req_fifo_ready;
   logic [$clog2(REQ_FIFO_DEPTH+1)-1:0] req_fifo_count;
-  logic                                tag_fifo_ready;
-  logic                                column_fifo_ready;
-  logic [  $clog2(COLUMN_DEPTH+1)-1:0] tag_fifo_count;
+  logic [  $clog2(COLUMN_DEPTH+1)-1:0] column_fifo_reserved;
   logic [  $clog2(COLUMN_DEPTH+1)-1:0] column_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -569,38 +567,21 @@ module bat_walk
   // ===========================================================================
   // Column assembly
   // ===========================================================================
-  bat_walk_column_tag_t                                     issue_column_tag;
-  bat_walk_column_tag_t                                     result_column_tag;
-  logic                                                     tag_fifo_valid;
-  logic                                                     column_push;
-  logic                                                     result_row_q;
-  logic                 [            1:0]                   result_channel_q;
-  bat_corner_t          [CORNER_ROWS-1:0][NUM_CHANNELS-1:0] assembly_q;
-  bat_walk_column_t                                         column_data;
-  logic                                                     column_fifo_valid;
-  bat_walk_column_t                                         column_fifo_data;
-  logic                                                     column_fifo_pop;
-  logic                                                     interp_column_ready;
-  logic                                                     result_take;
+  // A column's tag enters its queue entry at its first issue and each corner
+  // result at its return, and the entry is pushed with the last result.
+  bat_walk_column_tag_t       issue_column_tag;
+  logic                       column_push;
+  logic                       result_row_q;
+  logic                 [1:0] result_channel_q;
+  logic                       column_fifo_valid;
+  bat_walk_column_t           column_fifo_data;
+  logic                       column_fifo_pop;
+  logic                       interp_column_ready;
+  logic                       result_take;
 
   assign issue_column_tag.first = (column_q == '0);
-  assign issue_column_tag.last  = (column_q == blocks_q);
-  assign issue_column_tag.band  = {epoch_q, front_band_q[BAND_W-1:0]};
-
-  bat_fifo #(
-      .WIDTH($bits(bat_walk_column_tag_t)),
-      .DEPTH(COLUMN_DEPTH)
-  ) u_tag_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(item_issue && column_begin),
-      .push_ready(tag_fifo_ready),
-      .push_data (issue_column_tag),
-      .pop_valid (tag_fifo_valid),
-      .pop_ready (column_push || (flushing && tag_fifo_valid)),
-      .pop_data  (result_column_tag),
-      .count     (tag_fifo_count)
-  );
+  assign issue_column_tag.last = (column_q == blocks_q);
+  assign issue_column_tag.band = {epoch_q, front_band_q[BAND_W-1:0]};
 
   assign result_take = vxform_walk_corner_valid && !flushing;
   assign column_push = result_take && result_row_q && (result_channel_q == 2'(NUM_CHANNELS - 1));
@@ -622,36 +603,27 @@ module bat_walk
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (result_take) begin
-      assembly_q[result_row_q][result_channel_q] <= vxform_walk_corner;
-    end
-  end
-
-  always_comb begin
-    column_data.first = result_column_tag.first;
-    column_data.last = result_column_tag.last;
-    column_data.band = result_column_tag.band;
-    column_data.corner = assembly_q;
-    column_data.corner[CORNER_ROWS-1][NUM_CHANNELS-1] = vxform_walk_corner;
-  end
-
-  bat_fifo #(
-      .WIDTH($bits(bat_walk_column_t)),
+  bat_walk_column_queue #(
       .DEPTH(COLUMN_DEPTH)
-  ) u_column_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(column_push),
-      .push_ready(column_fifo_ready),
-      .push_data (column_data),
-      .pop_valid (column_fifo_valid),
-      .pop_ready (column_fifo_pop),
-      .pop_data  (column_fifo_data),
-      .count     (column_fifo_count)
+  ) u_column_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flushing),
+      .tag_write     (item_issue && column_begin),
+      .tag_data      (issue_column_tag),
+      .corner_write  (result_take),
+      .corner_row    (result_row_q),
+      .corner_channel(result_channel_q),
+      .corner_data   (vxform_walk_corner),
+      .push_valid    (column_push),
+      .pop_valid     (column_fifo_valid),
+      .pop_ready     (column_fifo_pop),
+      .pop_column    (column_fifo_data),
+      .count         (column_fifo_count),
+      .reserved      (column_fifo_reserved)
   );
 
-  assign column_fifo_pop = flushing ? column_fifo_valid : interp_column_ready;
+  assign column_fifo_pop = interp_column_ready;
 
   // A column is counted from its first issue until the interpolator takes it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -690,7 +662,7 @@ module bat_walk
   );
 
   assign flush_done = flushing && corner_path_empty && !req_fifo_valid && !column_fifo_valid
-                   && !tag_fifo_valid && !interp_busy;
+                   && !interp_busy;
 
   // ===========================================================================
   // Idle cycles

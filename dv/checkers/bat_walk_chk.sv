@@ -313,7 +313,7 @@ bind bat_walk bat_walk_chk #(
     .dir_valid                   (dir_valid),
     .req_fifo_ready              (req_fifo_ready),
     .column_push                 (column_push),
-    .column_fifo_ready           (column_fifo_ready),
+    .column_fifo_ready           (column_fifo_count != COLUMN_CREDIT_W'(COLUMN_DEPTH)),
     .tag_fifo_push               (item_issue && column_begin),
     .rob_walk_abandon            (rob_walk_abandon),
     .rob_walk_abandon_band       (rob_walk_abandon_band),
@@ -327,7 +327,7 @@ bind bat_walk bat_walk_chk #(
     .band_sent                   (band_sent),
     .oldest_open_q               (oldest_open_q),
     .claim_next_q                (claim_next_q),
-    .tag_fifo_ready              (tag_fifo_ready)
+    .tag_fifo_ready              (column_fifo_reserved != COLUMN_CREDIT_W'(COLUMN_DEPTH))
 );
 
 bind bat_walk_interp bat_walk_interp_chk #(
