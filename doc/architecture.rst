@@ -189,13 +189,16 @@ it issues the top corner's three channels and then the bottom corner's, reads
 the mesh ring once per corner and interpolates the directions in a six-stage
 pipeline. Requests wait in a 16-entry queue for the vertex transform. At most
 four corner columns are issued ahead of the interpolator, eight with four
-pixels per clock, and the column FIFO holds as many, so every result that the
+pixels per clock, and the column queue holds as many, so every result that the
 vertex transform pushes has space and the corner path runs at least two blocks
-ahead.
+ahead. A column's entry in the queue is reserved at the column's first issue,
+which writes its tag, and each corner result is written into it as it
+returns. The entry is pushed with the column's last result, so no separate
+assembly register is needed.
 
 The interpolator takes a block's left and right corner columns, computes the
-forward-difference constants of the block in a four-stage setup pipeline while
-the previous block is running, and then produces one group of PIX_PER_CLK
+forward-difference constants of the block while the previous block is
+running, and then produces one group of PIX_PER_CLK
 pixels per clock with no gap between blocks or between bands whose columns
 are ready. With two pixels per clock a group is one pixel pair, and the pair
 order inside a block of 16 by 4 pixels is given below. Pairs go down each pair
@@ -224,8 +227,11 @@ four pairs. Section 9.2 gives the order for one and four pixels per clock.
 The band's last group is the last group of its last block, on line 3. Each
 group passes eight output stages (coordinate rounding, three stages of edge
 distance, the fade multiply and its clamp), built once per pixel of the group,
-into a 16-entry pair FIFO of groups. The interpolator issues a group only when
-it holds a credit for a FIFO entry. The first group of a frame carries the
+into a 16-entry pair queue of groups. The interpolator issues a group only when
+it holds a credit for a queue entry. The group's tag is written into that
+entry at issue and its rounded coordinates one clock later, and the entry is
+pushed with the fade at the last stage, so only the fade datapath runs the
+full eight stages. The first group of a frame carries the
 frame-start flag, which makes the tag unit take the new buffer descriptor and,
 when the buffer changed, clear every line.
 
@@ -270,7 +276,7 @@ group to the tag unit and one of the following holds:
   early vsync, or three cycles after an abandonment that restarts the walker,
   because the walker tests the abandonment one cycle after its pulse and this
   logic acts from the registered skip target one cycle later still. Groups
-  of a stopped band can still leave the pair FIFO after the flush, so a group
+  of a stopped band can still leave the pair queue after the flush, so a group
   closes a band only when its band number and frame epoch match the oldest
   open band.
 * A band buffer is free and the frame has a band left to claim. The frame
@@ -1218,11 +1224,18 @@ below shows.
      - 16 i + 4 c to 16 i + 4 c + 3
      - lane g holds 16 i + 4 c + 2 g and the next pixel, xpair 8 i + 2 c + g
 
-The setup pipeline keeps its four stages at every rate and computes the
-constants of every pixel of a group. The runner, output stages and pair FIFO
-are built for PIX_PER_CLK pixels, so a one-pixel build holds a single pixel's
-accumulators and fade datapath. The FIFO stores the group's coordinates, fades
-and tag once, and the lane records are formed at its output. An empty group
+The block setup takes one channel and axis per clock, six in all, through
+two stages, and writes the top and step of every pixel of a group and the two
+strides of that channel and axis into the next-block bank. The column at the
+head of the queue stays there until its last channel and axis have been read,
+and is then popped and kept as the next block's left column. A block's setup
+is done eight clocks after it starts, within the 16 clocks of the shortest
+block. The runner holds the top, step and accumulator of each pixel and adds
+the strides to the top and step at the end of each group column. The runner,
+output stages and pair queue are built for PIX_PER_CLK pixels, so a one-pixel
+build holds a single pixel's accumulators and fade datapath. The queue stores
+the group's coordinates, fades and tag once, and the lane records are formed
+at its output. An empty group
 carries no pixel in any lane, and its lane g has xpair g.
 
 With four pixels per clock the corner path must deliver a corner column every
