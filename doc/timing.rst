@@ -1559,9 +1559,10 @@ RTL.
 
 The table below gives the estimate of the line above for every unit not yet
 laid out, at the size it would be laid out at. The cells of
-``bat_regs`` and ``bat_vxform`` are those of section 3, and those of
+``bat_regs`` and ``bat_vxform`` are those of section 3, those of
 ``bat_filter`` and ``bat_homography`` come from the synthesis of their layout
-runs at commit ad938d5.
+runs at commit ad938d5, and those of ``bat_walk`` from the run at commit
+81eb8d7 below.
 
 .. list-table::
    :header-rows: 1
@@ -1616,9 +1617,9 @@ runs at commit ad938d5.
      - No
    * - ``bat_walk``
      - PIX_PER_CLK 1 and MAX_WIDTH 1,280, the smallest
-     - 80,779
-     - 88,500 to 105,700
-     - 24.4 to 28.9 GB
+     - 68,624
+     - 75,200 to 89,800
+     - 20.8 to 24.7 GB
      - No
 
 ``bat_filter`` at PIX_PER_CLK 1 is the one unit whose estimate reaches below
@@ -1627,6 +1628,119 @@ the estimate is above 12 GB at each swept size that was measured, so no size
 of theirs meets that limit and none is chosen. The line rests on two runs of
 at most 17,321 instances and is extended here to several times that, so only
 a layout run can show whether a size fits.
+
+The walker's cells were split over its submodules by ``make synth-unit
+UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH 1280" SYNTH_KEEP=1000``,
+which keeps every submodule above 1,000 NAND2 equivalents as a module of its
+own, and by the same command without ``BAT_PARAMS`` at the default size. Each
+run was made on an export of its commit in a work folder of its own under
+``/tmp``, at commit 8d17a99 before the changes below and at commit 81eb8d7
+after them. The table below gives the cells and flops of each instance. The
+fade datapath and its three multipliers are built once per pixel, and their
+rows give the sum over the pixels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - PIX_PER_CLK 1, before
+     - PIX_PER_CLK 1, after
+     - Default, before
+     - Default, after
+   * - ``bat_walk`` less its submodules
+     - 2,757 (542 flops)
+     - 1,583 (198 flops)
+     - 2,826 (542 flops)
+     - 1,498 (198 flops)
+   * - ``u_corner``
+     - 6,663 (451)
+     - 6,663 (451)
+     - 6,663 (451)
+     - 6,663 (451)
+   * - ``u_req_fifo``
+     - 3,773 (717)
+     - 3,773 (717)
+     - 3,773 (717)
+     - 3,773 (717)
+   * - ``u_column_fifo``, then ``u_column_queue``
+     - 7,396 (1,427)
+     - 7,571 (1,432)
+     - 7,396 (1,427)
+     - 7,571 (1,432)
+   * - ``u_interp`` less its submodules
+     - 28,455 (5,260)
+     - 15,544 (2,545)
+     - 44,352 (7,333)
+     - 23,073 (3,509)
+   * - ``u_interp.u_pair_fifo``, then ``u_interp.u_pair_queue``
+     - 17,076 (3,261)
+     - 17,508 (3,269)
+     - 30,991 (5,981)
+     - 31,738 (5,989)
+   * - ``u_fade`` less its multipliers
+     - 7,566 (1,551)
+     - 4,939 (687)
+     - 15,186 (3,102)
+     - 9,893 (1,374)
+   * - ``u_fade_mul``
+     - 11,043 (606)
+     - 11,043 (606)
+     - 22,086 (1,212)
+     - 22,086 (1,212)
+   * - Whole unit
+     - 84,729 (13,815)
+     - 68,624 (9,905)
+     - 133,273 (20,765)
+     - 106,295 (14,882)
+   * - Area (um\ :sup:`2`)
+     - 12,024.8
+     - 9,367.2
+     - 18,800.4
+     - 14,495.6
+   * - Worst slack (ps)
+     - 463.9
+     - 482.9
+     - 508.6
+     - 447.6
+   * - Worst register-to-register slack (ps)
+     - 896.1
+     - 896.1
+     - 773.4
+     - 773.4
+
+Before the changes the flops took most of the cells, at about five cells per
+flop once the enable and read multiplexers are counted. Three structures held
+far more than their job needed:
+
+* The block setup held all six channel axes in each of its three stages and
+  filled a next-block bank of four values per pixel and channel axis, while a
+  block runs for at least 16 clocks. The setup now takes one channel axis per
+  clock through two stages and writes the bank directly, and the bank and the
+  runner keep the top and step of each pixel, with the next group column's
+  values formed by the runner's own stride adders.
+* Every group's rounded coordinates and tag were carried through seven and
+  eight output stages beside the fade datapath. The pair queue now takes the
+  tag at issue and the coordinates one clock later into the entry that the
+  group's credit reserves, and the fade completes the entry.
+* Corner results were collected in an assembly register of five corners and
+  a separate tag FIFO before the column FIFO. The column queue now takes the
+  tag at the column's first issue and each result into its entry.
+
+Every run of the walker bench, which compares each pixel with the reference
+model at one, two and four pixels per clock, passes as before, and its
+throughput runs give the figures of Belfort-ATW Microarchitecture, section
+9.2. The pair queue is now the largest part (26% at one pixel per clock and
+30% at the default). At one pixel per clock it is followed by the
+interpolator's runner and bank, the fade multipliers, the column queue and
+the corner interpolation. The pair queue stays in flops. At one pixel per
+clock it holds 3,248 bits, under the 4,096 bits above which the RAM wrappers
+use macros, and every entry is written in three different clocks and read in
+a fourth, which no one-port macro allows.
+At every row the worst path runs from an input to an output, from
+``seq_walk_frame_start`` to ``walk_mesh_rd_en`` at one pixel per clock before
+the change and from ``mesh_walk_ready_rows`` to ``walk_rob_band_start`` in the
+other three runs. None of these paths passes through the changed logic.
+
 
 6.9 ``bat_filter`` and ``bat_homography`` Runs
 ----------------------------------------------
