@@ -1726,17 +1726,19 @@ far more than their job needed:
   a separate tag FIFO before the column FIFO. The column queue now takes the
   tag at the column's first issue and each result into its entry.
 
-Every run of the walker bench, which compares each pixel with the reference
-model at one, two and four pixels per clock, passes as before, and its
-throughput runs give the figures of Belfort-ATW Microarchitecture, section
-9.2. The pair queue is now the largest part (26% at one pixel per clock and
+The walker bench compares each pixel with the reference model at one, two
+and four pixels per clock. Every one of its runs gives the same result as
+before the changes, and its throughput runs give the figures of Belfort-ATW
+Microarchitecture, section 9.2, including the known 7-cycle wait of
+``walk_p4_throughput_shared_s12``. The pair queue is now the largest part (26% at one pixel per clock and
 30% at the default). At one pixel per clock it is followed by the
 interpolator's runner and bank, the fade multipliers, the column queue and
 the corner interpolation. The pair queue stays in flops. At one pixel per
 clock it holds 3,248 bits, under the 4,096 bits above which the RAM wrappers
 use macros, and every entry is written in three different clocks and read in
 a fourth, which no one-port macro allows.
-At every row the worst path runs from an input to an output, from
+
+In every run the worst path runs from an input to an output, from
 ``seq_walk_frame_start`` to ``walk_mesh_rd_en`` at one pixel per clock before
 the change and from ``mesh_walk_ready_rows`` to ``walk_rob_band_start`` in the
 other three runs. None of these paths passes through the changed logic.
