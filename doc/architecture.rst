@@ -1301,12 +1301,13 @@ VX_LATENCY, and a shared run takes a request in a random half of the cycles.
      - 23,040
      - 23,047
 
-The walker's size follows the pixel rate. ``make synth-unit UNIT=bat_walk``,
-with ``BAT_PARAMS="PIX_PER_CLK 1"`` or ``"PIX_PER_CLK 4"`` for the other
-rates, gave the figures below before placement at the slow corner. The worst
-path runs from the ready mesh rows to ``walk_rob_band_start`` at one and two
-pixels per clock, and from the column FIFO's read pointer to the
-interpolator's setup registers at four.
+The walker's size follows the pixel rate. ``make synth-unit UNIT=bat_walk
+SYNTH_KEEP=1000``, with ``BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH 1280"`` or
+``BAT_PARAMS="PIX_PER_CLK 4"`` for the other rates, gave the figures below
+before placement at the slow corner. The worst path runs from the ready mesh
+rows to ``walk_rob_band_start`` at every rate, and the worst path between
+registers from the fade gain register into the first stage of a fade
+multiplier. Synthesis Timing, section 6.8, gives the cells of each submodule.
 
 .. list-table::
    :header-rows: 1
@@ -1317,20 +1318,20 @@ interpolator's setup registers at four.
      - Worst slack (ps)
      - Worst register-to-register slack (ps)
    * - 1
-     - 81,791
-     - 11,525
-     - 427.8
-     - 724.8
+     - 68,624
+     - 9,367
+     - 482.9
+     - 896.1
    * - 2
-     - 123,943
-     - 17,523
-     - 499.4
-     - 543.0
+     - 106,295
+     - 14,496
+     - 447.6
+     - 773.4
    * - 4
-     - 216,875
-     - 30,638
-     - 380.2
-     - 380.2
+     - 189,615
+     - 25,958
+     - 394.6
+     - 429.2
 
 9.3 Tag Unit
 ------------

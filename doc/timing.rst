@@ -1632,12 +1632,12 @@ a layout run can show whether a size fits.
 The walker's cells were split over its submodules by ``make synth-unit
 UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH 1280" SYNTH_KEEP=1000``,
 which keeps every submodule above 1,000 NAND2 equivalents as a module of its
-own, and by the same command without ``BAT_PARAMS`` at the default size. Each
-run was made on an export of its commit in a work folder of its own under
-``/tmp``, at commit 8d17a99 before the changes below and at commit 81eb8d7
-after them. The table below gives the cells and flops of each instance. The
-fade datapath and its three multipliers are built once per pixel, and their
-rows give the sum over the pixels.
+own, by the same command without ``BAT_PARAMS`` at the default size, and
+with ``BAT_PARAMS="PIX_PER_CLK 4"``. Each run was made on an export of its
+commit in a work folder of its own under ``/tmp``, at commit 8d17a99 before
+the changes below and at commit 81eb8d7 after them. The table below gives the
+cells and flops of each instance. The fade datapath and its three multipliers
+are built once per pixel, and their rows give the sum over the pixels.
 
 .. list-table::
    :header-rows: 1
@@ -1647,66 +1647,92 @@ rows give the sum over the pixels.
      - PIX_PER_CLK 1, after
      - Default, before
      - Default, after
+     - PIX_PER_CLK 4, before
+     - PIX_PER_CLK 4, after
    * - ``bat_walk`` less its submodules
      - 2,757 (542 flops)
      - 1,583 (198 flops)
      - 2,826 (542 flops)
      - 1,498 (198 flops)
+     - 3,093 (600 flops)
+     - 1,481 (201 flops)
    * - ``u_corner``
      - 6,663 (451)
      - 6,663 (451)
      - 6,663 (451)
      - 6,663 (451)
+     - 7,049 (451)
+     - 7,049 (451)
    * - ``u_req_fifo``
      - 3,773 (717)
      - 3,773 (717)
      - 3,773 (717)
      - 3,773 (717)
+     - 3,850 (717)
+     - 3,850 (717)
    * - ``u_column_fifo``, then ``u_column_queue``
      - 7,396 (1,427)
      - 7,571 (1,432)
      - 7,396 (1,427)
      - 7,571 (1,432)
+     - 14,003 (2,850)
+     - 15,702 (2,857)
    * - ``u_interp`` less its submodules
      - 28,455 (5,260)
      - 15,544 (2,545)
      - 44,352 (7,333)
      - 23,073 (3,509)
+     - 69,285 (11,158)
+     - 38,248 (5,416)
    * - ``u_interp.u_pair_fifo``, then ``u_interp.u_pair_queue``
      - 17,076 (3,261)
      - 17,508 (3,269)
      - 30,991 (5,981)
      - 31,738 (5,989)
+     - 58,582 (11,437)
+     - 59,557 (11,445)
    * - ``u_fade`` less its multipliers
      - 7,566 (1,551)
      - 4,939 (687)
      - 15,186 (3,102)
      - 9,893 (1,374)
+     - 30,445 (6,204)
+     - 19,784 (2,748)
    * - ``u_fade_mul``
      - 11,043 (606)
      - 11,043 (606)
      - 22,086 (1,212)
      - 22,086 (1,212)
+     - 43,944 (2,424)
+     - 43,944 (2,424)
    * - Whole unit
      - 84,729 (13,815)
      - 68,624 (9,905)
      - 133,273 (20,765)
      - 106,295 (14,882)
+     - 230,251 (35,841)
+     - 189,615 (26,259)
    * - Area (um\ :sup:`2`)
      - 12,024.8
      - 9,367.2
      - 18,800.4
      - 14,495.6
+     - 32,593.6
+     - 25,957.7
    * - Worst slack (ps)
      - 463.9
      - 482.9
      - 508.6
      - 447.6
+     - 419.0
+     - 394.6
    * - Worst register-to-register slack (ps)
      - 896.1
      - 896.1
      - 773.4
      - 773.4
+     - 429.2
+     - 429.2
 
 Before the changes the flops took most of the cells, at about five cells per
 flop once the enable and read multiplexers are counted. Three structures held
@@ -1726,23 +1752,27 @@ far more than their job needed:
   a separate tag FIFO before the column FIFO. The column queue now takes the
   tag at the column's first issue and each result into its entry.
 
-The walker bench compares each pixel with the reference model at one, two
-and four pixels per clock. Every one of its runs gives the same result as
-before the changes, and its throughput runs give the figures of Belfort-ATW
+The walker bench compares each pixel with the reference model at one, two and
+four pixels per clock. Every one of its runs gives the same result as before
+the changes, and its throughput runs give the figures of Belfort-ATW
 Microarchitecture, section 9.2, including the known 7-cycle wait of
-``walk_p4_throughput_shared_s12``. The pair queue is now the largest part (26% at one pixel per clock and
-30% at the default). At one pixel per clock it is followed by the
-interpolator's runner and bank, the fade multipliers, the column queue and
-the corner interpolation. The pair queue stays in flops. At one pixel per
-clock it holds 3,248 bits, under the 4,096 bits above which the RAM wrappers
-use macros, and every entry is written in three different clocks and read in
-a fourth, which no one-port macro allows.
+``walk_p4_throughput_shared_s12``.
+
+The pair queue is now the largest part (26% at one pixel per clock, 30% at the
+default and 31% at four pixels per clock). At one pixel per clock it is
+followed by the interpolator's runner and bank, the fade multipliers, the
+column queue and the corner interpolation. The pair queue stays in flops. At
+one pixel per clock it holds 3,248 bits, under the 4,096 bits above which the
+RAM wrappers use macros, and every entry is written in three different clocks
+and read in a fourth, which no one-port macro allows.
 
 In every run the worst path runs from an input to an output, from
 ``seq_walk_frame_start`` to ``walk_mesh_rd_en`` at one pixel per clock before
-the change and from ``mesh_walk_ready_rows`` to ``walk_rob_band_start`` in the
-other three runs. None of these paths passes through the changed logic.
-
+the changes, from ``homography_walk_hbuf`` to ``walk_rob_band_start`` at four
+pixels per clock before them, and from ``mesh_walk_ready_rows`` to
+``walk_rob_band_start`` in the other four runs. None of these paths passes
+through the changed logic. The worst path between registers runs from the
+fade gain register into the first stage of a fade multiplier in all six.
 
 6.9 ``bat_filter`` and ``bat_homography`` Runs
 ----------------------------------------------
