@@ -1561,8 +1561,8 @@ The table below gives the estimate of the line above for every unit not yet
 laid out, at the size it would be laid out at. The cells of
 ``bat_regs`` and ``bat_vxform`` are those of section 3, those of
 ``bat_filter`` and ``bat_homography`` come from the synthesis of their layout
-runs at commit ad938d5, and those of ``bat_walk`` from the run at commit
-81eb8d7 below.
+runs at commit ad938d5, and those of ``bat_walk`` from the flat run at
+commit 81eb8d7 below.
 
 .. list-table::
    :header-rows: 1
@@ -1617,9 +1617,9 @@ runs at commit ad938d5, and those of ``bat_walk`` from the run at commit
      - No
    * - ``bat_walk``
      - PIX_PER_CLK 1 and MAX_WIDTH 1,280, the smallest
-     - 68,624
-     - 75,200 to 89,800
-     - 20.8 to 24.7 GB
+     - 64,247
+     - 70,400 to 84,100
+     - 19.6 to 23.2 GB
      - No
 
 ``bat_filter`` at PIX_PER_CLK 1 is the one unit whose estimate reaches below
@@ -1773,6 +1773,37 @@ pixels per clock before them, and from ``mesh_walk_ready_rows`` to
 ``walk_rob_band_start`` in the other four runs. None of these paths passes
 through the changed logic. The worst path between registers runs from the
 fade gain register into the first stage of a fade multiplier in all six.
+
+A layout synthesizes the unit flat, without ``SYNTH_KEEP``, which lets
+synthesis optimize across the submodules. The flat runs at PIX_PER_CLK 1 and
+MAX_WIDTH 1,280 gave the figures below, by the first command above without
+``SYNTH_KEEP``. The run at commit 8d17a99 gives the same cells and slack as
+the run at commit c13e393 in the table of unit sizes above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before (8d17a99)
+     - After (81eb8d7)
+   * - Cells
+     - 80,779
+     - 64,247
+   * - Flops
+     - 13,660
+     - 9,747
+   * - Area (um\ :sup:`2`)
+     - 11,431.6
+     - 8,794.4
+   * - Worst slack (ps)
+     - 438.9
+     - 415.4
+   * - Worst path
+     - Input ``mesh_walk_ready_rows[0]`` to output ``walk_rob_band_start``
+     - ``front_band_q[0]`` to output ``walk_mesh_rd_en``
+   * - Worst register-to-register slack (ps)
+     - 722.8
+     - 553.7
 
 6.9 ``bat_filter`` and ``bat_homography`` Runs
 ----------------------------------------------
