@@ -2119,6 +2119,20 @@ The table below gives the results.
        testbench (the unit's reset input tied high)
      - Fail in each, with unknown flags on all 32 cycles
      - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
+   * - ``bat_walk`` netlists after the setup and queue changes of section 6.8
+       from X through reset, flat at PIX_PER_CLK 1 and MAX_WIDTH 1,280
+       (64,247 cells) and with ``SYNTH_KEEP=1000`` at the default size
+       (106,295 cells)
+     - Pass, every flag known on all 32 cycles in each
+     - ``make gate-reset UNIT=bat_walk``, with ``BAT_PARAMS="PIX_PER_CLK 1
+       MAX_WIDTH 1280"`` for the first, ``PNR_WORK`` naming the run folders
+       and the RTL and testbenches of commit 81eb8d7
+   * - ``top_first_proof`` with the flat ``bat_walk`` netlist above in eye 0
+       at PIX_PER_CLK 1 and MAX_WIDTH 1,280
+     - Pass, 102,683 cycles
+     - ``make gate-sim UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH
+       1280"`` with ``PNR_WORK`` naming the run folder and the RTL and
+       testbenches of commit 81eb8d7
 
 The ``bat_homography`` netlist added the low 33 bits of its two stage 6
 carry-save sums sign-extended, where the RTL zero-extends them. Both sums
