@@ -1760,9 +1760,10 @@ clock was not checked that way.
 
 The table below gives the estimate of the line above for every unit not yet
 laid out, at the size it would be laid out at. The cells of
-``bat_regs`` and ``bat_vxform`` are those of section 3, and those of
+``bat_regs`` and ``bat_vxform`` are those of section 3, those of
 ``bat_filter`` and ``bat_homography`` come from the synthesis of their layout
-runs at commit ad938d5.
+runs at commit ad938d5, and those of ``bat_walk`` from the flat run at
+commit 81eb8d7 below.
 
 .. list-table::
    :header-rows: 1
@@ -1817,9 +1818,9 @@ runs at commit ad938d5.
      - No
    * - ``bat_walk``
      - PIX_PER_CLK 1 and MAX_WIDTH 1,280, the smallest
-     - 80,779
-     - 88,500 to 105,700
-     - 24.4 to 28.9 GB
+     - 64,247
+     - 70,400 to 84,100
+     - 19.6 to 23.2 GB
      - No
 
 ``bat_filter`` at PIX_PER_CLK 1 is the one unit whose estimate reaches below
@@ -1937,6 +1938,182 @@ the bank are no longer read and are removed (672 flops, 7 bits of 3 slots in
 give about 152,600 to 182,200 instances and 41 to 49 GB, so the unit still
 does not fit 12 GB at this size. The ``bat_tag`` row of section 3, at the
 default size, predates 1994a95 and was not run again.
+
+The walker's cells were split over its submodules by ``make synth-unit
+UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH 1280" SYNTH_KEEP=1000``,
+which keeps every submodule above 1,000 NAND2 equivalents as a module of its
+own, by the same command without ``BAT_PARAMS`` at the default size, and
+with ``BAT_PARAMS="PIX_PER_CLK 4"``. Each run was made on an export of its
+commit in a work folder of its own under ``/tmp``, at commit 8d17a99 before
+the changes below and at commit 81eb8d7 after them. The table below gives the
+cells and flops of each instance. The fade datapath and its three multipliers
+are built once per pixel, and their rows give the sum over the pixels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - PIX_PER_CLK 1, before
+     - PIX_PER_CLK 1, after
+     - Default, before
+     - Default, after
+     - PIX_PER_CLK 4, before
+     - PIX_PER_CLK 4, after
+   * - ``bat_walk`` less its submodules
+     - 2,757 (542 flops)
+     - 1,583 (198 flops)
+     - 2,826 (542 flops)
+     - 1,498 (198 flops)
+     - 3,093 (600 flops)
+     - 1,481 (201 flops)
+   * - ``u_corner``
+     - 6,663 (451)
+     - 6,663 (451)
+     - 6,663 (451)
+     - 6,663 (451)
+     - 7,049 (451)
+     - 7,049 (451)
+   * - ``u_req_fifo``
+     - 3,773 (717)
+     - 3,773 (717)
+     - 3,773 (717)
+     - 3,773 (717)
+     - 3,850 (717)
+     - 3,850 (717)
+   * - ``u_column_fifo``, then ``u_column_queue``
+     - 7,396 (1,427)
+     - 7,571 (1,432)
+     - 7,396 (1,427)
+     - 7,571 (1,432)
+     - 14,003 (2,850)
+     - 15,702 (2,857)
+   * - ``u_interp`` less its submodules
+     - 28,455 (5,260)
+     - 15,544 (2,545)
+     - 44,352 (7,333)
+     - 23,073 (3,509)
+     - 69,285 (11,158)
+     - 38,248 (5,416)
+   * - ``u_interp.u_pair_fifo``, then ``u_interp.u_pair_queue``
+     - 17,076 (3,261)
+     - 17,508 (3,269)
+     - 30,991 (5,981)
+     - 31,738 (5,989)
+     - 58,582 (11,437)
+     - 59,557 (11,445)
+   * - ``u_fade`` less its multipliers
+     - 7,566 (1,551)
+     - 4,939 (687)
+     - 15,186 (3,102)
+     - 9,893 (1,374)
+     - 30,445 (6,204)
+     - 19,784 (2,748)
+   * - ``u_fade_mul``
+     - 11,043 (606)
+     - 11,043 (606)
+     - 22,086 (1,212)
+     - 22,086 (1,212)
+     - 43,944 (2,424)
+     - 43,944 (2,424)
+   * - Whole unit
+     - 84,729 (13,815)
+     - 68,624 (9,905)
+     - 133,273 (20,765)
+     - 106,295 (14,882)
+     - 230,251 (35,841)
+     - 189,615 (26,259)
+   * - Area (um\ :sup:`2`)
+     - 12,024.8
+     - 9,367.2
+     - 18,800.4
+     - 14,495.6
+     - 32,593.6
+     - 25,957.7
+   * - Worst slack (ps)
+     - 463.9
+     - 482.9
+     - 508.6
+     - 447.6
+     - 419.0
+     - 394.6
+   * - Worst register-to-register slack (ps)
+     - 896.1
+     - 896.1
+     - 773.4
+     - 773.4
+     - 429.2
+     - 429.2
+
+Before the changes the flops took most of the cells, at about five cells per
+flop once the enable and read multiplexers are counted. Three structures held
+far more than their job needed:
+
+* The block setup held all six channel axes in each of its three stages and
+  filled a next-block bank of four values per pixel and channel axis, while a
+  block runs for at least 16 clocks. The setup now takes one channel axis per
+  clock through two stages and writes the bank directly, and the bank and the
+  runner keep the top and step of each pixel, with the next group column's
+  values formed by the runner's own stride adders.
+* Every group's rounded coordinates and tag were carried through seven and
+  eight output stages beside the fade datapath. The pair queue now takes the
+  tag at issue and the coordinates one clock later into the entry that the
+  group's credit reserves, and the fade completes the entry.
+* Corner results were collected in an assembly register of five corners and
+  a separate tag FIFO before the column FIFO. The column queue now takes the
+  tag at the column's first issue and each result into its entry.
+
+The walker bench compares each pixel with the reference model at one, two and
+four pixels per clock. Every one of its runs gives the same result as before
+the changes, and its throughput runs give the figures of Belfort-ATW
+Microarchitecture, section 9.2, including the known 7-cycle wait of
+``walk_p4_throughput_shared_s12``.
+
+The pair queue is now the largest part (26% at one pixel per clock, 30% at the
+default and 31% at four pixels per clock). At one pixel per clock it is
+followed by the interpolator's runner and bank, the fade multipliers, the
+column queue and the corner interpolation. The pair queue stays in flops. At
+one pixel per clock it holds 3,248 bits, under the 4,096 bits above which the
+RAM wrappers use macros, and every entry is written in three different clocks
+and read in a fourth, which no one-port macro allows.
+
+In every run the worst path runs from an input to an output, from
+``seq_walk_frame_start`` to ``walk_mesh_rd_en`` at one pixel per clock before
+the changes, from ``homography_walk_hbuf`` to ``walk_rob_band_start`` at four
+pixels per clock before them, and from ``mesh_walk_ready_rows`` to
+``walk_rob_band_start`` in the other four runs. None of these paths passes
+through the changed logic. The worst path between registers runs from the
+fade gain register into the first stage of a fade multiplier in all six.
+
+A layout synthesizes the unit flat, without ``SYNTH_KEEP``, which lets
+synthesis optimize across the submodules. The flat runs at PIX_PER_CLK 1 and
+MAX_WIDTH 1,280 gave the figures below, by the first command above without
+``SYNTH_KEEP``. The run at commit 8d17a99 gives the same cells and slack as
+the run at commit c13e393 in the table of unit sizes above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before (8d17a99)
+     - After (81eb8d7)
+   * - Cells
+     - 80,779
+     - 64,247
+   * - Flops
+     - 13,660
+     - 9,747
+   * - Area (um\ :sup:`2`)
+     - 11,431.6
+     - 8,794.4
+   * - Worst slack (ps)
+     - 438.9
+     - 415.4
+   * - Worst path
+     - Input ``mesh_walk_ready_rows[0]`` to output ``walk_rob_band_start``
+     - ``front_band_q[0]`` to output ``walk_mesh_rd_en``
+   * - Worst register-to-register slack (ps)
+     - 722.8
+     - 553.7
 
 6.9 ``bat_filter`` and ``bat_homography`` Runs
 ----------------------------------------------
@@ -2252,6 +2429,20 @@ The table below gives the results.
        testbench (the unit's reset input tied high)
      - Fail in each, with unknown flags on all 32 cycles
      - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
+   * - ``bat_walk`` netlists after the setup and queue changes of section 6.8
+       from X through reset, flat at PIX_PER_CLK 1 and MAX_WIDTH 1,280
+       (64,247 cells) and with ``SYNTH_KEEP=1000`` at the default size
+       (106,295 cells)
+     - Pass, every flag known on all 32 cycles in each
+     - ``make gate-reset UNIT=bat_walk``, with ``BAT_PARAMS="PIX_PER_CLK 1
+       MAX_WIDTH 1280"`` for the first, ``PNR_WORK`` naming the run folders
+       and the RTL and testbenches of commit 81eb8d7
+   * - ``top_first_proof`` with the flat ``bat_walk`` netlist above in eye 0
+       at PIX_PER_CLK 1 and MAX_WIDTH 1,280
+     - Pass, 102,683 cycles
+     - ``make gate-sim UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH
+       1280"`` with ``PNR_WORK`` naming the run folder and the RTL and
+       testbenches of commit 81eb8d7
 
 The ``bat_homography`` netlist added the low 33 bits of its two stage 6
 carry-save sums sign-extended, where the RTL zero-extends them. Both sums

@@ -40,7 +40,9 @@ module bat_walk_interp
   localparam int HALVES = (PIXELS > 1) ? 2 : 1;  // tops of even and odd pixels
   localparam int GROUP_COLUMNS = BLOCK_WIDTH / PIXELS;
   localparam int GROUP_COLUMN_W = $clog2(GROUP_COLUMNS);
-  localparam int SETUP_STAGES = 3;
+  localparam int SETUP_STAGES = 2;
+  localparam int SETUP_LANES = NUM_CHANNELS * AXES;
+  localparam int SETUP_LANE_W = $clog2(SETUP_LANES);
   localparam int CREDIT_W = $clog2(PAIR_FIFO_DEPTH + 1);
   localparam int BLOCK_W = XPAIR_W - 3;
 
@@ -52,16 +54,14 @@ module bat_walk_interp
   typedef logic signed [DIST_W-1:0] dist_t;
   typedef bat_walk_coord_t coord_t;
 
-  // Block constants, [channel][axis] or [pixel][channel][axis]
+  // Next block, [pixel][channel][axis] or [channel][axis]
   typedef struct packed {
     logic [BAND_TAG_W-1:0]                          band;
     logic [BLOCK_W-1:0]                             block;
     logic                                           last;
     logic [NUM_CHANNELS-1:0]                        invalid;
-    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] acc;
+    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top;
     lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step;
-    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next;
-    lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next;
     lane_t [NUM_CHANNELS-1:0][AXES-1:0]             top_stride;
     lane_t [NUM_CHANNELS-1:0][AXES-1:0]             step_stride;
   } block_setup_t;
@@ -76,13 +76,6 @@ module bat_walk_interp
     logic [GROUP_COLUMN_W-1:0] column;
     logic [NUM_CHANNELS-1:0]   invalid;
   } group_tag_t;
-
-  // One pair FIFO entry, the lane records are formed at its output
-  typedef struct packed {
-    group_tag_t                                      tag;
-    coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] coord;
-    logic [PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] fade;
-  } group_entry_t;
 
   // ===========================================================================
   // Frame values
@@ -121,25 +114,32 @@ module bat_walk_interp
   // ===========================================================================
   // The left column of the next block waits here, and the FIFO head is its
   // right column. A band's first column only becomes the waiting left one.
-  // Data registers take enables without the stop term, which keeps the stop
-  // input's fan-out to the control flops. What they load in a stop cycle is
-  // never read.
-  logic                                            left_valid_q;
-  bat_corner_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0] left_q;
-  logic        [    BLOCK_W-1:0]                   left_block_q;
-  logic        [ SETUP_STAGES:1]                   setup_valid_q;
-  logic                                            bank_valid_q;
-  logic                                            bank_load;
-  logic                                            bank_take;
-  logic                                            setup_take;
-  logic                                            setup_start;
-  logic                                            left_load;
+  // The setup reads the head one channel axis per clock and pops it with the
+  // last one. Data registers take enables without the stop term, which keeps
+  // the stop input's fan-out to the control flops. What they load in a stop
+  // cycle is never read.
+  logic                                             left_valid_q;
+  bat_corner_t [ CORNER_ROWS-1:0][NUM_CHANNELS-1:0] left_q;
+  logic        [     BLOCK_W-1:0]                   left_block_q;
+  logic                                             setup_active_q;
+  logic        [SETUP_LANE_W-1:0]                   setup_lane_q;
+  logic        [  SETUP_STAGES:1]                   setup_valid_q;
+  logic                                             bank_valid_q;
+  logic                                             bank_load;
+  logic                                             bank_take;
+  logic                                             setup_take;
+  logic                                             setup_feed;
+  logic                                             setup_lane_last;
+  logic                                             setup_pop;
+  logic                                             left_load;
 
   assign left_load = column_valid && column.first && !stop;
-  assign setup_take = column_valid && !column.first && left_valid_q && !bank_valid_q
-                   && (setup_valid_q == '0);
-  assign setup_start = setup_take && !stop;
-  assign column_ready = left_load || setup_start;
+  assign setup_take = column_valid && !column.first && left_valid_q
+                   && (setup_active_q || (!bank_valid_q && (setup_valid_q == '0)));
+  assign setup_feed = setup_take && !stop;
+  assign setup_lane_last = (setup_lane_q == SETUP_LANE_W'(SETUP_LANES - 1));
+  assign setup_pop = setup_feed && setup_lane_last;
+  assign column_ready = left_load || setup_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,13 +148,13 @@ module bat_walk_interp
       left_valid_q <= 1'b0;
     end else if (left_load) begin
       left_valid_q <= 1'b1;
-    end else if (setup_start) begin
+    end else if (setup_pop) begin
       left_valid_q <= !column.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((column_valid && column.first) || setup_take) begin
+    if ((column_valid && column.first) || (setup_take && setup_lane_last)) begin
       left_q <= column.corner;
     end
   end
@@ -164,8 +164,22 @@ module bat_walk_interp
       left_block_q <= '0;
     end else if (left_load) begin
       left_block_q <= '0;
-    end else if (setup_start) begin
+    end else if (setup_pop) begin
       left_block_q <= left_block_q + BLOCK_W'(1);
+    end
+  end
+
+  // Channel axis sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_active_q <= 1'b0;
+      setup_lane_q   <= '0;
+    end else if (stop || setup_pop) begin
+      setup_active_q <= 1'b0;
+      setup_lane_q   <= '0;
+    end else if (setup_feed) begin
+      setup_active_q <= 1'b1;
+      setup_lane_q   <= setup_lane_q + SETUP_LANE_W'(1);
     end
   end
 
@@ -174,25 +188,22 @@ module bat_walk_interp
   // ===========================================================================
   // Per channel and axis, with corners c00, c10 (top) and c01, c11 (bottom):
   // top(a) = 16 c00 + a (c10 - c00) and step(a) = bottom(a) - top(a), so the
-  // pixel at column a and line j is 4 top(a) + j step(a).
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] corner00_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_diff_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] bottom_diff_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] down_diff_s1;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_diff_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] skew_s2;
-  lane_t [HALVES-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_half_s2;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step_base_s2;
-  lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_s3;
-  lane_t [PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] top_stride_s3;
-  lane_t [NUM_CHANNELS-1:0][AXES-1:0] step_stride_s3;
-  logic [SETUP_STAGES:1][BAND_TAG_W-1:0] setup_band_q;
-  logic [SETUP_STAGES:1][BLOCK_W-1:0] setup_block_q;
-  logic [SETUP_STAGES:1] setup_last_q;
-  logic [SETUP_STAGES:1][NUM_CHANNELS-1:0] setup_invalid_q;
-  logic [NUM_CHANNELS-1:0] start_invalid;
-  block_setup_t bank_q;
+  // pixel at column a and line j is 4 top(a) + j step(a). One channel axis
+  // goes through the setup per clock, because a block takes at least 16
+  // clocks to run and the setup of the next one only has to finish by then.
+  lane_t                                             corner00_s1;
+  lane_t                                             top_diff_s1;
+  lane_t                                             bottom_diff_s1;
+  lane_t                                             down_diff_s1;
+  lane_t                                             top_diff_s2;
+  lane_t                                             skew_s2;
+  lane_t        [      HALVES-1:0]                   top_half_s2;
+  lane_t                                             step_base_s2;
+  lane_t        [      PIXELS-1:0]                   top_s2;
+  lane_t        [      PIXELS-1:0]                   step_s2;
+  logic         [  SETUP_STAGES:1][SETUP_LANE_W-1:0] setup_lane_index_q;
+  logic         [NUM_CHANNELS-1:0]                   start_invalid;
+  block_setup_t                                      bank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,22 +211,27 @@ module bat_walk_interp
     end else if (stop) begin
       setup_valid_q <= '0;
     end else begin
-      setup_valid_q <= {setup_valid_q[SETUP_STAGES-1:1], setup_start};
+      setup_valid_q <= {setup_valid_q[SETUP_STAGES-1:1], setup_feed};
     end
   end
 
-  // Corner coordinates per channel and axis, [row] of the left and right column
-  lane_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0][AXES-1:0] left_coord;
-  lane_t [CORNER_ROWS-1:0][NUM_CHANNELS-1:0][AXES-1:0] right_coord;
+  // Corner coordinates of the channel axis in turn, [row] of the left and
+  // right column
+  lane_t [CORNER_ROWS-1:0][SETUP_LANES-1:0] left_lanes;
+  lane_t [CORNER_ROWS-1:0][SETUP_LANES-1:0] right_lanes;
+  lane_t [CORNER_ROWS-1:0]                  left_coord;
+  lane_t [CORNER_ROWS-1:0]                  right_coord;
 
   always_comb begin
     for (int row = 0; row < CORNER_ROWS; row++) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        left_coord[row][channel][0]  = lane_t'(left_q[row][channel].u);
-        left_coord[row][channel][1]  = lane_t'(left_q[row][channel].v);
-        right_coord[row][channel][0] = lane_t'(column.corner[row][channel].u);
-        right_coord[row][channel][1] = lane_t'(column.corner[row][channel].v);
+        left_lanes[row][AXES*channel]    = lane_t'(left_q[row][channel].u);
+        left_lanes[row][AXES*channel+1]  = lane_t'(left_q[row][channel].v);
+        right_lanes[row][AXES*channel]   = lane_t'(column.corner[row][channel].u);
+        right_lanes[row][AXES*channel+1] = lane_t'(column.corner[row][channel].v);
       end
+      left_coord[row]  = left_lanes[row][setup_lane_q];
+      right_coord[row] = right_lanes[row][setup_lane_q];
     end
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       start_invalid[channel] = !(left_q[0][channel].valid_point
@@ -228,105 +244,69 @@ module bat_walk_interp
   // Stage 1: corner differences
   always_ff @(posedge clk) begin
     if (setup_take) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int axis = 0; axis < AXES; axis++) begin
-          corner00_s1[channel][axis] <= left_coord[0][channel][axis];
-          top_diff_s1[channel][axis] <= right_coord[0][channel][axis]
-                                      - left_coord[0][channel][axis];
-          bottom_diff_s1[channel][axis] <= right_coord[1][channel][axis]
-                                         - left_coord[1][channel][axis];
-          down_diff_s1[channel][axis] <= left_coord[1][channel][axis]
-                                       - left_coord[0][channel][axis];
-        end
-      end
-      setup_band_q[1]    <= column.band;
-      setup_block_q[1]   <= left_block_q;
-      setup_last_q[1]    <= column.last;
-      setup_invalid_q[1] <= start_invalid;
+      corner00_s1           <= left_coord[0];
+      top_diff_s1           <= right_coord[0] - left_coord[0];
+      bottom_diff_s1        <= right_coord[1] - left_coord[1];
+      down_diff_s1          <= left_coord[1] - left_coord[0];
+      setup_lane_index_q[1] <= setup_lane_q;
     end
   end
 
   // Stage 2: tops of pixels 0 and 1, skew and the step of pixel 0
   always_ff @(posedge clk) begin
     if (setup_valid_q[1]) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int axis = 0; axis < AXES; axis++) begin
-          skew_s2[channel][axis] <= bottom_diff_s1[channel][axis] - top_diff_s1[channel][axis];
-          top_half_s2[0][channel][axis] <= corner00_s1[channel][axis] <<< 4;
-          if (HALVES > 1) begin
-            top_half_s2[HALVES-1][channel][axis] <= (corner00_s1[channel][axis] <<< 4)
-                                                  + top_diff_s1[channel][axis];
-          end
-          step_base_s2[channel][axis] <= down_diff_s1[channel][axis] <<< 4;
-          top_diff_s2[channel][axis]  <= top_diff_s1[channel][axis];
-        end
+      skew_s2        <= bottom_diff_s1 - top_diff_s1;
+      top_half_s2[0] <= corner00_s1 <<< 4;
+      if (HALVES > 1) begin
+        top_half_s2[HALVES-1] <= (corner00_s1 <<< 4) + top_diff_s1;
       end
-      setup_band_q[2]    <= setup_band_q[1];
-      setup_block_q[2]   <= setup_block_q[1];
-      setup_last_q[2]    <= setup_last_q[1];
-      setup_invalid_q[2] <= setup_invalid_q[1];
+      step_base_s2          <= down_diff_s1 <<< 4;
+      top_diff_s2           <= top_diff_s1;
+      setup_lane_index_q[2] <= setup_lane_index_q[1];
     end
   end
 
-  // Stage 3: pixel tops and steps, strides of one group column
+  // Pixel tops and steps
   // The step of pixel 3 in a four-pixel group sums three operands, the only
-  // setup stage that does.
-  always_ff @(posedge clk) begin
-    if (setup_valid_q[2]) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        for (int axis = 0; axis < AXES; axis++) begin
-          for (int pixel = 0; pixel < PIXELS; pixel++) begin
-            if (pixel == 3) begin
-              top_s3[pixel][channel][axis] <= top_half_s2[HALVES-1][channel][axis]
-                                            + (top_diff_s2[channel][axis] <<< 1);
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis]
-                                             + skew_s2[channel][axis]
-                                             + (skew_s2[channel][axis] <<< 1);
-            end else if (pixel == 2) begin
-              top_s3[pixel][channel][axis] <= top_half_s2[0][channel][axis]
-                                            + (top_diff_s2[channel][axis] <<< 1);
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis]
-                                             + (skew_s2[channel][axis] <<< 1);
-            end else if (pixel == 1) begin
-              top_s3[pixel][channel][axis] <= top_half_s2[HALVES-1][channel][axis];
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis] + skew_s2[channel][axis];
-            end else begin
-              top_s3[pixel][channel][axis]  <= top_half_s2[0][channel][axis];
-              step_s3[pixel][channel][axis] <= step_base_s2[channel][axis];
-            end
-          end
-          top_stride_s3[channel][axis]  <= top_diff_s2[channel][axis] <<< PIXELS_LOG2;
-          step_stride_s3[channel][axis] <= skew_s2[channel][axis] <<< PIXELS_LOG2;
-        end
+  // setup sum that does.
+  always_comb begin
+    for (int pixel = 0; pixel < PIXELS; pixel++) begin
+      if (pixel == 3) begin
+        top_s2[pixel]  = top_half_s2[HALVES-1] + (top_diff_s2 <<< 1);
+        step_s2[pixel] = step_base_s2 + skew_s2 + (skew_s2 <<< 1);
+      end else if (pixel == 2) begin
+        top_s2[pixel]  = top_half_s2[0] + (top_diff_s2 <<< 1);
+        step_s2[pixel] = step_base_s2 + (skew_s2 <<< 1);
+      end else if (pixel == 1) begin
+        top_s2[pixel]  = top_half_s2[HALVES-1];
+        step_s2[pixel] = step_base_s2 + skew_s2;
+      end else begin
+        top_s2[pixel]  = top_half_s2[0];
+        step_s2[pixel] = step_base_s2;
       end
-      setup_band_q[3]    <= setup_band_q[2];
-      setup_block_q[3]   <= setup_block_q[2];
-      setup_last_q[3]    <= setup_last_q[2];
-      setup_invalid_q[3] <= setup_invalid_q[2];
     end
   end
 
-  // Stage 4: next block bank
+  // Next block bank, filled one channel axis per clock
   always_ff @(posedge clk) begin
-    if (setup_valid_q[3]) begin
-      for (int pixel = 0; pixel < PIXELS; pixel++) begin
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          for (int axis = 0; axis < AXES; axis++) begin
-            bank_q.acc[pixel][channel][axis] <= top_s3[pixel][channel][axis] <<< 2;
-            bank_q.step[pixel][channel][axis] <= step_s3[pixel][channel][axis];
-            bank_q.top_next[pixel][channel][axis] <= top_s3[pixel][channel][axis]
-                                                   + top_stride_s3[channel][axis];
-            bank_q.step_next[pixel][channel][axis] <= step_s3[pixel][channel][axis]
-                                                    + step_stride_s3[channel][axis];
+    if (setup_take && (setup_lane_q == '0)) begin
+      bank_q.band    <= column.band;
+      bank_q.block   <= left_block_q;
+      bank_q.last    <= column.last;
+      bank_q.invalid <= start_invalid;
+    end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int axis = 0; axis < AXES; axis++) begin
+        if (setup_valid_q[2]
+            && (setup_lane_index_q[2] == SETUP_LANE_W'(AXES * channel + axis))) begin
+          for (int pixel = 0; pixel < PIXELS; pixel++) begin
+            bank_q.top[pixel][channel][axis]  <= top_s2[pixel];
+            bank_q.step[pixel][channel][axis] <= step_s2[pixel];
           end
+          bank_q.top_stride[channel][axis]  <= top_diff_s2 <<< PIXELS_LOG2;
+          bank_q.step_stride[channel][axis] <= skew_s2 <<< PIXELS_LOG2;
         end
       end
-      bank_q.top_stride  <= top_stride_s3;
-      bank_q.step_stride <= step_stride_s3;
-      bank_q.band        <= setup_band_q[3];
-      bank_q.block       <= setup_block_q[3];
-      bank_q.last        <= setup_last_q[3];
-      bank_q.invalid     <= setup_invalid_q[3];
     end
   end
 
@@ -335,7 +315,8 @@ module bat_walk_interp
       bank_valid_q <= 1'b0;
     end else if (stop) begin
       bank_valid_q <= 1'b0;
-    end else if (setup_valid_q[SETUP_STAGES]) begin
+    end else if (setup_valid_q[SETUP_STAGES]
+                 && (setup_lane_index_q[SETUP_STAGES] == SETUP_LANE_W'(SETUP_LANES - 1))) begin
       bank_valid_q <= 1'b1;
     end else if (bank_load) begin
       bank_valid_q <= 1'b0;
@@ -355,9 +336,10 @@ module bat_walk_interp
   logic                                                   run_last_q;
   logic  [  NUM_CHANNELS-1:0]                             run_invalid_q;
   lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] acc_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_q;
   lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_q;
-  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next_q;
-  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next_q;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] top_next;
+  lane_t [        PIXELS-1:0][NUM_CHANNELS-1:0][AXES-1:0] step_next;
   lane_t [  NUM_CHANNELS-1:0][        AXES-1:0]           top_stride_q;
   lane_t [  NUM_CHANNELS-1:0][        AXES-1:0]           step_stride_q;
   logic  [      CREDIT_W-1:0]                             credit_q;
@@ -401,29 +383,45 @@ module bat_walk_interp
     end
   end
 
+  // The top and step of the next group column, one stride on
+  always_comb begin
+    for (int pixel = 0; pixel < PIXELS; pixel++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int axis = 0; axis < AXES; axis++) begin
+          top_next[pixel][channel][axis] = top_q[pixel][channel][axis]
+                                         + top_stride_q[channel][axis];
+          step_next[pixel][channel][axis] = step_q[pixel][channel][axis]
+                                          + step_stride_q[channel][axis];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (bank_take) begin
       run_band_q    <= bank_q.band;
       run_block_q   <= bank_q.block;
       run_last_q    <= bank_q.last;
       run_invalid_q <= bank_q.invalid;
-      acc_q         <= bank_q.acc;
+      top_q         <= bank_q.top;
       step_q        <= bank_q.step;
-      step_next_q   <= bank_q.step_next;
-      top_next_q    <= bank_q.top_next;
       top_stride_q  <= bank_q.top_stride;
       step_stride_q <= bank_q.step_stride;
+      for (int pixel = 0; pixel < PIXELS; pixel++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          for (int axis = 0; axis < AXES; axis++) begin
+            acc_q[pixel][channel][axis] <= bank_q.top[pixel][channel][axis] <<< 2;
+          end
+        end
+      end
     end else if (advance) begin
       for (int pixel = 0; pixel < PIXELS; pixel++) begin
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
           for (int axis = 0; axis < AXES; axis++) begin
             if (column_end) begin
-              acc_q[pixel][channel][axis] <= top_next_q[pixel][channel][axis] <<< 2;
-              step_q[pixel][channel][axis] <= step_next_q[pixel][channel][axis];
-              top_next_q[pixel][channel][axis] <= top_next_q[pixel][channel][axis]
-                                                + top_stride_q[channel][axis];
-              step_next_q[pixel][channel][axis] <= step_next_q[pixel][channel][axis]
-                                                 + step_stride_q[channel][axis];
+              acc_q[pixel][channel][axis]  <= top_next[pixel][channel][axis] <<< 2;
+              top_q[pixel][channel][axis]  <= top_next[pixel][channel][axis];
+              step_q[pixel][channel][axis] <= step_next[pixel][channel][axis];
             end else begin
               acc_q[pixel][channel][axis] <= acc_q[pixel][channel][axis]
                                            + step_q[pixel][channel][axis];
@@ -479,7 +477,6 @@ module bat_walk_interp
   // ===========================================================================
   // Output stages
   // ===========================================================================
-  group_tag_t [OUT_STAGES:1] out_tag_q;
   group_tag_t issue_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,17 +498,6 @@ module bat_walk_interp
     issue_tag.invalid      = marker_issue ? '0 : run_invalid_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (issue || marker_issue) begin
-      out_tag_q[1] <= issue_tag;
-    end
-    for (int stage = 2; stage <= OUT_STAGES; stage++) begin
-      if (out_valid_q[stage-1]) begin
-        out_tag_q[stage] <= out_tag_q[stage-1];
-      end
-    end
-  end
-
   coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][  AXES-1:0] out_coord;
   logic   [PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] out_fade;
 
@@ -531,37 +517,40 @@ module bat_walk_interp
   end
 
   // ===========================================================================
-  // Pair FIFO
+  // Pair queue
   // ===========================================================================
-  // The credit counter keeps the FIFO from overflowing, the ready flag and the
-  // count are read only by the bound checker
+  // Each group writes its tag to the queue at issue and its coordinates one
+  // clock later, and becomes visible with its fade at the last output stage.
+  // The credit counter keeps the queue from overflowing, and the count is
+  // read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic fifo_push_ready;
-  logic [$clog2(PAIR_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic       [$clog2(PAIR_FIFO_DEPTH+1)-1:0]                               fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  group_entry_t out_entry;
-  group_entry_t fifo_entry;
 
-  // A marker carries no fade or border flag
-  always_comb begin
-    out_entry.tag   = out_tag_q[OUT_STAGES];
-    out_entry.coord = out_coord;
-    out_entry.fade  = out_tag_q[OUT_STAGES].empty ? '0 : out_fade;
-  end
+  group_tag_t                                                               head_tag;
+  coord_t     [                   PIXELS-1:0][NUM_CHANNELS-1:0][  AXES-1:0] head_coord;
+  logic       [                   PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] head_fade;
 
-  bat_fifo #(
-      .WIDTH($bits(group_entry_t)),
-      .DEPTH(PAIR_FIFO_DEPTH)
-  ) u_pair_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(out_valid_q[OUT_STAGES]),
-      .push_ready(fifo_push_ready),
-      .push_data (out_entry),
-      .pop_valid (pair_valid),
-      .pop_ready (pair_ready),
-      .pop_data  (fifo_entry),
-      .count     (fifo_count)
+  bat_walk_pair_queue #(
+      .TAG_BITS  ($bits(group_tag_t)),
+      .COORD_BITS($bits(out_coord)),
+      .FADE_BITS ($bits(out_fade)),
+      .DEPTH     (PAIR_FIFO_DEPTH)
+  ) u_pair_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tag_write  (issue || marker_issue),
+      .tag_data   (issue_tag),
+      .coord_write(out_valid_q[1]),
+      .coord_data (out_coord),
+      .push_valid (out_valid_q[OUT_STAGES]),
+      .fade_data  (out_fade),
+      .pop_valid  (pair_valid),
+      .pop_ready  (pair_ready),
+      .pop_tag    (head_tag),
+      .pop_coord  (head_coord),
+      .pop_fade   (head_fade),
+      .count      (fifo_count)
   );
 
   assign pair_pop = pair_valid && pair_ready;
@@ -571,39 +560,37 @@ module bat_walk_interp
   // ===========================================================================
   // Lane g of a four-pixel group holds pixels 2g and 2g + 1 with xpair
   // 2 column + g. A one-pixel group fills slot 0 only, and its pix_valid
-  // tells the even pixel of the pair from the odd one.
+  // tells the even pixel of the pair from the odd one. A marker carries no
+  // fade.
   logic [XPAIR_W-1:0] group_xpair;
   logic [        1:0] group_pix_valid;
 
   if (PIXELS == 1) begin : g_one_pixel
-    assign group_xpair = {fifo_entry.tag.block, fifo_entry.tag.column[GROUP_COLUMN_W-1:1]};
-    assign group_pix_valid = fifo_entry.tag.empty ? 2'b00 :
-                             fifo_entry.tag.column[0] ? 2'b10 : 2'b01;
+    assign group_xpair = {head_tag.block, head_tag.column[GROUP_COLUMN_W-1:1]};
+    assign group_pix_valid = head_tag.empty ? 2'b00 : head_tag.column[0] ? 2'b10 : 2'b01;
   end else begin : g_pairs
-    assign group_xpair = XPAIR_W'({fifo_entry.tag.block, fifo_entry.tag.column})
-                      << (PAIR_LANES - 1);
-    assign group_pix_valid = fifo_entry.tag.empty ? 2'b00 : 2'b11;
+    assign group_xpair = XPAIR_W'({head_tag.block, head_tag.column}) << (PAIR_LANES - 1);
+    assign group_pix_valid = head_tag.empty ? 2'b00 : 2'b11;
   end
 
   always_comb begin
     for (int lane = 0; lane < PAIR_LANES; lane++) begin
       pair[lane]              = '0;
-      pair[lane].frame_start  = fifo_entry.tag.frame_start;
-      pair[lane].last_of_band = fifo_entry.tag.last_of_band;
-      pair[lane].empty        = fifo_entry.tag.empty;
+      pair[lane].frame_start  = head_tag.frame_start;
+      pair[lane].last_of_band = head_tag.last_of_band;
+      pair[lane].empty        = head_tag.empty;
       pair[lane].pix_valid    = group_pix_valid;
-      pair[lane].band         = fifo_entry.tag.band[BAND_W-1:0];
-      pair[lane].epoch        = fifo_entry.tag.band[BAND_W];
-      pair[lane].line         = fifo_entry.tag.line;
+      pair[lane].band         = head_tag.band[BAND_W-1:0];
+      pair[lane].epoch        = head_tag.band[BAND_W];
+      pair[lane].line         = head_tag.line;
       pair[lane].xpair        = group_xpair | XPAIR_W'(lane);
       for (int slot = 0; slot < LANE_PIXELS; slot++) begin
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          pair[lane].pix[slot].chan[channel].invalid = fifo_entry.tag.invalid[channel];
-          pair[lane].pix[slot].chan[channel].fade = fifo_entry.fade[LANE_PIXELS*lane+slot][channel];
-          pair[lane].pix[slot].chan[channel].u =
-              fifo_entry.coord[LANE_PIXELS*lane+slot][channel][0];
-          pair[lane].pix[slot].chan[channel].v =
-              fifo_entry.coord[LANE_PIXELS*lane+slot][channel][1];
+          pair[lane].pix[slot].chan[channel].invalid = head_tag.invalid[channel];
+          pair[lane].pix[slot].chan[channel].fade =
+              head_tag.empty ? '0 : head_fade[LANE_PIXELS*lane+slot][channel];
+          pair[lane].pix[slot].chan[channel].u = head_coord[LANE_PIXELS*lane+slot][channel][0];
+          pair[lane].pix[slot].chan[channel].v = head_coord[LANE_PIXELS*lane+slot][channel][1];
         end
       end
     end
