@@ -93,7 +93,9 @@ fi
 # A checker bound to the unit would see none of the netlist's inner signals.
 # BAT_PARAMS sets the same top parameters as the netlist's synthesis, and the
 # C++ bench reads the ones it needs as BAT_<name> defines.
-bound=$(grep -lE "^\s*bind\s+$unit\b" dv/checkers/*.sv || true)
+mapfile -t bound < <(grep -lE "^\s*bind\s+$unit\b" dv/checkers/*.sv || true)
+left_out=(-e '-f rtl/bat_top.f')
+for checker in "${bound[@]}"; do left_out+=(-e "$checker"); done
 {
   echo "-f rtl/bat_common.f"
   grep -v -e '^-f' -e "^rtl/$unit\.sv$" rtl/bat_top.f
@@ -102,7 +104,7 @@ bound=$(grep -lE "^\s*bind\s+$unit\b" dv/checkers/*.sv || true)
     echo "$out/${unit}_rtl.sv"
     echo "$out/${unit}_eye.sv"
   fi
-  grep -v -x -F -e '-f rtl/bat_top.f' $(printf -- '-e %s ' $bound) dv/top/top/test.f
+  grep -v -x -F "${left_out[@]}" dv/top/top/test.f
   for ((i = 0; i < ${#params[@]}; i += 2)); do
     echo "-G${params[i]}=${params[i + 1]}"
     echo "-CFLAGS -DBAT_${params[i]}=${params[i + 1]}"
