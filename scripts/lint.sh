@@ -8,7 +8,7 @@ WAIVERS=rtl/bat_lint_waivers.vlt
 LOG_DIR=build/lint
 mkdir -p "$LOG_DIR"
 
-for tool in verilator slang; do
+for tool in verilator slang python3; do
   command -v "$tool" >/dev/null || { echo "lint: $tool not found" >&2; exit 1; }
 done
 
@@ -23,6 +23,9 @@ SLANG_FLAGS=(-Werror -Wunassigned-variable -Wundriven-port "${SLANG_WAIVERS[@]}"
 MACROS=(-f dv/macros/macros.f)
 
 # One build through both tools, the verdict goes to a result file
+# slang's AST is also scanned for a widened select of a signed value, because
+# yosys-slang sign-extends a select that slang types as signed, where the
+# language and Verilator zero-extend it.
 lint_one_job() {
   local label=$1 top=$2
   shift 2
@@ -33,14 +36,21 @@ lint_one_job() {
       echo "FAIL verilator $label"
       grep -E '^%(Warning|Error)' "$log.verilator" | head -n 20
     } >"$log.result"
-  elif ! slang "${SLANG_FLAGS[@]}" -q --top "$top" "$@" >"$log.slang" 2>&1; then
+  elif ! slang "${SLANG_FLAGS[@]}" -q --top "$top" "$@" --ast-json "$log.ast.json" \
+    --ast-json-source-info >"$log.slang" 2>&1; then
     {
       echo "FAIL slang $label"
       head -n 20 "$log.slang"
     } >"$log.result"
+  elif ! python3 scripts/signed_select_cast.py "$log.ast.json" "$label" >"$log.select" 2>&1; then
+    {
+      echo "FAIL signed select $label"
+      head -n 20 "$log.select"
+    } >"$log.result"
   else
     echo "ok   $label" >"$log.result"
   fi
+  rm -f "$log.ast.json"
 }
 
 JOBS=${LINT_JOBS:-4}
