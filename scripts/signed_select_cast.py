@@ -3,8 +3,8 @@
 # signed_select_cast.py: widened selects of signed values
 # =============================================================================
 """Fails on a bit-select or part-select of a signed vector that is cast, or
-that slang types as signed and widens, in the AST that slang writes with
---ast-json-source-info.
+that slang types as signed and widens or compares, in the AST that slang
+writes with --ast-json-source-info.
 
 The language makes such a select unsigned, so it is zero-extended. slang
 keeps the sign of a select of a value of a named signed type (a typedef), and
@@ -22,6 +22,8 @@ from pathlib import Path
 
 INT_WIDTHS = {"byte": 8, "shortint": 16, "int": 32, "integer": 32, "longint": 64}
 SCALARS = ("logic", "bit", "reg")
+SIGNED_OPS = ("LessThan", "LessThanEqual", "GreaterThan", "GreaterThanEqual",
+              "ArithmeticShiftRight", "Divide", "Mod", "Power")
 ALIAS_RE = re.compile(r"^(\d+) \S+$")
 DIM_RE = re.compile(r"\[(-?\d+):(-?\d+)\]")
 
@@ -121,8 +123,12 @@ def main(ast_path, label):
         # Selects that slang types as signed, widened
         elif bit_or_part_select(node, types):
             selects += 1
-            if not types.signed(node.get("type")) or parent is None or \
-                    parent.get("kind") != "Conversion":
+            if not types.signed(node.get("type")) or parent is None:
+                continue
+            if parent.get("kind") == "BinaryOp" and parent.get("op") in SIGNED_OPS:
+                findings.add((node["source_file_start"], node["source_line_start"],
+                              f"signed select in a signed {parent['op']}"))
+            if parent.get("kind") != "Conversion":
                 continue
             inner = types.width(node.get("type"))
             outer = types.width(parent.get("type"))
@@ -138,7 +144,7 @@ def main(ast_path, label):
         print(f"FAIL signed select {label}: no casts or selects found in {ast_path}")
         return 1
     for path, line, text in sorted(findings):
-        print(f"{path}:{line}: {text}, widen by concatenation")
+        print(f"{path}:{line}: {text}, put the select in a concatenation")
     if findings:
         print(f"FAIL signed select {label}: {len(findings)} findings")
         return 1
