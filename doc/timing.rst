@@ -1916,6 +1916,8 @@ The table below gives the results.
        RTL (67,692 cells, 695.4 ps of slack before placement)
      - Fail. Pixels differ from the reference model by a few low bits from
        frame 0 on, as with the earlier netlist
+     - ``make synth-unit UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` and ``make
+       gate-sim UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` at commit cae96fc
    * - The unit bench of ``bat_vxform`` with that netlist beside the RTL,
        outputs from the netlist
      - Fail, 3,461 errors with seed 1. The first flop to differ is
@@ -1928,8 +1930,6 @@ The table below gives the results.
        was not run with it
      - ``make synth-unit UNIT=bat_vxform`` at commit ab4e6ff, then the bench
        above
-     - ``make synth-unit UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` and ``make
-       gate-sim UNIT=bat_vxform PNR_WORK=/tmp/vx_synth`` at commit cae96fc
    * - ``bat_axi_rd`` (OUTSTANDING 64), ``bat_texstore`` (PIX_PER_CLK 1,
        CACHE_LINES 1,024), ``bat_walk`` (PIX_PER_CLK 1, MAX_WIDTH 1,280) and
        ``bat_tag`` (PIX_PER_CLK 1, CACHE_LINES 256) netlists from X through
@@ -1943,17 +1943,126 @@ The table below gives the results.
      - Fail in each, with unknown flags on all 32 cycles
      - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
 
+The netlists of commit 8d17a99 were checked next. Those of ``bat_seq``,
+``bat_recip`` and ``bat_rob`` come from their layout runs started at that
+commit, each read once the run had gone past synthesis. The others come from
+``make synth-unit`` at the same RTL, run one at a time with
+``PNR_WORK=/tmp/netlist_<unit>``. Every ``make gate-sim`` ran
+``top_first_proof`` with seed 1, and a pass there means 102,683 cycles and
+1,475 bursts with both streams bit-exact with the reference model. Every
+``make gate-reset`` pass means every flag known on all 32 cycles. The table
+below gives the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Command
+     - Result
+   * - ``bat_seq``, 8,906 cells
+     - Default
+     - ``make gate-sim UNIT=bat_seq PNR_WORK=/tmp/pnr_seq``
+     - Pass
+   * - ``bat_seq``
+     - Default
+     - ``make gate-reset UNIT=bat_seq PNR_WORK=/tmp/pnr_seq``
+     - Pass
+   * - ``bat_recip``, 15,806 cells, in the vertex transform
+     - Default
+     - ``make gate-sim UNIT=bat_recip PNR_WORK=/tmp/pnr_recip``
+     - Pass
+   * - ``bat_recip``
+     - Default
+     - ``make gate-reset UNIT=bat_recip PNR_WORK=/tmp/pnr_recip``
+     - Pass
+   * - ``bat_rob``, 4,174 cells, in both eyes
+     - Default
+     - ``make gate-sim UNIT=bat_rob PNR_WORK=/tmp/pnr_rob``
+     - Pass
+   * - ``bat_rob``
+     - Default
+     - ``make gate-reset UNIT=bat_rob PNR_WORK=/tmp/pnr_rob``
+     - Pass
+   * - ``bat_vxform``, 67,411 cells, 516.1 ps of slack before placement
+     - Default
+     - ``make synth-unit UNIT=bat_vxform PNR_WORK=/tmp/netlist_bat_vxform``,
+       then ``make gate-sim`` with the same arguments
+     - Pass
+   * - ``bat_vxform``
+     - Default
+     - ``make gate-reset UNIT=bat_vxform PNR_WORK=/tmp/netlist_bat_vxform``
+     - Pass
+
+The first ``make gate-sim`` of ``bat_recip`` stopped before its build,
+because the step of ``syn/gate_sim.sh`` that writes the test list failed for
+a unit with no bound checker. The list is now built from an array of the checkers, and the
+row above comes from the run after that change.
+
 The ``bat_homography`` netlist added the low 33 bits of its two stage 6
 carry-save sums sign-extended, where the RTL zero-extends them. Both sums
 were registers of a signed type, and the RTL widened a part-select of each by
-a size cast, which is unsigned in the language. Small copies of that
-statement were synthesized correctly, so the fault needs more of the unit
-around it and was not reduced further. The sums are now unsigned vectors
-widened by concatenation, which leaves the RTL's behaviour unchanged.
+a size cast, which is unsigned in the language. The sums are now unsigned
+vectors widened by concatenation, which leaves the RTL's behaviour unchanged.
 ``bat_vxform`` used the same construct and got the same change. Its netlist
 also added the round bit of its stage 9 result, a size cast of one bit of a
 signed register, as -1 where the RTL adds +1. That bit is now widened by
 concatenation as well.
+
+The fault lies in slang, the synthesis frontend. It types a bit-select or
+part-select as signed when the selected value has a named signed type (a
+typedef such as ``sum_t``), while the language makes every such select
+unsigned. yosys-slang follows that type, so it sign-extends the select
+wherever it is widened, not only in a cast, and compares and shifts it as
+signed. A select of a vector declared ``logic signed`` directly is typed
+unsigned and synthesized correctly, which is why the earlier small copies of
+the statement did not fail. The table below gives a reduced case, in which
+``named`` has a typedef of ``logic signed [7:0]``, ``plain`` is declared
+``logic signed [7:0]``, both hold 8'hff, ``b`` is 4'sd1 and every result
+is 10 bits wide unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Expression
+     - Verilator 5.052 and Icarus
+     - yosys-slang (``read_slang``, ``proc``, ``sat``)
+   * - ``10'(named[3:0])``
+     - 10'h00f
+     - 10'h3ff
+   * - ``10'(named[3])``
+     - 10'h001
+     - 10'h3ff
+   * - ``named[3:0]`` assigned to 10 bits
+     - 10'h00f
+     - 10'h3ff
+   * - ``10'(plain[3:0])``
+     - 10'h00f
+     - 10'h00f
+   * - ``{6'b0, named[3:0]}``
+     - 10'h00f
+     - 10'h00f
+   * - ``named[3:0] < b``
+     - 0
+     - 1
+   * - ``named[3:0] >>> 1``, 4 bits
+     - 4'h7
+     - 4'hf
+
+``make lint`` now checks for the construct. Every lint build also writes
+slang's AST, which ``scripts/signed_select_cast.py`` reads. It fails on a
+cast whose operand is a bit-select or part-select of a signed vector, and on
+a select that slang types as signed when it is widened, compared, shifted
+right arithmetically, divided or taken modulo. The check passes on the
+current RTL in all 15 lint builds (2,386 casts and 5,592 selects in the
+default build). On a copy with the ``bat_homography`` file from before
+commit e2e5127 and the ``bat_vxform`` file from before commit cae96fc, all
+15 builds failed, on the two stage 6 casts of each unit and the stage 9
+round bit. The script on the default build's AST with only the
+``bat_vxform`` file from before commit ab4e6ff failed on the round bit. The check sees only what the 15 lint builds elaborate, so a
+generate branch that none of them builds is not read. It also fails on a
+bit-select of a packed array of signed one-bit elements, which the language
+makes signed.
 
 ``mesh_walk_rd_vertex_valid`` comes with the vertex data from the mesh RAMs
 in the cycle after a read, and from its hold register in the other cycles.
