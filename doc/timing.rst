@@ -1944,14 +1944,15 @@ The table below gives the results.
      - ``iverilog`` and ``vvp`` with the files of ``make gate-reset``
 
 The netlists of commit 8d17a99 were checked next. Those of ``bat_seq``,
-``bat_recip`` and ``bat_rob`` come from their layout runs started at that
-commit, each read once the run had gone past synthesis. The others come from
-``make synth-unit`` at the same RTL, run one at a time with
-``PNR_WORK=/tmp/netlist_<unit>``. Every ``make gate-sim`` ran
-``top_first_proof`` with seed 1, and a pass there means 102,683 cycles and
-1,475 bursts with both streams bit-exact with the reference model. Every
-``make gate-reset`` pass means every flag known on all 32 cycles. The table
-below gives the results.
+``bat_recip``, ``bat_rob``, ``bat_mesh`` and ``bat_filter`` come from their
+layout runs started at that commit, each read once the run had gone past
+synthesis. The others come from ``make synth-unit`` at the same RTL, run one
+at a time with ``NUM_CORES=2`` and ``PNR_WORK=/tmp/netlist_<unit>``.
+``bat_axi_rd``, ``bat_walk`` and ``bat_tag`` were not run. Every ``make
+gate-sim`` ran ``top_first_proof`` with seed 1, and a pass there means
+102,683 cycles and 1,475 bursts with both streams bit-exact with the
+reference model. A ``make gate-reset`` pass means every flag known on all 32
+cycles. The table below gives the results.
 
 .. list-table::
    :header-rows: 1
@@ -1992,6 +1993,56 @@ below gives the results.
    * - ``bat_vxform``
      - Default
      - ``make gate-reset UNIT=bat_vxform PNR_WORK=/tmp/netlist_bat_vxform``
+     - Pass
+   * - ``bat_mesh``, 10,184 cells, in both eyes
+     - Default
+     - ``make gate-sim UNIT=bat_mesh PNR_WORK=/tmp/pnr_mesh``
+     - Pass
+   * - ``bat_mesh``
+     - Default
+     - ``make gate-reset UNIT=bat_mesh PNR_WORK=/tmp/pnr_mesh``
+     - Pass
+   * - ``bat_regs``, 66,484 cells, 627.6 ps of slack before placement
+     - Default
+     - ``make synth-unit UNIT=bat_regs PNR_WORK=/tmp/netlist_bat_regs``, then
+       ``make gate-sim`` with the same arguments
+     - Pass
+   * - ``bat_regs``
+     - Default
+     - ``make gate-reset UNIT=bat_regs PNR_WORK=/tmp/netlist_bat_regs``
+     - Pass
+   * - ``bat_filter``, 32,841 cells, in eye 0 with the RTL in eye 1
+     - PIX_PER_CLK 1
+     - ``make gate-sim UNIT=bat_filter BAT_PARAMS="PIX_PER_CLK 1"
+       PNR_WORK=/tmp/pnr_filter``
+     - Pass
+   * - ``bat_filter``
+     - PIX_PER_CLK 1
+     - ``make gate-reset UNIT=bat_filter BAT_PARAMS="PIX_PER_CLK 1"
+       PNR_WORK=/tmp/pnr_filter``
+     - Pass
+   * - ``bat_texstore``, 63,560 cells, 838.5 ps of slack before placement,
+       in both eyes
+     - PIX_PER_CLK 1, CACHE_LINES 1,024
+     - ``make synth-unit UNIT=bat_texstore BAT_PARAMS="PIX_PER_CLK 1
+       CACHE_LINES 1024" PNR_WORK=/tmp/netlist_bat_texstore``, then ``make
+       gate-sim`` with the same arguments
+     - Pass
+   * - ``bat_texstore``
+     - PIX_PER_CLK 1, CACHE_LINES 1,024
+     - ``make gate-reset UNIT=bat_texstore BAT_PARAMS="PIX_PER_CLK 1
+       CACHE_LINES 1024" PNR_WORK=/tmp/netlist_bat_texstore``
+     - Pass
+   * - ``bat_homography``, 57,836 cells, 615.7 ps of slack before placement
+     - Default
+     - ``make synth-unit UNIT=bat_homography
+       PNR_WORK=/tmp/netlist_bat_homography``, then ``make gate-sim`` with
+       the same arguments
+     - Pass
+   * - ``bat_homography``
+     - Default
+     - ``make gate-reset UNIT=bat_homography
+       PNR_WORK=/tmp/netlist_bat_homography``
      - Pass
 
 The first ``make gate-sim`` of ``bat_recip`` stopped before its build,
