@@ -797,6 +797,40 @@ The runs are listed in the following table.
      - ``top_p1``
      - 27
 
+2.5 Tag Unit Release Timing and Full Window
+-------------------------------------------
+
+The runs below drive the tag bank where a lookup meets a release of its own
+line, and hold the miss window at its limit. The release runs read tiles of
+class 3 in set 4 of the 256-line build ``tag_small``, one tile row of three
+channel tiles per run of pairs, with a filter that never stalls and reads
+that return in 5 to 20 cycles. The bank checker asserts the release timing
+of the Interface Specification, section 10.1, and the wait rules of the
+Microarchitecture, section 4.4, in every cycle. The window runs give
+``+window_full`` to the frontier checker, which then fails a run whose miss
+window held fewer than WINDOW - 8 misses for less than 1,000 cycles in all.
+``a_window_bound`` fails any run in which more than WINDOW misses are in
+flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Seed
+     - Pattern
+   * - tag_small_release_hit
+     - 25
+     - Two tile rows in runs of two pairs, so 6 tiles stay in 8 ways and a
+       line is hit again while the release of its previous run is queued
+   * - tag_small_release_alloc
+     - 26
+     - Nine tile rows, one pair each, so 27 tiles pass through 8 ways and
+       every allocation waits for a release to empty a line
+   * - tag_window, tag_p1_window, tag_p4_window
+     - 9, 69 and 49
+     - Scattered footprints with one read in 100 held for 3,000 to 8,000
+       cycles, which holds the frontier back
+
 3. Counters
 ===========
 

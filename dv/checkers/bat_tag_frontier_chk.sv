@@ -109,6 +109,45 @@ module bat_tag_frontier_chk
     outstanding_last <= outstanding_q;
   end
 
+  // ===========================================================================
+  // Full window
+  // ===========================================================================
+  // A run given +window_full must hold the window at its limit for 1,000
+  // cycles in all, counting every cycle with fewer than two cycles of bank
+  // allocations left before the window size.
+  localparam int FULL_LEVEL = WINDOW - 2 * TAG_BANKS;
+  localparam int FULL_CYCLES = 1000;
+
+  logic [MISS_W-1:0] in_flight;
+  logic [MISS_W-1:0] in_flight_max_q;
+  logic [    31:0] full_cycles_q;
+
+  assign in_flight = newest - frontier_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_max_q <= '0;
+      full_cycles_q   <= '0;
+    end else begin
+      if (in_flight > in_flight_max_q) begin
+        in_flight_max_q <= in_flight;
+      end
+      if (in_flight >= MISS_W'(FULL_LEVEL)) begin
+        full_cycles_q <= full_cycles_q + 32'd1;
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("window_full")) begin
+      $display("tag frontier: %0d cycles at %0d or more misses in flight, at most %0d of %0d",
+               full_cycles_q, FULL_LEVEL, in_flight_max_q, WINDOW);
+      if (full_cycles_q < FULL_CYCLES) begin
+        $error("window held full for %0d cycles, below %0d", full_cycles_q, FULL_CYCLES);
+      end
+    end
+  end
+
   a_frontier_below_open_miss :
   assert property (@(posedge clk) disable iff (!rst_n) step_on |-> (span_map_of(
       frontier_last[INDEX_W-1:0], frontier_q - frontier_last

@@ -165,6 +165,8 @@ struct Settings {
   bool large_buffer = false;
   bool scatter = false;  // every pair and channel at a random place
   bool same_set = false;  // misses of one set of the 256-line cache in a row
+  int set_rows = 0;       // tile rows of that set read in turn, 0 for none
+  int set_run = 1;        // pairs read on one row before the next
   bool chroma_rows = false;  // channels trail each other by whole bands in one set
   bool group_drain = false;  // a new tile group waits for the unit to drain
   int drain_quiet = 0;  // cycles the drained state must last before the group
@@ -887,6 +889,12 @@ class Walker {
           u = 5.0 + 128.0 * chan + 0.3 * pix;
           v = double(1 + 8 * (pair.xpair % 8)) * 4.0 + 1.2;
         }
+        if (settings_.set_rows > 0) {
+          // The same set, one tile row per run of set_run pairs
+          uint32_t row = (pair.xpair / uint32_t(settings_.set_run)) % uint32_t(settings_.set_rows);
+          u = 5.0 + 128.0 * chan + 0.3 * pix;
+          v = double(1 + 8 * row) * 4.0 + 1.2;
+        }
         if (settings_.alternate) {
           // Tiles (1, 1) and (5, 1) are both of class 3, and the lanes of one
           // group share one of them
@@ -1025,6 +1033,26 @@ int main(int argc, char** argv) {
     settings.same_set = true;
     settings.large_buffer = true;
     settings.invalid_rate = 0.0;
+  } else if (test == "release_hit" || test == "release_alloc") {
+    // Runs on tile rows of one set with a filter that never stalls. Two rows
+    // of two pairs each are hit again while the releases of the run before
+    // are queued. Nine rows of one pair hold 27 tiles in eight ways, so every
+    // allocation waits for a release to empty a line.
+    settings.set_rows = test == "release_hit" ? 2 : 9;
+    settings.set_run = test == "release_hit" ? 2 : 1;
+    settings.large_buffer = true;
+    settings.invalid_rate = 0.0;
+    settings.filter_stall = 0.0;
+    settings.miss_stall = 0.0;
+    settings.walk_gap = 0.0;
+    settings.latency_low = 5;
+    settings.latency_high = 20;
+    settings.error_rate = 0.0;
+    settings.abandon_rate = 0.0;
+    if (kCacheLines != 256) {
+      std::printf("FAIL test %s needs the 256-line build\n", test.c_str());
+      return 1;
+    }
   } else if (test == "chroma") {
     // Rows read again by a trailing channel one to three bands later
     settings.chroma_rows = true;
