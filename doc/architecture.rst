@@ -302,14 +302,16 @@ number at its creation. The fill path marks completed misses in a bitmap,
 and a frontier advances over them in order. The filter pops a request only
 once the frontier has passed its number.
 
-Within a clock the misses are numbered in bank order. The allocations of a
-clock are counted into a register, and the newest miss number is the sum of
-that register and a base that takes the count one clock later. The number is
-therefore the same in every clock as that of a count loaded directly, while
-the late allocation decision of the banks only loads the 3-bit count and
-selects one of four candidate numbers formed from registers. The window test
-compares the distance between the base and the frontier with one limit for
-each value of the registered count.
+A bank registers its allocation and pushes the miss into its miss queue in
+the next cycle, with the number attached there. The numbering therefore
+starts from registers only. Within a clock the misses are numbered in bank
+order, and each bank's number is one of four candidates formed from the
+newest number, selected by the count of lower banks that allocated. The
+newest number of a cycle counts every allocation decided up to the cycle
+before, which is the value a request made in that cycle records. The window
+test is made one cycle ahead into a register. Its limit is the window size
+less 2 x 4 numbers, which leaves room for the allocations of the cycle in
+which the test is made and of the cycle in which it is used.
 
 A bank queues the lookups of each request and reads a set's eight tags from
 one word of its tag RAM, deciding hit or miss in the next cycle (section
@@ -318,8 +320,9 @@ that wrap. Apart from the clearing after reset, the acquire count is written
 only by the lookups and the release count only by the bank's release
 pipeline (section 4.5), so no count has two writers. A hit waits while its count plus the lookup's references, up to six
 with four pixels per clock, would exceed 63. At most 1,024 misses (fewer in
-caches below 1,024 lines) lie between the frontier and the newest miss, and a
-lookup that would allocate beyond that window waits.
+caches below 1,024 lines) lie between the frontier and the newest miss. A
+lookup that would allocate waits while the test of the previous cycle found
+fewer than eight numbers left in that window.
 
 The first group of a frame waits until the previous frame's lookups and miss
 addresses have left the banks. It then latches the buffer descriptor and,
@@ -382,16 +385,25 @@ still read it, and it is the first victim once they have released it.
 The tag RAM of a bank is a one-port RAM (``bat_ram_1rw``) of one word per set
 holding the eight tags. An allocation writes the whole updated word into a
 row buffer, which always holds the newest word of its set, and stage 1 takes
-the buffer's word instead of the RAM's when the sets match. The buffer is
-written to the RAM in any cycle without a lookup read. The RAM is therefore
-read or written in a cycle, never both. A lookup read waits for one cycle
-only when an allocation to another set finds the buffer not yet written, and
-that cycle writes the buffer. An allocation to the buffered set merges into
-the buffer, and it leaves the buffer marked unwritten even in a cycle that
-writes the earlier word. The RAM output is valid in the cycle after the read
-only, so stage 1 keeps a copy while its lookup waits. No lookup is issued
-while another waits in stage 1. The port choice of a cycle depends on that cycle's
-hit and victim decision, the same path that already gated the lookup issue.
+the buffer's word instead of the RAM's when the sets match.
+
+The port use of a cycle is chosen from registers, so the stage 1 decision
+reaches no pin of the RAM. The buffer is written to the RAM when it is
+unwritten and either the job queue is empty or a write is forced. In every
+other cycle with a job the RAM is read at the set of the head's next lookup,
+whether or not that lookup issues, and a lookup issues only in a cycle that
+reads. Stage 1 does not allocate in another set while the buffer is
+unwritten, except in a cycle that writes it, in which the RAM takes the
+earlier word and the buffer the new one. A lookup held back by that rule
+forces the write in the next cycle, and it allocates in that cycle. An
+allocation to the buffered set merges into the buffer, and it leaves the
+buffer marked unwritten even in a cycle that writes the earlier word. Two
+allocations to different sets with no cycle free for the write between them
+therefore cost the issue two cycles.
+
+The RAM output is valid in the cycle after the read only, so stage 1 keeps a
+copy while its lookup waits. No lookup is issued while another waits in
+stage 1.
 
 4.3 Line State RAMs
 -------------------
@@ -486,14 +498,13 @@ one reference that completes stage 1, whether it hits or allocates.
      - Action
    * - Issue
      - Picks the first lookup of the job queue head not yet issued, and
-       issues it when stage 1 is empty or completes in this cycle and no row
-       buffer flush is due (section 4.2). The job is popped with its last
-       lookup.
+       issues it when stage 1 is empty or completes in this cycle and the
+       tag RAM is read in this cycle (section 4.2). The job is popped with
+       its last lookup.
    * - Issue
-     - Reads the use RAM and the release view RAM at the set of the head's
-       next lookup, whether or not the lookup issues. Reads the tag RAM at
-       that set when the lookup issues, and otherwise lets the row buffer
-       write it (section 4.2).
+     - Reads the use RAM, the release view RAM and, unless the row buffer is
+       written, the tag RAM at the set of the head's next lookup, whether or
+       not the lookup issues.
    * - Issue
      - Registers into stage 1 the lookup, its set, the request's stamp and
        the job's last-lookup flag. Sets the use forward flag when stage 1
@@ -519,13 +530,15 @@ one reference that completes stage 1, whether it hits or allocates.
    * - Stage 1
      - Completes when the result queue has room at the job's last lookup and
        the lookup is empty, or it hits within the count limit, or it
-       misses with a victim found, room in the miss queue and the miss window
-       open.
+       misses with a victim found, room in the miss queue for it and for the
+       miss waiting for its number, the window register set, and no
+       unwritten row buffer of another set that is not written in this cycle.
    * - Stage 1
      - On completion with references writes the whole use word at its set,
        with acquire + references and the request's stamp in the chosen way.
        An allocation also sets the way's valid and pending flags, writes the
-       row buffer and pushes the miss. The result slots are written for the
+       row buffer and registers the miss, which enters the miss queue in the
+       next cycle with its number. The result slots are written for the
        references.
 
 The conditions under which a stage waits are given below.
@@ -539,13 +552,15 @@ The conditions under which a stage waits are given below.
      - The job queue is full, or the bank is clearing its RAMs (section 4.6)
    * - Issue
      - The job queue is empty, stage 1 holds a lookup that does not complete,
-       or a row buffer flush is due
+       or the row buffer is written in this cycle
    * - Stage 1, any lookup
      - It is the job's last lookup and the result queue is full
    * - Stage 1, hit
      - Count plus references exceeds 63
    * - Stage 1, miss
-     - No free way, the miss queue is full or the miss window is closed
+     - No free way, the miss queue has no room for it and the miss waiting
+       for its number, the window register is clear, or the row buffer holds
+       an unwritten row of another set and is not written in this cycle
 
 While stage 1 waits nothing issues. Its use word cannot change, because
 stage 1 is the use RAM's only writer, and a release that R1 writes to its set
@@ -604,8 +619,13 @@ tag unit and top-level run. The assertions are listed below.
    * - ``a_victim_order``
      - The victim follows the order of section 4.1, ties included, with the
        checker's own record of the way after the last allocation
-   * - ``a_issue_waits_for_flush``
-     - A lookup that stage 1 could take waits only for a row buffer flush
+   * - ``a_issue_waits_for_write``
+     - A lookup that stage 1 could take waits only for a tag RAM write
+   * - ``a_force_one_cycle``
+     - An allocation waits at most one cycle for the row buffer
+   * - ``a_miss_staged``, ``a_miss_push_room``
+     - A miss enters the miss queue in the cycle after its allocation, with
+       its tile and slot, and always finds room
    * - ``a_release_reuse_gap``
      - A released line is allocated no earlier than three cycles after its
        release reaches the bank

@@ -207,8 +207,12 @@ forward all move between sets. The properties are listed below.
      - ``a_no_needless_wait``
    * - ``a_miss_progress``
      - Stage 1 completes a miss in the line's set whenever the result and
-       miss queues have room and the line is free with nothing queued
+       miss queues have room, the line is free with nothing queued and no
+       unwritten row buffer of another set holds it back
      - ``a_no_needless_wait``
+   * - ``a_force_one_cycle``
+     - A miss is held back by the row buffer for one cycle at most
+     - ``a_force_one_cycle``
    * - ``a_release_head_progress``
      - The release queue head leaves within 3 x PAIR_LANES cycles
      - ``a_release_head_progress``
@@ -292,11 +296,12 @@ checker covers every miss through ``a_done_inside`` and
    * - ``a_frontier_below_open_miss``
      - The frontier never reaches a miss whose fill has not arrived
 
-The environment assumes allocations only while ``window_open`` is set and
-fills only of outstanding misses. The checker asserts these as
+The banks register their allocations, so the environment assumes an
+allocation in a cycle only when ``window_open`` was set in the cycle before,
+and fills only of outstanding misses. The checker asserts these as
 ``a_alloc_in_window`` and ``a_fill_outstanding``. The newest miss number in
-these properties is the frontier's ``newest`` output, the base plus the
-registered allocation count.
+these properties is the frontier's base ``newest_q``, the last number given
+before the current cycle.
 
 4.3 Read tracker
 ----------------
@@ -391,10 +396,11 @@ properties are listed below.
 4.5 Miss Numbering Miter
 ------------------------
 
-The frontier registers the banks' allocation count and adds it to the newest
-miss number one clock later (Microarchitecture, section 4). The
-reference ``bat_tag_frontier_ref`` holds the earlier numbering, in which the
-count is added directly, together with the same frontier and completion map.
+The frontier numbers the banks' registered allocations by an AND-OR select
+of four candidate numbers formed from its base (Microarchitecture, section
+4). The reference ``bat_tag_frontier_ref`` forms each bank's number by an
+indexed select of the base plus the count of lower banks, with the same
+window register, frontier and completion map.
 The miter binds it into ``bat_tag_frontier`` and drives both from the same
 inputs. Reset is asserted in the first step and is free afterwards, and
 ``alloc``, ``fill_valid`` and ``fill_index`` are free in every step, with no
@@ -418,10 +424,35 @@ window or outstanding-miss assumption. The assertions are listed below.
 
 Copies of the frontier with one planted fault each make the ``prove`` task
 fail. These are deliberate test faults in copies outside the repository, and
-the product carries none of them. The faults were the wrap range of the
-window test removed, a window limit one too high, each candidate number one
-too low, the candidates taken in reverse bank order, the base not loaded for
-a single allocation, and the window test selected by the unregistered count.
+the product carries none of them. The faults and the outcome of each are
+listed below. For a task that ends without a result, the same task run as a
+bounded check of 10 cycles (miter) or 14 cycles (frontier proof) gave the
+counterexample named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - ``bat_tag_frontier_equiv_prove``
+     - ``bat_tag_frontier_prove``
+   * - Window limit one too high
+     - ``a_same_window_open`` fails
+     - ``a_alloc_fresh_index`` fails
+   * - Window limit with room for one cycle of banks (WINDOW - 4)
+     - ``a_same_window_open`` fails
+     - ``a_alloc_fresh_index`` fails
+   * - Window test made on the base, without the numbers of the cycle
+     - ``a_same_window_open`` fails
+     - ``a_alloc_fresh_index`` fails
+   * - Each candidate number one too low
+     - ``a_same_alloc_seq`` fails
+     - Passes, as the proof does not read the numbers given
+   * - Candidates taken in reverse bank order
+     - ``a_same_alloc_seq`` fails
+     - Passes, as above
+   * - Base not loaded for a single allocation
+     - ``a_same_newest`` fails
+     - ``a_clear_outside`` fails
 
 5. Limits of the reduced sizes
 ==============================

@@ -40,6 +40,9 @@ module bat_tag_bank_formal
     input bat_tag_use_t     [TAG_WAYS-1:0]              use_row_s1,
     input logic             [TAG_WAYS-1:0][COUNT_W-1:0] view_row_s1,
     input logic                                         init_active_q,
+    input logic                                         row_unwritten,
+    input logic                                         row_write,
+    input logic             [   SET_W-1:0]              row_set_q,
     input logic                                         job_valid,
     input logic                                         job_ready,
     input logic                                         release_head_valid,
@@ -254,11 +257,30 @@ module bat_tag_bank_formal
             || watch_held_q + watch_queued_q + WIDE_W'(refs) > WIDE_W'(COUNT_MAX) || done_s1);
   end
 
+  // A miss may also wait for the row buffer of another set, for one cycle
+  logic buffer_wait;
+  logic buffer_wait_last_q;
+
+  assign buffer_wait = valid_s1 && lookup_s1.valid && !hit && row_unwritten && !row_write
+      && row_set_q != set_s1;
+
+  always_ff @(posedge clk) begin
+    if (!checks_on) begin
+      buffer_wait_last_q <= 1'b0;
+    end else begin
+      buffer_wait_last_q <= buffer_wait;
+    end
+  end
+
   always_comb begin
     a_miss_progress :
-    assert (!watch_in_s1 || !lookup_s1.valid || hit || !result_room || !miss_room
+    assert (!watch_in_s1 || !lookup_s1.valid || hit || !result_room || !miss_room || buffer_wait
             || watch_held_q != '0 || watch_queued_q != '0 || line_pending_q[watch_slot]
             || done_s1);
+  end
+
+  always_comb begin
+    a_force_one_cycle : assert (!checks_on || !buffer_wait_last_q || !buffer_wait);
   end
 
   logic [$clog2(HEAD_CYCLES+1)-1:0] head_cycles_q;
@@ -423,6 +445,7 @@ bind bat_tag_bank bat_tag_bank_formal #(
     .SLOTS     (SLOTS),
     .PAIR_LANES(PAIR_LANES)
 ) u_bat_tag_bank_formal (
+    .alloc              (alloc_s1),
     .release_head_valid (u_release.head_valid),
     .release_head_pop   (u_release.head_pop),
     .release_apply_valid(u_release.apply_valid_q),

@@ -66,8 +66,20 @@ module bat_tag_frontier_formal
     end
   end
 
+  // The banks register their allocations, so the numbers of a cycle belong
+  // to decisions made under the window test of the cycle before
+  logic window_open_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!checks_on) begin
+      window_open_last_q <= 1'b0;
+    end else begin
+      window_open_last_q <= window_open;
+    end
+  end
+
   always_comb begin
-    assume (!checks_on || alloc_count == '0 || window_open);
+    assume (!checks_on || alloc_count == '0 || window_open_last_q);
   end
 
   always_comb begin
@@ -160,7 +172,7 @@ bind bat_tag_frontier bat_tag_frontier_formal #(
     .alloc_count(alloc_count),
     .fill_valid (fill_valid),
     .fill_index (fill_index),
-    .newest     (newest),
+    .newest     (newest_q),
     .frontier_q (frontier_q),
     .window_open(window_open),
     .done_q     (done_q)

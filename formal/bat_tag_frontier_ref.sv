@@ -62,9 +62,19 @@ module bat_tag_frontier_ref
   end
 
   logic [MISS_W-1:0] in_flight;
+  logic window_open_q;
 
-  assign in_flight   = newest_q - frontier_q;
-  assign window_open = in_flight <= MISS_W'(WINDOW - TAG_BANKS);
+  assign in_flight = newest_q + MISS_W'(alloc_count) - frontier_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open_q <= 1'b1;
+    end else begin
+      window_open_q <= in_flight <= MISS_W'(WINDOW - 2 * TAG_BANKS);
+    end
+  end
+
+  assign window_open = window_open_q;
 
   // ===========================================================================
   // Frontier advance over the word of the next miss
@@ -121,7 +131,7 @@ module bat_tag_frontier_ref
     end
   end
 
-  assign newest   = newest_q;
+  assign newest   = newest_q + MISS_W'(alloc_count);
   assign frontier = frontier_q;
   assign done     = done_q;
 

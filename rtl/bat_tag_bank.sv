@@ -49,6 +49,7 @@ module bat_tag_bank
   localparam int MISS_REC_W = $bits(bat_tag_bank_miss_t);
   localparam int TAG_ROW_W = WAYS * $bits(bat_tile_t);
   localparam int USE_ROW_W = WAYS * $bits(bat_tag_use_t);
+  localparam int MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
 
   if (SETS < 2 || SETS * WAYS != SLOTS || SET_W > TILE_W - 2) begin : g_bad_size
     $fatal(1, "bat_tag_bank: SLOTS must be whole sets of 16 to 4096 lines");
@@ -116,7 +117,7 @@ module bat_tag_bank
   logic [JOB_LOOKUPS-1:0] pick;
   logic [JOB_LOOKUPS-1:0] later;
   logic issue;
-  logic row_flush;
+  logic row_write;
   logic issue_last;
   bat_tag_lookup_t issue_lookup;
   logic [SET_W-1:0] issue_set;
@@ -147,7 +148,7 @@ module bat_tag_bank
     return tile.tx[2+:SET_W] ^ row_spread;
   endfunction
 
-  assign issue        = job_head_valid && accept_s1 && !row_flush;
+  assign issue        = job_head_valid && accept_s1 && !row_write;
   assign issue_last   = (later == '0);
   assign job_head_pop = issue && issue_last;
   assign issue_set    = set_of(issue_lookup.tile);
@@ -169,6 +170,7 @@ module bat_tag_bank
   bat_tag_lookup_t lookup_s1;
   logic [SET_W-1:0] set_s1;
   logic done_s1;
+  logic alloc_s1;
   bat_tile_t [WAYS-1:0] tag_row_s1;
   logic [TAG_ROW_W-1:0] tag_ram_row;
   bat_tile_t [WAYS-1:0] tag_write_row;
@@ -195,29 +197,32 @@ module bat_tag_bank
   // ===========================================================================
   // Tag RAM and row buffer
   // ===========================================================================
-  // The tag RAM has one port. An allocation writes its whole set row into the
-  // row buffer, which always holds the newest row of its set and is forwarded
-  // to stage 1. The buffer is written to the RAM in a cycle without a lookup
-  // read, and a lookup issue waits for one cycle only when an allocation to
-  // another set finds the buffer not yet written.
+  // The tag RAM has one port, and its use in a cycle is chosen from registers
+  // so that the stage 1 decision stays off the macro pins. The buffer is
+  // written when no job waits or when a lookup was held back for it in the
+  // previous cycle; the RAM is read at the head's set in every other cycle
+  // with a job.
   logic row_valid_q;
   logic row_written_q;
   logic [SET_W-1:0] row_set_q;
   bat_tile_t [WAYS-1:0] row_tags_q;
-  logic row_write;
+  logic row_unwritten;
+  logic row_force_q;
+  logic row_blocks_s1;
   logic ram_fresh_q;
   bat_tile_t [WAYS-1:0] ram_hold_q;
   bat_tile_t [WAYS-1:0] ram_row_s1;
 
-  assign row_write = row_valid_q && !row_written_q && !issue;
-  assign row_flush = alloc && row_valid_q && !row_written_q && (row_set_q != set_s1);
+  assign row_unwritten = row_valid_q && !row_written_q;
+  assign row_write     = row_unwritten && (!job_head_valid || row_force_q);
+  assign row_blocks_s1 = row_unwritten && !row_write && (row_set_q != set_s1);
 
   bat_ram_1rw #(
       .DEPTH(SETS),
       .WIDTH(TAG_ROW_W)
   ) u_tag_ram (
       .clk    (clk),
-      .en     (issue || row_write),
+      .en     (job_head_valid || row_write),
       .wr_en  (row_write),
       .addr   (row_write ? row_set_q : issue_set),
       .wr_data(row_tags_q),
@@ -228,7 +233,7 @@ module bat_tag_bank
     if (!rst_n) begin
       row_valid_q   <= 1'b0;
       row_written_q <= 1'b1;
-    end else if (alloc) begin
+    end else if (alloc_s1) begin
       row_valid_q   <= 1'b1;
       row_written_q <= 1'b0;
     end else if (row_write) begin
@@ -237,7 +242,7 @@ module bat_tag_bank
   end
 
   always_ff @(posedge clk) begin
-    if (alloc) begin
+    if (alloc_s1) begin
       row_set_q  <= set_s1;
       row_tags_q <= tag_write_row;
     end
@@ -391,6 +396,7 @@ module bat_tag_bank
   logic count_room;
   logic result_room;
   logic miss_room;
+  logic buffer_wait_s1;
   logic [WAY_W-1:0] way_s1;
   logic [LOCAL_W-1:0] local_slot_s1;
   logic [SLOT_W-1:0] slot_s1;
@@ -456,10 +462,13 @@ module bat_tag_bank
       <= (COUNT_W + 1)'(COUNT_MAX));
 
   logic result_push_ready;
-  logic miss_push_ready;
+  logic miss_staged_q;
+  logic [MISS_COUNT_W-1:0] miss_count;
 
+  // The miss waiting for its number takes a queue place ahead of its push
   assign result_room = !last_s1 || result_push_ready;
-  assign miss_room   = miss_push_ready && window_open;
+  assign miss_room   = (miss_count + MISS_COUNT_W'(miss_staged_q) < MISS_COUNT_W'(MISS_DEPTH))
+      && window_open;
 
   always_comb begin
     if (!lookup_s1.valid) begin
@@ -467,11 +476,11 @@ module bat_tag_bank
     end else if (hit) begin
       done_s1 = valid_s1 && result_room && count_room;
     end else begin
-      done_s1 = valid_s1 && result_room && miss_room && victim_found;
+      done_s1 = valid_s1 && result_room && miss_room && victim_found && !row_blocks_s1;
     end
   end
 
-  assign alloc = done_s1 && lookup_s1.valid && !hit;
+  assign alloc_s1 = done_s1 && lookup_s1.valid && !hit;
   assign way_s1 = hit ? hit_way : victim_way;
   assign local_slot_s1 = {set_s1, way_s1};
   assign slot_s1 = SLOT_W'(BANK * SLOTS) + SLOT_W'(local_slot_s1);
@@ -485,8 +494,19 @@ module bat_tag_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rotate_q <= '0;
-    end else if (alloc) begin
+    end else if (alloc_s1) begin
       rotate_q <= victim_way + WAY_W'(1);
+    end
+  end
+
+  // A miss held back only by the unwritten buffer forces the write next cycle
+  assign buffer_wait_s1 = valid_s1 && lookup_s1.valid && !hit && row_blocks_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_force_q <= 1'b0;
+    end else begin
+      row_force_q <= buffer_wait_s1;
     end
   end
 
@@ -534,13 +554,36 @@ module bat_tag_bank
   // ===========================================================================
   // Misses
   // ===========================================================================
+  // An allocation is registered and pushed in the next cycle with the number
+  // the frontier gives it, so the decision reaches no other bank.
+  bat_tile_t miss_tile_q;
+  logic [SLOT_W-1:0] miss_slot_q;
   bat_tag_bank_miss_t miss_push;
   logic miss_fifo_valid;
-  logic [$clog2(MISS_DEPTH+1)-1:0] miss_count;
 
-  assign miss_push.tile = lookup_s1.tile;
-  assign miss_push.slot = slot_s1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic miss_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_staged_q <= 1'b0;
+    end else begin
+      miss_staged_q <= alloc_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_s1) begin
+      miss_tile_q <= lookup_s1.tile;
+      miss_slot_q <= slot_s1;
+    end
+  end
+
+  assign miss_push.tile     = miss_tile_q;
+  assign miss_push.slot     = miss_slot_q;
   assign miss_push.miss_seq = alloc_seq;
+  assign alloc              = miss_staged_q;
 
   bat_fifo #(
       .WIDTH(MISS_REC_W),
@@ -548,7 +591,7 @@ module bat_tag_bank
   ) u_miss_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(alloc),
+      .push_valid(miss_staged_q),
       .push_ready(miss_push_ready),
       .push_data (miss_push),
       .pop_valid (miss_fifo_valid),
@@ -577,7 +620,8 @@ module bat_tag_bank
 
   // Releases still on their way hold no frame start, as they change no tag
   // or valid flag
-  assign idle = !init_active_q && (job_count == '0) && !valid_s1 && (miss_count == '0);
+  assign idle = !init_active_q && (job_count == '0) && !valid_s1 && !miss_staged_q
+      && (miss_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -589,7 +633,7 @@ module bat_tag_bank
       if (fill_invalidate) begin
         line_valid_q[fill_slot] <= 1'b0;
       end
-      if (alloc) begin
+      if (alloc_s1) begin
         line_valid_q[local_slot_s1] <= 1'b1;
       end
     end
@@ -602,7 +646,7 @@ module bat_tag_bank
       if (fill_valid) begin
         line_pending_q[fill_slot] <= 1'b0;
       end
-      if (alloc) begin
+      if (alloc_s1) begin
         line_pending_q[local_slot_s1] <= 1'b1;
       end
     end

@@ -25,7 +25,7 @@ module bat_tag_frontier
   localparam int WORD_INDEX_W = $clog2(WORDS);
   localparam int BIT_W = $clog2(WORD_W);
   localparam int RUN_W = $clog2(WORD_W + 1);
-  localparam int OPEN_MAX = WINDOW - TAG_BANKS;
+  localparam int OPEN_MAX = WINDOW - 2 * TAG_BANKS;
   localparam int COUNT_CASES = 1 << ALLOC_W;
 
   if (WINDOW < 2 * WORD_W || (1 << INDEX_W) != WINDOW || WINDOW > (1 << (MISS_W - 2)))
@@ -40,45 +40,34 @@ module bat_tag_frontier
   // ===========================================================================
   // Miss numbering
   // ===========================================================================
-  // The allocation count goes through a register before it is added, because
-  // alloc arrives late from the banks' victim choice. newest_q then trails by
-  // the registered count, and newest adds it back, so newest holds the same
-  // number in every cycle as a count that took the allocations directly.
+  // Every bank registers its allocation before it reaches here, so the
+  // numbers of a cycle are those of the previous cycle's decisions. newest
+  // adds them to the base, which is the number a request made in this cycle
+  // records.
   logic [ALLOC_W-1:0] alloc_count;
-  logic [ALLOC_W-1:0] alloc_count_q;
 
   assign alloc_count = ALLOC_W'($countones(alloc));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_count_q <= '0;
-    end else begin
-      alloc_count_q <= alloc_count;
-    end
-  end
-
-  assign newest = newest_q + MISS_W'(alloc_count_q);
+  assign newest      = newest_q + MISS_W'(alloc_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_q <= '0;
-    end else if (alloc_count_q != '0) begin
+    end else if (alloc_count != '0) begin
       newest_q <= newest;
-    end
-  end
-
-  // Candidate numbers, formed from registers only
-  logic [TAG_BANKS-1:0][MISS_W-1:0] candidate;
-
-  always_comb begin
-    for (int rank = 0; rank < TAG_BANKS; rank++) begin
-      candidate[rank] = newest_q + MISS_W'(alloc_count_q + (ALLOC_W + 1)'(rank + 1));
     end
   end
 
   // Misses are numbered in bank order within a cycle. The candidate is picked
   // with an AND-OR select rather than an indexed one, because synthesis merges
   // adders that feed a multiplexer back into one add after the select.
+  logic [TAG_BANKS-1:0][MISS_W-1:0] candidate;
+
+  always_comb begin
+    for (int rank = 0; rank < TAG_BANKS; rank++) begin
+      candidate[rank] = newest_q + MISS_W'(rank + 1);
+    end
+  end
+
   always_comb begin
     for (int bank = 0; bank < TAG_BANKS; bank++) begin
       logic [ALLOC_W-1:0] earlier;
@@ -93,12 +82,14 @@ module bat_tag_frontier
     end
   end
 
-  // Misses in flight stay inside the bitmap, with room for one cycle of banks.
-  // The registered count is taken in by selecting one of the compares, so the
-  // test stays a subtract and a compare. The second range of each compare
-  // covers a difference that wraps when the count is added.
+  // Window test one cycle ahead. The register is used by the decisions of the
+  // next cycle, which are numbered one cycle later still, so the limit leaves
+  // room for two cycles of banks. The count of this cycle selects one of the
+  // compares, so that no add lies ahead of the subtract. The second range of
+  // each compare covers a difference that wraps when the count is added.
   logic [MISS_W-1:0] base_in_flight;
   logic [COUNT_CASES-1:0] open_by_count;
+  logic window_open_q;
 
   assign base_in_flight = newest_q - frontier_q;
 
@@ -109,7 +100,15 @@ module bat_tag_frontier
     end
   end
 
-  assign window_open = open_by_count[alloc_count_q];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open_q <= 1'b1;
+    end else begin
+      window_open_q <= open_by_count[alloc_count];
+    end
+  end
+
+  assign window_open = window_open_q;
 
   // ===========================================================================
   // Frontier advance over the word of the next miss

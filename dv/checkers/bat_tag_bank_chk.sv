@@ -53,7 +53,12 @@ module bat_tag_bank_chk
     input logic                                           issue,
     input logic                                           job_head_valid,
     input logic                                           row_write,
-    input logic                                           row_flush,
+    input logic                                           row_unwritten,
+    input logic                                           row_force_q,
+    input logic                                           buffer_wait_s1,
+    input logic                                           miss_staged_q,
+    input bat_tag_bank_miss_t                             miss_push,
+    input logic                                           miss_push_ready,
     input logic                                           done_s1,
     input logic               [   SET_W-1:0]              row_set_q,
     input logic                                           release_push_valid,
@@ -306,7 +311,9 @@ module bat_tag_bank_chk
 
   a_no_needless_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    valid_s1 && lookup_s1.valid && result_room && (hit ? hit_fits : (miss_fits && miss_room))
+    valid_s1 && lookup_s1.valid && result_room
+      && (hit ? hit_fits : (miss_fits && miss_room
+      && !(row_unwritten && !row_write && row_set_q != set_s1)))
       |-> done_s1);
 
   // The use word does not change while its lookup waits
@@ -377,14 +384,38 @@ module bat_tag_bank_chk
   a_no_issue_in_stall :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !done_s1 |-> !issue);
 
-  a_row_flush_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) row_flush |-> row_write && !issue);
-
-  // A lookup that stage 1 could take waits only for a flush of the row buffer
-  a_issue_waits_for_flush :
+  a_buffer_written_on_replace :
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_head_valid && (!valid_s1 || done_s1) && !issue
-      |-> alloc && row_write && set_s1 != row_set_q);
+    alloc && row_unwritten && row_set_q != set_s1 |-> row_write);
+
+  // A lookup that stage 1 could take waits only for a write of the row buffer
+  a_issue_waits_for_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_head_valid && (!valid_s1 || done_s1) && !issue |-> row_write);
+
+  // A miss held back by the buffer has the write in the next cycle
+  a_force_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    buffer_wait_s1 |=> row_write && !buffer_wait_s1);
+
+  // ===========================================================================
+  // Miss push
+  // ===========================================================================
+  // An allocation is pushed in the next cycle, with the number of that cycle,
+  // and the push always finds room
+  a_miss_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc |=> miss_staged_q && miss_push.tile == $past(
+      lookup_s1.tile
+  ) && miss_push.slot[LOCAL_W-1:0] == $past(
+      local_slot_s1
+  ));
+
+  a_miss_staged_only :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_staged_q |-> $past(alloc));
+
+  a_miss_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_staged_q |-> miss_push_ready);
 
   // Every valid way seen in stage 1 holds the tile last allocated to it
   logic stage_tags_ok  /* verilator public_flat_rd */;
@@ -607,7 +638,7 @@ module bat_tag_bank_chk
 
   int unsigned take_with_release;
   int unsigned allocs_back_to_back;
-  int unsigned row_flushes;
+  int unsigned row_forces;
   int unsigned write_with_merge;
   int unsigned release_full_cycles;
   int unsigned release_sets;
@@ -621,7 +652,7 @@ module bat_tag_bank_chk
       alloc_last <= 1'b0;
       take_with_release <= 0;
       allocs_back_to_back <= 0;
-      row_flushes <= 0;
+      row_forces <= 0;
       write_with_merge <= 0;
     end else begin
       if (lookup_take && drops_on(release_lanes, local_slot_s1) != '0) begin
@@ -630,8 +661,8 @@ module bat_tag_bank_chk
       if (alloc && alloc_last && alloc_set_last == set_s1) begin
         allocs_back_to_back <= allocs_back_to_back + 1;
       end
-      if (row_flush) begin
-        row_flushes <= row_flushes + 1;
+      if (row_write && row_force_q) begin
+        row_forces <= row_forces + 1;
       end
       if (row_write && alloc && row_set_q == set_s1) begin
         write_with_merge <= write_with_merge + 1;
@@ -666,9 +697,8 @@ module bat_tag_bank_chk
   final begin
     $display("%m: lookup and release on one line %0d times, allocations in one set %0d times",
              take_with_release, allocs_back_to_back);
-    $display(
-        "%m: row buffer written ahead of an allocation %0d times, written and merged %0d times",
-        row_flushes, write_with_merge);
+    $display("%m: row buffer write forced %0d times, written and merged %0d times", row_forces,
+             write_with_merge);
     $display("%m: %0d release pushes in %0d set writes, release queue full %0d cycles",
              release_pushes, release_sets, release_full_cycles);
     $display("%m: stage 1 waited %0d cycles for a release not yet seen", lag_waits);
@@ -690,5 +720,6 @@ bind bat_tag_bank bat_tag_bank_chk #(
     .release_apply_set  (u_release.apply_set_q),
     .release_apply_step (u_release.apply_step_q),
     .release_apply_row  (u_release.apply_row),
+    .alloc              (alloc_s1),
     .*
 );

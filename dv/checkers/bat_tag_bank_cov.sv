@@ -138,5 +138,6 @@ bind bat_tag_bank bat_tag_bank_cov #(
     .release_forward   (u_release.apply_valid_q && u_release.last_valid_q
         && u_release.last_set_q == u_release.apply_set_q),
     .lag_wait(u_bat_tag_bank_chk.lag_wait),
+    .alloc(alloc_s1),
     .*
 );

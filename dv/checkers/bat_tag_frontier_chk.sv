@@ -62,8 +62,10 @@ module bat_tag_frontier_chk
   // ===========================================================================
   // Inputs
   // ===========================================================================
+  // The banks register their allocations, so the window was tested a cycle
+  // before the numbers are given
   a_alloc_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_count != '0 |-> window_open);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_count != '0 |-> $past(window_open));
 
   a_fill_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> outstanding_q[fill_index]);
@@ -120,7 +122,7 @@ module bat_tag_frontier_chk
 
   logic [MISS_W-1:0] in_flight;
   logic [MISS_W-1:0] in_flight_max_q;
-  logic [    31:0] full_cycles_q;
+  logic [      31:0] full_cycles_q;
 
   assign in_flight = newest - frontier_q;
 
@@ -163,7 +165,7 @@ bind bat_tag_frontier bat_tag_frontier_chk #(
     .alloc_count(alloc_count),
     .fill_valid (fill_valid),
     .fill_index (fill_index),
-    .newest     (newest),
+    .newest     (newest_q),
     .frontier_q (frontier_q),
     .window_open(window_open),
     .done_q     (done_q)
