@@ -43,6 +43,15 @@ from the specification and the microarchitecture before its RTL was
 finished, and rows K1 to K6 from a review of that RTL. Row H1 was a known
 issue of the homography's buffer rule at the frame start.
 
+Rows G1 to G12 come from a review of the tag pipeline's timing change, made
+from the plan and the microarchitecture before its RTL was written. The plan
+split stage 1 into a compare and a decide stage, registered the allocation
+ahead of the miss numbering, made the window test one cycle ahead and chose
+the tag RAM port from registers. The split was not built, because the other
+changes alone gave the tag bank 499.6 ps of slack (Synthesis Timing, section
+3), so rows G1, G2, G4, G8, G9 and G10 concern the split only and have no
+test.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20
@@ -763,3 +772,110 @@ issue of the homography's buffer rule at the frame start.
        top_first_proof, top_early_vsync, top_step_split and
        top_p4_first_proof carry the checks at the top level, but none of
        them delays a walker's first report past t_vsync + 322.
+   * - G1
+     - With stage 1 split, a hit in the decide stage writes a new stamp into
+       its way, but the next lookup of the set took its age order from the
+       compare stage, with the old stamp. Waiting in the decide stage until
+       that line is released, it could take the line ahead of the oldest.
+     - major
+     - The age row and column of the way taken are corrected at every take,
+       hit or allocation. The split was not built.
+     - None, as the split is not built. tag_small_stamp_tie and
+       ``a_victim_order`` cover the single decision stage that is built,
+       which reads its stamps from the use word of the same cycle.
+   * - G2
+     - One vector of age compares against the lookup ahead was to fill both
+       the row and the column of the way taken. With equal ages this ranks
+       the way older than its equals, or two ways older than each other, so
+       that the rotation is broken or no free way ranks oldest and a miss
+       waits with a victim free.
+     - major
+     - Two vectors, older and younger than the lookup ahead, and no way older
+       than itself. The split was not built.
+     - None, as the split is not built
+   * - G3
+     - The row buffer write was to be forced only for a lookup entering the
+       decide stage. A waiting hit in another set than the unwritten buffer,
+       turned into a miss by a fill error, then waits for a write that never
+       comes, while nothing issues.
+     - critical
+     - As built, a stage 1 miss that the unwritten buffer holds back loads the
+       force register in every cycle, fills included, and the write follows
+       in the next cycle. The wait stays at one cycle rather than none,
+       because stage 1 learns of the miss only in its decision cycle, whose
+       port use is already chosen from registers.
+     - ``a_force_one_cycle`` in ``bat_tag_bank_chk`` and in the tag bank
+       proof, where fill errors are free; tag_error, tag_small_error,
+       tag_p1_error, tag_p4_error, tag_small_count_max
+   * - G4
+     - The corrections of the decide stage were to apply whenever the lookup
+       ahead completes, which includes an empty lookup with no set, way or
+       word.
+     - minor
+     - Correct only on a take. The split was not built.
+     - None, as the split is not built
+   * - G5
+     - The plan gave 1,020 misses as the window left to the test made one
+       cycle ahead. Its limit is WINDOW - 8, which is 1,016.
+     - minor
+     - Limit WINDOW - 2 x 4 (Microarchitecture, section 4)
+     - tag_window, tag_p1_window and tag_p4_window with ``+window_full`` (at
+       least WINDOW - 8 misses in flight for 1,000 cycles), ``a_window_bound``,
+       bat_tag_frontier_prove and its planted limit for one cycle of banks
+   * - G6
+     - The bank's ``alloc`` output becomes a register one cycle after the
+       decision, while checker, cover and proof properties pair it with
+       stage 1 signals of the same cycle. Bound by name, they would check the
+       wrong cycle, and the reuse of a released line 3 cycles after its
+       release would no longer be reached.
+     - major
+     - The decision is ``alloc_s1``, and ``bat_tag_bank_chk``,
+       ``bat_tag_bank_cov`` and the tag bank proof are bound to it. Only
+       ``a_miss_staged`` and the frontier checker read the registered port.
+     - Every tag run. tag_small_release_alloc reports a shortest reuse of 3
+       cycles after the release reached the bank.
+   * - G7
+     - The reset values of the new registers were not stated.
+     - minor
+     - ``window_open_q`` resets open, ``row_force_q`` and ``miss_staged_q``
+       reset to 0.
+     - tag_reset, tag_small_reset, tag_p1_reset, tag_p4_reset
+   * - G8
+     - The microarchitecture text of the split gave a wrong reason for the
+       compare stage holding the tag row of its first cycle.
+     - minor
+     - The text was withdrawn with the split.
+     - None needed
+   * - G9
+     - With one more stage, the proof depths reach fewer lookup sequences,
+       and no cover showed that each correction is reached.
+     - minor
+     - Concerns the split, which was not built. The built change adds no
+       stage. No cover was added for the forced write.
+     - None for the split. bat_tag_bank_prove, bat_tag_bank_tag and
+       bat_tag_bank_lanes at depths 3, 12 and 10
+   * - G10
+     - The pipeline model was to gain faults for rows G1 and G2, which need
+       two requests to put two lookups of one set into both stages.
+     - minor
+     - Concerns the split, which was not built. The model's lookup pipeline
+       is unchanged by the built change.
+     - None for the split. ``make model`` as before
+   * - G11
+     - A miss still waiting for its number at a frame start would be
+       addressed in the new buffer, and the drain check is built from the same
+       idle flags, so it cannot see a missing term.
+     - major
+     - The bank's idle flag waits for the registered allocation.
+       ``a_frame_no_miss_left`` in ``bat_tag_chk`` checks at every frame start
+       that no bank holds a registered allocation or a queued miss and that
+       the miss output is empty.
+     - tag_walk_s1, tag_walk_s2, tag_small_walk_s1 and every other tag run
+       with buffer changes
+   * - G12
+     - The window register was loaded from the newest number, which puts a
+       count and a 16-bit add ahead of the subtract and compare.
+     - minor
+     - The count selects one of the compares of the base's distance to the
+       frontier, as in the earlier window test.
+     - bat_tag_frontier_equiv_prove and bat_tag_frontier_equiv_wide
