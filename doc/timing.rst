@@ -197,21 +197,21 @@ no other setting, unless noted below the table.
      - Output ``texstore_tag_fill_done_valid``
      - 14
    * - ``bat_tag_bank``
-     - 44,703
-     - 10,271
+     - 44,558
+     - 10,240
      - 6 fakeram7_128x64, 8 fakeregfile_128x64
-     - 153.3
-     - ``set_s1[2]``
-     - Output ``alloc``
-     - 27
+     - 499.6
+     - ``u_use_ram`` macro output ``rdata_out[51]``
+     - ``u_use_ram`` macro input ``wdata_in[10]``
+     - 29
    * - ``bat_tag_bank``, PAIR_LANES 2
-     - 49,953
-     - 10,971
+     - 49,904
+     - 10,986
      - 6 fakeram7_128x64, 8 fakeregfile_128x64
-     - 193.5
-     - ``u_use_ram`` macro output ``rdata_out[57]``
-     - Output ``alloc``
-     - 23
+     - 524.5
+     - ``u_release.u_view_ram`` macro output ``rdata_out[29]``
+     - ``u_use_ram`` macro input ``wdata_in[19]``
+     - 28
    * - ``bat_tag``
      - 219,082
      - 69,690
@@ -294,19 +294,22 @@ which synthesis leaves unbuffered in front of the macro pins. None of the
 changed logic is on that path, and the run before the change gave 113.2 ps on
 it.
 
-The ``bat_tag_bank`` rows are of the bank with its counts and stamps in RAM,
-at its default 2,048 slots, measured with ``make synth-unit
-UNIT=bat_tag_bank`` and with ``BAT_PARAMS="PAIR_LANES 2"`` added, each in its
-own work folder. Synthesis took 23 and 33 minutes on a machine at a load
-average of about 20 on 8 cores. ``bat_tag`` was run with ``make synth-unit
-UNIT=bat_tag`` at its default CACHE_LINES 8,192 and took 109 minutes. Both
-bank worst paths run through the set's flags
-or the use word, the free ways, the victim choice and the completion to the
-``alloc`` output, which the 30 percent output budget shortens. Inside
-``bat_tag`` the same decision ends at the tag RAM's row select instead. The
-three runs were made before the bank's idle output stopped waiting for the
-release pipeline, a change of a few gates off those paths, and were not
-repeated.
+The ``bat_tag_bank`` rows are of the bank at its default 2,048 slots with
+the allocation registered ahead of the miss queue, the window test made one
+cycle ahead and the tag RAM port chosen from registers (Microarchitecture,
+sections 4 and 4.2), on the RTL of commit 5fa76d7. They were measured with
+``make synth-unit UNIT=bat_tag_bank NUM_CORES=2`` and with
+``BAT_PARAMS="PAIR_LANES 2"`` added, each in its own work folder, and
+synthesis took about 6 and 10 minutes. Both worst paths run from a RAM word
+of the set through the victim choice and the stage 1 decision to the use
+word written back. No path of the decision reaches a port or a tag RAM pin
+any more. Before that change the same runs on commit 8d17a99 gave 112.6 ps
+and 105.9 ps, from the use RAM through the decision to the ``alloc``
+output. ``bat_tag`` was
+run with ``make synth-unit UNIT=bat_tag`` at its default CACHE_LINES 8,192
+before that change and took 109 minutes. Its worst path ends where the
+stage 1 decision selected the tag RAM's row, which the port choice from
+registers removes, and it was not run again.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
@@ -404,15 +407,15 @@ budgets leave 839 ps for a path from an input to an output.
      - 798.4
      - No path
    * - ``bat_tag_bank``
-     - 551.4
-     - 884.5
-     - 153.3
-     - 447.2
+     - 499.6
+     - 993.8
+     - 1,139.4
+     - 702.5
    * - ``bat_tag_bank``, PAIR_LANES 2
-     - 445.7
-     - 790.5
-     - 193.5
-     - 512.5
+     - 524.5
+     - 977.6
+     - 1,120.9
+     - 664.6
    * - ``bat_tag``
      - 331.0
      - 920.1
@@ -1991,7 +1994,10 @@ own misses. The list below gives the misses and what was not measured.
      - Meets with 58.9 ps before placement (run 6 of section 5), once the
        allocation count is registered ahead of the frontier's add. Runs 3
        and 5 missed by 62.4 ps and 68.7 ps on the frontier's ``newest``
-       count
+       count. The banks register their allocation and the window test is a
+       register since commit 5fa76d7, which takes the bank's decision off the
+       frontier paths of run 6, and ``bat_eye`` has not been synthesized on
+       that RTL
    * - ``bat_tag_bank``, version with a registered copy of the set
      - Not part of the design, because it slowed every simulation with tag
        banks five to ten times. It updated every line's count with its own
