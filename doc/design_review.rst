@@ -868,10 +868,11 @@ test.
      - major
      - The bank's idle flag waits for the registered allocation.
        ``a_frame_no_miss_left`` in ``bat_tag_chk`` checks at every frame start
-       that no bank holds a registered allocation or a queued miss and that
-       the miss output is empty.
-     - tag_walk_s1, tag_walk_s2, tag_small_walk_s1 and every other tag run
-       with buffer changes
+       that no bank holds a registered allocation or a queued miss.
+     - Every tag run with buffer changes. On a copy whose bank idle flag
+       leaves out the registered allocation, a deliberate test fault,
+       tag_walk_s1 and tag_walk_s2 fail on ``a_frame_no_miss_left`` and
+       tag_small_walk_s1 passes.
    * - G12
      - The window register was loaded from the newest number, which puts a
        count and a 16-bit add ahead of the subtract and compare.

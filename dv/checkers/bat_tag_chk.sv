@@ -24,6 +24,8 @@ module bat_tag_chk
     input bat_request_t [ PAIR_LANES-1:0] tag_filter_req,
     input logic                           frame_accept,
     input logic                           drained,
+    input logic         [  TAG_BANKS-1:0] bank_alloc,
+    input logic         [  TAG_BANKS-1:0] bank_miss_valid,
     input logic                           unit_idle,
     input logic         [     MISS_W-1:0] newest,
     input logic         [     MISS_W-1:0] frontier,
@@ -197,6 +199,12 @@ module bat_tag_chk
   a_frame_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n) frame_accept |-> drained);
 
+  // The miss address is formed from the buffer latched at the frame start, so
+  // no miss may wait for its number or sit in a bank queue at that point
+  a_frame_no_miss_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_accept |-> bank_alloc == '0 && bank_miss_valid == '0);
+
   // Every reference taken has been returned once the unit has been idle for
   // the cycle that applies the last release, and the scan takes one more
   a_idle_counts_zero :
@@ -227,6 +235,8 @@ bind bat_tag bat_tag_chk #(
     .tag_filter_req(tag_filter_req),
     .frame_accept(frame_accept),
     .drained(drained),
+    .bank_alloc(alloc),
+    .bank_miss_valid(bank_miss_valid),
     .unit_idle(unit_idle),
     .newest(newest),
     .frontier(frontier),
