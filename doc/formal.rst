@@ -64,10 +64,12 @@ The table below lists every task with its size, engine, reach and result, as
 measured by ``make formal``. A complete run took 4 minutes 5 seconds, of
 which the shared-ID proof took 71 seconds, on a machine shared with other jobs
 at a load average of about 30 on 8 cores. That run predates the tag bank's
-state RAMs. The three tag bank tasks were run again on their own with the
-command of ``make formal``, and took 377 seconds (prove), 48 seconds (tag)
-and 14 seconds (lanes) on a shared machine of 8 cores. The other tasks were
-not run again.
+state RAMs. The three tag bank tasks and the three frontier tasks were run
+again on their own with the command of ``make formal``, on commit 0fa234d
+with the registered allocation and the window test one cycle ahead. They
+passed in 17 seconds (bank prove), 53 seconds (tag), 15 seconds (lanes),
+5 seconds (frontier prove), 1 second (miter) and 9 seconds (wide miter) on
+a shared machine of 8 cores. The other tasks were not run again.
 
 The proof file's ``bmc`` task, a bound of 20 cycles with abc bmc3, is not in
 ``formal/proofs.list``, and the unbounded prove task holds the same
