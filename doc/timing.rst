@@ -309,7 +309,19 @@ output. ``bat_tag`` was
 run with ``make synth-unit UNIT=bat_tag`` at its default CACHE_LINES 8,192
 before that change and took 109 minutes. Its worst path ends where the
 stage 1 decision selected the tag RAM's row, which the port choice from
-registers removes, and it was not run again.
+registers removes, and it was not run again at that size.
+
+``make synth-unit UNIT=bat_tag BAT_PARAMS="PIX_PER_CLK 1 CACHE_LINES 1024"
+NUM_CORES=2`` on the RTL of commit 5fa76d7 gave 223,033 cells, 47,022 square
+micrometres and a worst slack of 202.6 ps, which misses the 250 ps margin.
+That path starts at the frontier register and runs through the request
+queue's 16-bit frontier compare to the write enable of the queue's RAM
+macros, and 646.3 ps of it sit in the last gate, which drives the macro pins
+unbuffered. No path of the tag banks, the frontier's numbering or the miss
+unit is on it. OpenSTA on the same netlist gives 445.9 ps for the worst
+endpoint outside the request queue (``u_use_ram`` of bank 3) and 991.8 ps for
+the worst tag RAM pin of the banks, where the same size gave 67.5 ps before
+the port choice from registers.
 
 The flow does not rebuild a netlist when only ``BAT_PARAMS`` changes, so the
 unit's work folder must be removed before a run with other parameters.
