@@ -1542,6 +1542,10 @@ The table below gives the results.
      - Input ``mesh_walk_ready_rows[0]`` to output ``walk_rob_band_start``,
        10 levels
 
+The ``bat_tag`` row at 1,024 lines predates the registered allocation. On the
+RTL of commit 5fa76d7 the same run gives 223,033 cells and 202.6 ps, on a
+path of the request queue (section 3).
+
 The size of each unit follows the top parameters as below, read from its
 RTL.
 
