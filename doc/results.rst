@@ -1621,7 +1621,7 @@ another delta.
      - ``make test TESTS=perf_overfetch_s2``
    * - Spread of 8 texels
      - 1.055
-     - 1.050
+     - 1.049
      - ``make test TESTS=perf_overfetch_s8``
    * - No spread, roll ramped from 13.5 to 15 degrees across the slices
      - 1.015
@@ -1656,6 +1656,14 @@ another delta.
      - 1.001
      - 1.001
      - ``make test TESTS=perf_both_16f``
+
+The runs ``perf_throughput``, ``perf_latch`` and the four
+``perf_overfetch`` runs above were repeated on the RTL of commit 5fa76d7, in
+which the tag banks register their allocations, test the miss window one
+cycle ahead and choose the tag RAM port from registers. The roll columns of
+section 2, the figures of section 3 and the first four rows above were the
+same as before, except eye 1 of the 8-texel spread, which went from 1.050 to
+1.049. The other runs of this document were not repeated.
 
 The target is met in every case. The victim order by last-use band keeps
 the lines of the leading channel until the trailing channel has read them,
