@@ -833,7 +833,8 @@ test.
        ``bat_tag_bank_cov`` and the tag bank proof are bound to it. Only
        ``a_miss_staged`` and the frontier checker read the registered port.
      - Every tag run. tag_small_release_alloc reports a shortest reuse of 3
-       cycles after the release reached the bank.
+       cycles after the release reached the bank, and with COVERAGE=1 hits
+       ``c_release_then_alloc_one_line`` 2,873 times.
    * - G7
      - The reset values of the new registers were not stated.
      - minor

@@ -810,7 +810,10 @@ Microarchitecture, section 4.4, in every cycle. The window runs give
 ``+window_full`` to the frontier checker, which then fails a run whose miss
 window held fewer than WINDOW - 8 misses for less than 1,000 cycles in all.
 ``a_window_bound`` fails any run in which more than WINDOW misses are in
-flight.
+flight. With COVERAGE=1, tag_small_release_hit hits
+``c_release_hit_one_line`` 3,017 times and tag_small_release_alloc hits
+``c_release_then_alloc_one_line`` 2,873 times, measured by ``make test
+TESTS="tag_small_release_hit tag_small_release_alloc"``.
 
 .. list-table::
    :header-rows: 1
