@@ -2014,6 +2014,11 @@ own misses. The list below gives the misses and what was not measured.
        register since commit 5fa76d7, which takes the bank's decision off the
        frontier paths of run 6, and ``bat_eye`` has not been synthesized on
        that RTL
+   * - ``bat_tag``, PIX_PER_CLK 1, CACHE_LINES 1,024
+     - Meets 450 MHz with 202.6 ps, below the 250 ps margin, on the request
+       queue's frontier compare into the write enable of its RAM macros
+       (section 3). The tag banks and the frontier's numbering leave 445.9 ps
+       or more on the same netlist
    * - ``bat_tag_bank``, version with a registered copy of the set
      - Not part of the design, because it slowed every simulation with tag
        banks five to ten times. It updated every line's count with its own
