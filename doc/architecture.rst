@@ -395,7 +395,7 @@ whether or not that lookup issues, and a lookup issues only in a cycle that
 reads. Stage 1 does not allocate in another set while the buffer is
 unwritten, except in a cycle that writes it, in which the RAM takes the
 earlier word and the buffer the new one. A lookup held back by that rule
-forces the write in the next cycle, and it allocates in that cycle. An
+forces the write in the next cycle, and it can allocate in that cycle. An
 allocation to the buffered set merges into the buffer, and it leaves the
 buffer marked unwritten even in a cycle that writes the earlier word. Two
 allocations to different sets with no cycle free for the write between them
