@@ -130,3 +130,11 @@ export PLACE_DENSITY     = 0.55
 # the change to the routed parasitics, which took bat_seq from 0.4 ps of hold
 # slack at BC after global routing to -7.6 ps after detailed routing.
 export HOLD_SLACK_MARGIN = 20
+
+# The band-store macros of bat_rob need 50 ps of hold at their write pins,
+# and their long input wires lost 23.8 ps of hold slack between global and
+# detailed routing (20.1 ps to -3.7 ps at BC), so that unit is repaired to
+# a 40 ps margin.
+ifeq ($(BAT_DESIGN),bat_rob)
+export HOLD_SLACK_MARGIN = 40
+endif
