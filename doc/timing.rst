@@ -2794,13 +2794,11 @@ own misses. The list below gives the misses and what was not measured.
        adder, took about 100 minutes with ``BAT_PARAMS="PAIR_LANES 2"`` and
        gave 265,950 cells, 37,674 square micrometres and 508.0 ps of slack
    * - ``bat_regs``, ``bat_homography``, ``bat_vxform``, ``bat_walk``,
-       ``bat_tag``, ``bat_texstore``, ``bat_filter`` and ``bat_axi_rd``
+       ``bat_tag``, ``bat_texstore`` and ``bat_axi_rd``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing. The estimate of section 6.8 puts the detailed routing of
-       every one of them above 12 GB at its default size.
-       ``bat_filter`` at PIX_PER_CLK 1 is the one unit whose estimate fits,
-       and for the others no swept size that was measured fits (section 6.8)
-   * - ``bat_homography`` netlist in the top level
-     - Fails ``top_first_proof`` (section 7), with no texel fetched and every
-       pixel at the border colour. The cause has not been found, and the
-       layout of that netlist is of a unit that has not been shown to work
+       each at 18 GB or more at its smallest swept size, so each must run
+       alone on the machine, and ``bat_tag`` needs a hierarchical layout
+   * - ``bat_rob``
+     - The first layout under the final constraints fails on hold at BC by
+       3.7 ps (section 6.10)
