@@ -834,6 +834,53 @@ TESTS="tag_small_release_hit tag_small_release_alloc"``.
      - Scattered footprints with one read in 100 held for 3,000 to 8,000
        cycles, which holds the frontier back
 
+2.6 Tag Pipeline at the Top Level
+---------------------------------
+
+The runs below drive the tag pipeline hard from the top's ports, using only
+the set index of the Interface Specification, section 10.1, and compare
+every pixel of both streams with the reference model over two or three
+frames. Besides the checks of section 1.1, each run requires FRAME_BYTES to
+equal the bytes that the memory model returned to that eye, no tile to be
+read that no pixel needs, and every tile of frame 0 to be read. The runs are
+in ``dv/top/bat_tag_stress_tests.cpp`` and were measured by ``make
+COVERAGE=0 test TESTS=<run>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Builds
+     - Pattern and added check
+   * - tag_same_set
+     - top, top_p1, top_p4, top_c256
+     - Up to 84 neighbouring pixels look up one set in a row. With 8,192
+       lines no set of the run holds more than 8 tiles, so no tile may be
+       read twice and the overfetch of frame 0 must be exactly 1.000
+   * - tag_band_reuse
+     - top, top_p1, top_p4, top_c256
+     - A shallow roll, so each band reads 0.49 to 0.74 of its tiles from the
+       band before, and lines are hit while their release is still queued
+   * - tag_churn
+     - top_c256, top, top_p1, top_p4
+     - Scale and roll that put up to 22 tiles on one 8-way set across two
+       bands. On ``top_c256`` some tiles must be read again, which shows that
+       lines were replaced
+   * - tag_miss_window
+     - top, top_p1, top_p4
+     - Latency of 300 to 600 cycles, R gaps of 30% and ARREADY stalls of
+       10%, with reads held so that exactly OUTSTANDING reads are in flight
+
+The small cache is built only at two pixels per clock, so allocation right
+after a release on a nearly full set runs at one and four pixels per clock
+only in the tag unit runs of section 2.5. ``tag_miss_window`` is not run on
+``top_c256`` and ``top_os64``, because their 8-way sets fill before 512 reads
+are in flight (406 are reached on ``top_c256``), and on ``top_os64`` the run
+scale of 3.0 lies outside the throughput conditions. The churn and miss
+window runs use scales of 2.5 to 3.0, beyond those conditions, and pass
+because the panel has long blanking, so a slower tag pipeline could send
+black lines there without breaking the specification.
+
 3. Counters
 ===========
 
