@@ -2758,7 +2758,41 @@ a band-store macro, which needs 50 ps of hold. Hold repair after global
 routing left 20.1 ps on those pins, the margin of the configuration, and
 detailed routing took 23.8 ps of it, against 8.0 ps on ``bat_seq``, because
 the wires to the macros are long. The second attempt repairs ``bat_rob`` to a
-40 ps margin, set for that unit in the configuration.
+40 ps margin, set for that unit in the configuration. It ran by the same
+command on commit 8d17a99 with that setting added, and gave the figures
+below. The netlist is the same as that of the first attempt, apart from the
+source paths in its attributes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_rob``, attempt 2
+   * - Instances, macros
+     - 26,812, 12
+   * - Area (um\ :sup:`2`)
+     - 42,056.0
+   * - Hold buffers
+     - 2,611
+   * - Setup slack WC, BC (ps)
+     - 678.2, 1,088.9
+   * - Hold slack WC, BC (ps)
+     - 81.9, 11.8
+   * - Recovery slack WC, BC (ps)
+     - 1,073.9, 1,275.4
+   * - Removal slack WC, BC (ps)
+     - 48.5, 53.7
+   * - DRC violations, unrouted nets
+     - 0, 0 of 8,322
+   * - Inputs without a load, outputs tied
+     - 332, 1
+   * - Run time, peak memory
+     - 42 min, 15.8 GB
+   * - Check
+     - Pass
+
+The worst hold path at BC again ends at a write-data pin of a band-store
+macro, now with 11.8 ps.
 
 8. Misses and Runs Not Made
 ===========================
@@ -2799,6 +2833,3 @@ own misses. The list below gives the misses and what was not measured.
        hold timing. The estimate of section 6.8 puts the detailed routing of
        each at 18 GB or more at its smallest swept size, so each must run
        alone on the machine, and ``bat_tag`` needs a hierarchical layout
-   * - ``bat_rob``
-     - The first layout under the final constraints fails on hold at BC by
-       3.7 ps (section 6.10)
