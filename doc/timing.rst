@@ -935,6 +935,48 @@ hierarchy therefore splits the ABC work into modules, but a unit that both
 eyes instantiate with the same parameters is still mapped twice, once for each
 eye. ``bat_eye`` and ``bat_top`` have not been run with the option.
 
+5.6 Eye with the Registered Allocation
+--------------------------------------
+
+Run 8 is ``make synth-unit UNIT=bat_eye SYNTH_KEEP=1000 NUM_CORES=2
+PNR_WORK=<folder>`` on an export of commit 438c008, whose tag banks register
+their allocation and make the window test a cycle ahead (Microarchitecture,
+section 4), with the walker, read tracker and request queue changes of
+section 6.8. Synthesis took 25 minutes with a peak of 2.0 GB, beside a layout
+and simulation builds. The netlist holds 507,233 cells and 795,458 square
+micrometres, against 553,038 cells for run 6. OpenSTA on the same netlist
+gave the figures below, with ``report_checks -through`` on the frontier's
+output pins and ``-slack_max 250`` over every endpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+   * - Through the frontier's ``alloc_seq``
+     - 1,428.3
+   * - Through the frontier's ``window_open``
+     - 1,434.9
+   * - Through the frontier's ``newest``
+     - 1,228.8
+   * - Worst of ``bat_mesh``, input ``axi_mesh_beat_valid`` to the chip
+       enable of a ring macro (42 endpoints below 250 ps)
+     - 218.6
+   * - Worst of ``bat_texstore``, the queue head register to the write data
+       of every lane's RAM macros (5,568 endpoints below 250 ps)
+     - -207.4
+
+The tag paths of run 6 now have more than 1,200 ps. No endpoint of the tag
+unit, the walker, the filter or the reorder buffer is below 250 ps. The
+``bat_mesh`` paths lie inside a unit that has passed ``make pnr`` at this
+size (section 6.10). The ``bat_texstore`` paths miss 450 MHz. One AO21 gate
+after the queue head register takes 1,283.5 ps, because it drives the write
+data of all 16 lanes' macros unbuffered, and with the lanes kept as modules of
+their own the mapping cannot split that load. Synthesized alone and flat, the
+unit keeps 792.5 ps at this size (section 3), and run 6 gave 457.5 ps for the
+same RTL, so the figure depends on how the lanes are kept. A register per
+lane on that path would take the load off one gate. It has not been built.
+
 6. Layout
 =========
 
@@ -2815,10 +2857,10 @@ own misses. The list below gives the misses and what was not measured.
      - Meets with 58.9 ps before placement (run 6 of section 5), once the
        allocation count is registered ahead of the frontier's add. Runs 3
        and 5 missed by 62.4 ps and 68.7 ps on the frontier's ``newest``
-       count. The banks register their allocation and the window test is a
-       register since commit 5fa76d7, which takes the bank's decision off the
-       frontier paths of run 6, and ``bat_eye`` has not been synthesized on
-       that RTL
+       count. With the allocation registered in the banks (run 8, section
+       5.6) the frontier paths have 1,228.8 ps or more, and the eye misses by
+       207.4 ps on a ``bat_texstore`` path from the queue head to the lanes'
+       RAM write data
    * - ``bat_tag``, PIX_PER_CLK 1, CACHE_LINES 1,024
      - Meets 450 MHz with 392.8 ps before placement, above the 250 ps
        margin (section 3)
