@@ -2836,6 +2836,29 @@ source paths in its attributes.
 The worst hold path at BC again ends at a write-data pin of a band-store
 macro, now with 11.8 ps.
 
+The netlists of ``bat_axi_rd`` and ``bat_walk`` at their default sizes were
+checked last, on commit a95c33c, which holds the read tracker's free flags
+and the walker's queues of section 6.8. Each came from ``make synth-unit
+UNIT=<unit> PNR_WORK=<folder> NUM_CORES=3``, and was then run by ``make
+gate-sim`` and ``make gate-reset`` with the same arguments, with the meaning
+of a pass given above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, slack before placement
+     - ``make gate-sim``
+     - ``make gate-reset``
+   * - ``bat_axi_rd``
+     - 74,476, 372.1 ps
+     - Pass
+     - Pass
+   * - ``bat_walk``, in eye 0
+     - 100,186, 482.6 ps
+     - Pass
+     - Pass
+
 8. Misses and Runs Not Made
 ===========================
 
