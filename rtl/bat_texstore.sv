@@ -135,6 +135,7 @@ module bat_texstore
   logic [QUEUE_COUNT_W-1:0] queue_count_q;
   logic [QUEUE_COUNT_W-1:0] queue_count_next;
   logic [QUEUE_INDEX_W-1:0] queue_head_second;
+  logic [QUEUE_INDEX_W-1:0] queue_head_next;
 
   logic [LANES-1:0][QUEUE_DEPTH-1:0] lane_written;
   logic [QUEUE_DEPTH-1:0][LANES-1:0] entry_written;
@@ -174,6 +175,7 @@ module bat_texstore
     entry_retire[queue_head_second] = retire_second;
   end
 
+  assign queue_head_next  = queue_head_q + QUEUE_INDEX_W'(retire_count);
   assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(retire_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,7 +199,7 @@ module bat_texstore
           entry_pending_q[entry] <= entry_pending_q[entry] & ~entry_written[entry];
         end
       end
-      queue_head_q  <= queue_head_q + QUEUE_INDEX_W'(retire_count);
+      queue_head_q  <= queue_head_next;
       queue_tail_q  <= queue_tail_q + QUEUE_INDEX_W'(push);
       queue_count_q <= queue_count_next;
     end
@@ -294,12 +296,11 @@ module bat_texstore
   // ===========================================================================
   // Lanes
   // ===========================================================================
-  logic [QUEUE_DEPTH-1:0] entry_after_head;
-  logic [QUEUE_DEPTH-1:0][SUB_BANKS-1:0] entry_sub;
+  logic [QUEUE_DEPTH-1:0][ SUB_BANKS-1:0] entry_sub;
   logic [QUEUE_DEPTH-1:0][SUB_ADDR_W-1:0] entry_addr;
 
-  assign entry_after_head = ~((QUEUE_DEPTH'(1) << queue_head_q) - QUEUE_DEPTH'(1));
-
+  // Every lane keeps its own copy of the queue head, so that the head
+  // register does not drive the write selects of all lanes through one gate.
   for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
     assign entry_sub[entry]  = SUB_BANKS'(1) << entry_slot_q[entry][ADDR_W-1-:SUB_W];
     assign entry_addr[entry] = entry_slot_q[entry][SUB_ADDR_W-1:0];
@@ -351,17 +352,17 @@ module bat_texstore
         .QUEUE_DEPTH(QUEUE_DEPTH),
         .WIDTH      (WORD_W)
     ) u_lane (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .rd_en           (lane_rd_en),
-        .rd_addr         (lane_rd_addr),
-        .rd_data         (lane_rd_data),
-        .entry_pending   (lane_pending),
-        .entry_after_head(entry_after_head),
-        .entry_sub       (entry_sub),
-        .entry_addr      (entry_addr),
-        .entry_data      (lane_data),
-        .entry_written   (lane_written[lane])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .rd_en          (lane_rd_en),
+        .rd_addr        (lane_rd_addr),
+        .rd_data        (lane_rd_data),
+        .queue_head_next(queue_head_next),
+        .entry_pending  (lane_pending),
+        .entry_sub      (entry_sub),
+        .entry_addr     (entry_addr),
+        .entry_data     (lane_data),
+        .entry_written  (lane_written[lane])
     );
   end
 

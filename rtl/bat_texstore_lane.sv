@@ -11,7 +11,8 @@ module bat_texstore_lane
     localparam int ADDR_W      = $clog2(CACHE_LINES),
     localparam int SUB_BANKS   = 4,
     localparam int SUB_W       = $clog2(SUB_BANKS),
-    localparam int SUB_ADDR_W  = ADDR_W - SUB_W
+    localparam int SUB_ADDR_W  = ADDR_W - SUB_W,
+    localparam int HEAD_W      = $clog2(QUEUE_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,9 +22,11 @@ module bat_texstore_lane
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data,
 
+    // Queue head of the next clock, kept here in a copy of the head register
+    input logic [HEAD_W-1:0] queue_head_next,
+
     // Queued writes of this lane, entries in queue order from the head
     input  logic [QUEUE_DEPTH-1:0]                 entry_pending,
-    input  logic [QUEUE_DEPTH-1:0]                 entry_after_head,
     input  logic [QUEUE_DEPTH-1:0][ SUB_BANKS-1:0] entry_sub,
     input  logic [QUEUE_DEPTH-1:0][SUB_ADDR_W-1:0] entry_addr,
     input  logic [QUEUE_DEPTH-1:0][     WIDTH-1:0] entry_data,
@@ -36,6 +39,8 @@ module bat_texstore_lane
     return bits & (~bits + QUEUE_DEPTH'(1));
   endfunction
 
+  logic [HEAD_W-1:0] queue_head_q;
+  logic [QUEUE_DEPTH-1:0] entry_after_head;
   logic [SUB_W-1:0] rd_sub;
   logic [SUB_W-1:0] rd_sub_q;
   logic [SUB_BANKS-1:0] sub_write;
@@ -43,6 +48,19 @@ module bat_texstore_lane
   logic [SUB_BANKS-1:0][WIDTH-1:0] sub_rd_data;
 
   assign rd_sub = rd_addr[ADDR_W-1-:SUB_W];
+
+  // ===========================================================================
+  // Lane copy of the queue head
+  // ===========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_q <= '0;
+    end else begin
+      queue_head_q <= queue_head_next;
+    end
+  end
+
+  assign entry_after_head = ~((QUEUE_DEPTH'(1) << queue_head_q) - QUEUE_DEPTH'(1));
 
   // ===========================================================================
   // Sub-banks
