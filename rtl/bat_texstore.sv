@@ -125,7 +125,8 @@ module bat_texstore
   // ===========================================================================
   logic [QUEUE_DEPTH-1:0] entry_valid_q;
   logic [QUEUE_DEPTH-1:0][LANES-1:0] entry_pending_q;
-  logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] entry_slot_q;
+  logic [QUEUE_DEPTH-1:0][SUB_BANKS-1:0] entry_sub_q;
+  logic [QUEUE_DEPTH-1:0][SUB_ADDR_W-1:0] entry_addr_q;
   logic [QUEUE_DEPTH-1:0][GROUP_LANES-1:0][WORD_W-1:0] entry_texel_q;
   logic [QUEUE_DEPTH-1:0] entry_done_q;
   logic [QUEUE_DEPTH-1:0][DONE_INDEX_W-1:0] entry_record_q;
@@ -208,7 +209,8 @@ module bat_texstore
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (push && queue_tail_q == QUEUE_INDEX_W'(entry)) begin
-        entry_slot_q[entry]   <= axi_texstore_fill.slot[ADDR_W-1:0];
+        entry_sub_q[entry]    <= SUB_BANKS'(1) << axi_texstore_fill.slot[ADDR_W-1-:SUB_W];
+        entry_addr_q[entry]   <= axi_texstore_fill.slot[SUB_ADDR_W-1:0];
         entry_texel_q[entry]  <= push_texel;
         entry_record_q[entry] <= done_tail_q;
       end
@@ -296,16 +298,8 @@ module bat_texstore
   // ===========================================================================
   // Lanes
   // ===========================================================================
-  logic [QUEUE_DEPTH-1:0][ SUB_BANKS-1:0] entry_sub;
-  logic [QUEUE_DEPTH-1:0][SUB_ADDR_W-1:0] entry_addr;
-
-  // Every lane keeps its own copy of the queue head, so that the head
-  // register does not drive the write selects of all lanes through one gate.
-  for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_entry
-    assign entry_sub[entry]  = SUB_BANKS'(1) << entry_slot_q[entry][ADDR_W-1-:SUB_W];
-    assign entry_addr[entry] = entry_slot_q[entry][SUB_ADDR_W-1:0];
-  end
-
+  // The sub-bank is held decoded and every lane keeps its own copy of the
+  // queue head, so that no gate drives the write selects of all lanes.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int GROUP = lane / GROUP_LANES;
     localparam int COLUMN = lane % GROUP_LANES;
@@ -359,8 +353,8 @@ module bat_texstore
         .rd_data        (lane_rd_data),
         .queue_head_next(queue_head_next),
         .entry_pending  (lane_pending),
-        .entry_sub      (entry_sub),
-        .entry_addr     (entry_addr),
+        .entry_sub      (entry_sub_q),
+        .entry_addr     (entry_addr_q),
         .entry_data     (lane_data),
         .entry_written  (lane_written[lane])
     );

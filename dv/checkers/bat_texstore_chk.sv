@@ -20,6 +20,8 @@ module bat_texstore_chk
     localparam int LANES         = PAIR_LANES * GROUP_LANES,
     localparam int TEXEL_LANES   = PAIR_LANES * GROUP_TEXELS,
     localparam int ADDR_W        = $clog2(CACHE_LINES),
+    localparam int SUB_BANKS     = 4,
+    localparam int SUB_ADDR_W    = ADDR_W - $clog2(SUB_BANKS),
     localparam int QUEUE_INDEX_W = $clog2(QUEUE_DEPTH),
     localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1),
     localparam int DONE_COUNT_W  = $clog2(DONE_DEPTH + 1)
@@ -43,8 +45,20 @@ module bat_texstore_chk
     input logic [QUEUE_INDEX_W-1:0] queue_head_q,
     input logic [DONE_COUNT_W-1:0] done_count_q,
     input logic [LANES-1:0][QUEUE_DEPTH-1:0] lane_written,
-    input logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] entry_slot_q
+    input logic [QUEUE_DEPTH-1:0][SUB_BANKS-1:0] entry_sub_q,
+    input logic [QUEUE_DEPTH-1:0][SUB_ADDR_W-1:0] entry_addr_q
 );
+
+  // Slot of a queue entry from its decoded sub-bank and address
+  function automatic int entry_slot(int entry);
+    int sub = 0;
+    for (int index = 0; index < SUB_BANKS; index++) begin
+      if (entry_sub_q[entry][index]) begin
+        sub = index;
+      end
+    end
+    return (sub << SUB_ADDR_W) + 32'(entry_addr_q[entry]);
+  endfunction
 
   // ===========================================================================
   // Port rules
@@ -273,7 +287,7 @@ module bat_texstore_chk
       for (int lane = 0; lane < TEXEL_LANES; lane++) begin
         for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
           if (lane_written[physical_lane(lane)][entry]) begin
-            automatic int slot = 32'(entry_slot_q[entry]) % CACHE_LINES;
+            automatic int slot = entry_slot(entry);
             if (queued[lane][slot] != 0) begin
               queued[lane][slot] = queued[lane][slot] - 1;
               queued_total = queued_total - 1;
@@ -389,5 +403,6 @@ bind bat_texstore bat_texstore_chk #(
     .queue_head_q                (queue_head_q),
     .done_count_q                (done_count_q),
     .lane_written                (lane_written),
-    .entry_slot_q                (entry_slot_q)
+    .entry_sub_q                 (entry_sub_q),
+    .entry_addr_q                (entry_addr_q)
 );
