@@ -974,8 +974,32 @@ after the queue head register takes 1,283.5 ps, because it drives the write
 data of all 16 lanes' macros unbuffered, and with the lanes kept as modules of
 their own the mapping cannot split that load. Synthesized alone and flat, the
 unit keeps 792.5 ps at this size (section 3), and run 6 gave 457.5 ps for the
-same RTL, so the figure depends on how the lanes are kept. A register per
-lane on that path would take the load off one gate. It has not been built.
+same RTL, so the figure depends on how the lanes are kept.
+
+The texel store was changed in two steps, each measured with ``make
+synth-unit UNIT=bat_texstore SYNTH_KEEP=1000`` at the default size, which
+keeps the lanes as modules as run 8 does. Each lane now keeps its own copy
+of the queue head, loaded with the next head, and decodes from it which
+entries lie after the head (commit 61d4b65). The worst path then moved to
+the sub-bank decode of the queued slots, one NOR2 driving every lane, with
+-176.9 ps. The queue now holds that decode in its entries, written with the
+slot (commit 33767e2). The table below gives both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Worst slack (ps)
+     - Register to register (ps)
+     - Lane copy of the head to a write data pin (ps)
+   * - 61d4b65
+     - -176.9
+     - -176.9, entry slot to a write data pin through the decode
+     - 1,368.1
+   * - 33767e2
+     - 872.0, input ``filter_texstore_rd_en`` to a pending bit
+     - 1,141.3, held decode to a write data pin
+     - Above 1,141.3
 
 6. Layout
 =========
