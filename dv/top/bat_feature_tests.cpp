@@ -1,0 +1,853 @@
+// =============================================================================
+// bat_feature_tests.cpp: top-level runs of single features
+// =============================================================================
+
+#include "bat_feature_tests.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "bat_regs.h"
+
+namespace bat {
+
+namespace {
+
+// ===========================================================================
+// Common steps
+// ===========================================================================
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
+  return text;
+}
+
+std::string eye_name(int eye) { return "eye " + std::to_string(eye) + " "; }
+
+void expect_reg(Bench& bench, uint32_t addr, uint32_t want, const std::string& name) {
+  uint32_t got = bench.read_reg(addr);
+  bench.check(got == want, name + " is " + hex(got) + ", expected " + hex(want));
+}
+
+uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
+
+uint32_t slices_of(const Scenario& sc) {
+  return (sc.timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
+}
+
+// Pose pushes stop 64 cycles ahead of the target, so that an access can be
+// placed in an exact cycle
+constexpr uint64_t QUIET_CYCLES = 64;
+
+void advance_to(Bench& bench, uint64_t cycle) {
+  while (bench.cycle() < cycle) {
+    if (bench.cycle() + QUIET_CYCLES < cycle) bench.service_poses();
+    bench.step();
+  }
+  if (bench.cycle() != cycle) {
+    bench.fail("bench ran past cycle " + std::to_string(cycle) + " to " +
+               std::to_string(bench.cycle()));
+  }
+}
+
+uint64_t vsync_cycle(Bench& bench, uint32_t frame) {
+  return bench.first_vsync_cycle() + uint64_t(frame) * bench.frame_cycles();
+}
+
+void write_in_cycle(Bench& bench, uint64_t access_cycle, uint32_t addr, uint32_t value) {
+  advance_to(bench, access_cycle - 1);
+  bench.write_reg(addr, value);
+}
+
+void start(Bench& bench, const Scenario& sc, bool submit = true, uint32_t mesh_eyes = 3) {
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program(submit, mesh_eyes);
+  bench.start_display();
+  bench.set_watchdog((sc.frames + 4) * bench.frame_cycles() + 20000);
+}
+
+// Frames until the display has sent the given vsyncs, with the engine
+// stopped at the last but one
+void run_to_vsyncs(Bench& bench, uint32_t vsyncs) {
+  bool stopped = false;
+  while (bench.display().vsync_count() < vsyncs) {
+    bench.service_poses();
+    if (!stopped && bench.display().vsync_count() + 1 >= vsyncs) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  bench.steps(64);
+}
+
+uint32_t compare_frame(Bench& bench, const Frame& seen, const EyeResult& want,
+                       const std::string& where) {
+  uint32_t mismatches = 0;
+  bench.check(seen.lines_received == want.height,
+              where + " carried " + std::to_string(seen.lines_received) + " lines, expected " +
+                  std::to_string(want.height));
+  for (uint32_t y = 0; y < want.height; ++y) {
+    for (uint32_t x = 0; x < want.width; ++x) {
+      if (seen.at(x, y) == want.at(x, y)) continue;
+      if (mismatches < 8) {
+        std::printf("mismatch %s pixel (%u, %u): expected 0x%08x seen 0x%08x\n", where.c_str(),
+                    x, y, want.at(x, y), seen.at(x, y));
+      }
+      ++mismatches;
+    }
+  }
+  bench.check(mismatches == 0, std::to_string(mismatches) + " pixel mismatches in " + where);
+  return mismatches;
+}
+
+void expect_eye_counters(Bench& bench, uint32_t lines_sent, uint32_t underflow_lines) {
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), underflow_lines,
+               eye_name(eye) + "UNDERFLOW_LINES");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0,
+               eye_name(eye) + "ABANDONED_BANDS");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), lines_sent,
+               eye_name(eye) + "LINES_SENT");
+  }
+}
+
+// ===========================================================================
+// Smallest active height
+// ===========================================================================
+// ACTIVE_HEIGHT 4 gives one band and one slice shorter than SLICE_LINES, so
+// every frame has one latch and one band per eye.
+void test_min_height(Bench& bench, Scenario sc) {
+  sc.timing.active_height = 4;
+  sc.timing.frame_lines = sc.timing.first_active_line + sc.timing.active_height + 8;
+  sc.frames = 3;
+  start(bench, sc);
+  bench.schedule_poses(sc.frames);
+  bench.check(slices_of(sc) == 1, "the panel has more than one slice");
+
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames, "LATCHES, one per frame");
+  expect_eye_counters(bench, sc.frames * 4, 0);
+
+  // The poses differ between frames, so a latch on the wrong pose shows
+  bench.check(bench.model_frame(0).eye[0].pixels != bench.model_frame(1).eye[0].pixels,
+              "frames 0 and 1 do not differ in the model");
+}
+
+// ===========================================================================
+// Active height below four lines
+// ===========================================================================
+// Frame 0 runs with an ACTIVE_HEIGHT of 1, 2 or 3, outside the stated range.
+// Its pixels are undefined, but every active line must still be sent with
+// full framing, and the following frames at the panel height must be exact.
+void test_short_height(Bench& bench, Scenario sc, uint32_t height) {
+  const PanelTiming panel = sc.timing;
+  const uint32_t line_beats = panel.active_width / BAT_PIX_PER_CLK;
+  sc.frames = 3;
+  start(bench, sc);
+  bench.schedule_poses(sc.frames);
+  bench.write_reg(BAT_ACTIVE_HEIGHT_OFFSET, height);
+  PanelTiming short_panel = panel;
+  short_panel.active_height = height;
+  bench.display().configure(short_panel);
+  const uint64_t vsync0 = vsync_cycle(bench, 0);
+  bench.check(bench.cycle() < vsync0, "ACTIVE_HEIGHT written after the first vsync");
+  write_in_cycle(bench, vsync0 + 200, BAT_ACTIVE_HEIGHT_OFFSET, panel.active_height);
+
+  // Frame 0: exactly the short frame on both streams
+  advance_to(bench, vsync_cycle(bench, 1) - 100);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(bench.display().frames(eye).size() == 1,
+                eye_name(eye) + "received " + std::to_string(bench.display().frames(eye).size()) +
+                    " frames of " + std::to_string(height) + " lines in frame 0, expected 1");
+    bench.check(bench.display().beats(eye) == uint64_t(height) * line_beats,
+                eye_name(eye) + "sent " + std::to_string(bench.display().beats(eye)) +
+                    " beats in frame 0, expected " + std::to_string(height * line_beats));
+  }
+  expect_reg(bench, BAT_LATCHES_OFFSET, 1, "LATCHES in frame 0");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS in frame 0");
+  uint32_t underflow[NUM_EYES];
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), height,
+               eye_name(eye) + "LINES_SENT in frame 0");
+    underflow[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET));
+    std::printf("%sframe 0 of %u lines: UNDERFLOW_LINES %u\n", eye_name(eye).c_str(), height,
+                underflow[eye]);
+  }
+  bench.display().configure(panel);
+
+  // Frames 1 and 2 at the panel height
+  run_to_vsyncs(bench, 4);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(bench.display().frames(eye).size() == 3,
+                eye_name(eye) + "received " + std::to_string(bench.display().frames(eye).size()) +
+                    " frames, expected 3");
+  }
+  for (uint32_t frame = 1; frame < 3; ++frame) {
+    FrameResult model = bench.model_frame(frame);
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      if (bench.display().frames(eye).size() <= frame) continue;
+      compare_frame(bench, bench.display().frames(eye)[frame], model.eye[eye],
+                    "frame " + std::to_string(frame) + " eye " + std::to_string(eye));
+    }
+  }
+  bench.check_protocol();
+  expect_reg(bench, BAT_FRAMES_OFFSET, 4, "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, 1 + 2 * slices_of(sc), "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect_reg(bench, BAT_FRAME_RESTARTS_OFFSET, 0, "FRAME_RESTARTS");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+               height + 2 * panel.active_height, eye_name(eye) + "LINES_SENT");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), underflow[eye],
+               eye_name(eye) + "UNDERFLOW_LINES after frame 0");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0,
+               eye_name(eye) + "ABANDONED_BANDS");
+  }
+}
+
+// ===========================================================================
+// Frame-shadowed enable
+// ===========================================================================
+// CTRL.ENABLE is cleared before the first vsync and set in the middle of
+// frame 0, so frame 0 runs disabled. Its frame start still takes the
+// submission and the mesh swaps. Frames 1 and 2 run enabled, and a disable
+// written in the middle of frame 2 lets that frame finish.
+struct StatusView {
+  uint32_t active, buffer_valid, pending, swap_pending[NUM_EYES], mesh_valid[NUM_EYES];
+};
+
+StatusView read_status(Bench& bench) {
+  uint32_t status = bench.read_reg(BAT_STATUS_OFFSET);
+  StatusView view;
+  view.active = field(status, BAT_STATUS_ACTIVE_MASK, BAT_STATUS_ACTIVE_SHIFT);
+  view.buffer_valid = field(status, BAT_STATUS_BUFFER_VALID_MASK, BAT_STATUS_BUFFER_VALID_SHIFT);
+  view.pending = field(status, BAT_STATUS_SUB_PENDING_MASK, BAT_STATUS_SUB_PENDING_SHIFT);
+  view.swap_pending[0] =
+      field(status, BAT_STATUS_MESH_SWAP_PENDING0_MASK, BAT_STATUS_MESH_SWAP_PENDING0_SHIFT);
+  view.swap_pending[1] =
+      field(status, BAT_STATUS_MESH_SWAP_PENDING1_MASK, BAT_STATUS_MESH_SWAP_PENDING1_SHIFT);
+  view.mesh_valid[0] = field(status, BAT_STATUS_MESH_VALID0_MASK, BAT_STATUS_MESH_VALID0_SHIFT);
+  view.mesh_valid[1] = field(status, BAT_STATUS_MESH_VALID1_MASK, BAT_STATUS_MESH_VALID1_SHIFT);
+  return view;
+}
+
+void expect_status(Bench& bench, const StatusView& want, const std::string& when) {
+  StatusView got = read_status(bench);
+  auto compare = [&](uint32_t seen, uint32_t expected, const char* name) {
+    bench.check(seen == expected, std::string("STATUS ") + name + " is " + std::to_string(seen) +
+                                      " " + when + ", expected " + std::to_string(expected));
+  };
+  compare(got.active, want.active, "ACTIVE");
+  compare(got.buffer_valid, want.buffer_valid, "BUFFER_VALID");
+  compare(got.pending, want.pending, "pending submissions");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    compare(got.swap_pending[eye], want.swap_pending[eye],
+            eye == 0 ? "mesh swap pending 0" : "mesh swap pending 1");
+    compare(got.mesh_valid[eye], want.mesh_valid[eye],
+            eye == 0 ? "mesh valid 0" : "mesh valid 1");
+  }
+}
+
+void test_enable(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  const uint32_t sub_id = 0x1234;
+  sc.frames = 2;
+  start(bench, sc);
+  bench.write_reg(BAT_CTRL_OFFSET, 0);
+  const uint64_t vsync0 = vsync_cycle(bench, 0);
+  bench.check(bench.cycle() + 100 < vsync0, "CTRL cleared too close to the first vsync");
+
+  // Before the first frame start
+  expect_status(bench, StatusView{0, 0, 1, {1, 1}, {0, 0}}, "before the first frame start");
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, 0, "CURRENT_ID before the first frame start");
+
+  // Frame 0 runs disabled, and its frame start takes the buffer and meshes
+  advance_to(bench, vsync0 + 100);
+  expect_status(bench, StatusView{0, 1, 0, {0, 0}, {1, 1}}, "after a disabled frame start");
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | sub_id,
+             "CURRENT_ID after a disabled frame start");
+  expect_reg(bench, BAT_FRAMES_OFFSET, 1, "FRAMES after a disabled frame start");
+  write_in_cycle(bench, vsync0 + 200, BAT_CTRL_OFFSET, BAT_CTRL_ENABLE_MASK);
+  expect_reg(bench, BAT_CTRL_OFFSET, BAT_CTRL_ENABLE_MASK, "CTRL after the enable write");
+  expect_status(bench, StatusView{0, 1, 0, {0, 0}, {1, 1}}, "after the enable write");
+
+  // Poses from frame 1 on, which the model numbers from 0
+  const uint64_t vsync1 = vsync_cycle(bench, 1);
+  bench.schedule_poses(sc.frames, vsync1);
+  advance_to(bench, vsync1 - 10);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(bench.display().beats(eye) == 0,
+                eye_name(eye) + "sent " + std::to_string(bench.display().beats(eye)) +
+                    " beats in the disabled frame");
+  }
+  bench.check(bench.mem().bursts() == 0, std::to_string(bench.mem().bursts()) +
+                                             " reads issued in the disabled frame");
+  expect_reg(bench, BAT_LATCHES_OFFSET, 0, "LATCHES in the disabled frame");
+
+  advance_to(bench, vsync1 + 100);
+  expect_status(bench, StatusView{1, 1, 0, {0, 0}, {1, 1}}, "after the enabling frame start");
+
+  // Disable in the middle of frame 2, before its first active line
+  const uint64_t vsync2 = vsync_cycle(bench, 2);
+  write_in_cycle(bench, vsync2 + 200, BAT_CTRL_OFFSET, 0);
+  expect_status(bench, StatusView{1, 1, 0, {0, 0}, {1, 1}}, "after the disable write");
+  const uint64_t vsync3 = vsync_cycle(bench, 3);
+  advance_to(bench, vsync3 - 10);
+  expect_status(bench, StatusView{1, 1, 0, {0, 0}, {1, 1}}, "at the end of frame 2");
+  advance_to(bench, vsync3 + 1);
+  const uint64_t bursts_at_stop = bench.mem().bursts();
+  const uint64_t beats_at_stop[NUM_EYES] = {bench.display().beats(0), bench.display().beats(1)};
+  advance_to(bench, vsync3 + 100);
+  expect_status(bench, StatusView{0, 1, 0, {0, 0}, {1, 1}}, "after the disabling frame start");
+
+  // Frame 3 runs disabled to its end
+  advance_to(bench, vsync_cycle(bench, 4) + 64);
+  bench.check(bench.mem().bursts() == bursts_at_stop,
+              std::to_string(bench.mem().bursts() - bursts_at_stop) +
+                  " reads issued after the disabling frame start");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(bench.display().beats(eye) == beats_at_stop[eye],
+                eye_name(eye) + "sent beats after the disabling frame start");
+    bench.check(bench.display().frames(eye).size() == 2,
+                eye_name(eye) + "received " + std::to_string(bench.display().frames(eye).size()) +
+                    " frames, expected 2");
+  }
+  bench.compare_frames(0, 2, false);
+  bench.check_protocol();
+  expect_reg(bench, BAT_FRAMES_OFFSET, 5, "FRAMES, disabled frames included");
+  expect_reg(bench, BAT_LATCHES_OFFSET, 2 * slices_of(sc), "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect_eye_counters(bench, 2 * timing.active_height, 0);
+}
+
+// ===========================================================================
+// Pose selection order and 64-bit timestamps
+// ===========================================================================
+// Four poses are queued before the first frame: A due, B not due, C due and D
+// not due. Slice 0 must take C, the newest due entry, and remove A, B and C,
+// leaving D. B and D carry timestamp 2^32, so a comparison of the low words
+// alone would find them due and take D. The later slices find nothing due
+// and keep C.
+void test_pose_order(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.pose_mode = PoseMode::POSE_SET;
+  sc.frames = 1;
+  start(bench, sc);
+  const uint32_t slices = slices_of(sc);
+  const std::vector<bat_pose_t>& set = bench.pose_set();
+  struct Queued {
+    bat_pose_t pose;
+    uint64_t timestamp;
+  };
+  const uint64_t later = uint64_t(1) << 32;
+  const std::vector<Queued> queued = {
+      {set[5], 0}, {set[9], later}, {set[13], 7}, {set[17], later}};
+  for (const Queued& entry : queued) {
+    bench.stage_pose(entry.pose, entry.timestamp);
+    bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  }
+  const uint64_t vsync0 = vsync_cycle(bench, 0);
+  bench.check(bench.cycle() + 20 < vsync0, "poses pushed too close to the first vsync");
+  auto entries = [&]() {
+    return field(bench.read_reg(BAT_STATUS_OFFSET), BAT_STATUS_POSE_ENTRIES_MASK,
+                 BAT_STATUS_POSE_ENTRIES_SHIFT);
+  };
+  bench.check(entries() == queued.size(), "four poses are not queued");
+
+  // Selection by the rule of the specification at the first latch
+  const uint64_t latch0 = vsync0 + latch_delay(timing.first_active_line, 0, sc.slice_lines,
+                                               timing.line_cycles, sc.latch_lead0);
+  const uint64_t latch_time = latch0 - (bench.cycle() - bench.time_base());
+  int selected = -1;
+  for (size_t i = 0; i < queued.size(); ++i) {
+    if (queued[i].timestamp <= latch_time) selected = int(i);
+  }
+  if (selected < 0) bench.fail("no queued pose is due at the first latch");
+  const uint32_t left = uint32_t(queued.size()) - uint32_t(selected) - 1;
+  bench.check(selected == 2 && left == 1, "the script does not select pose C");
+  std::printf("slice 0 latch at time base %llu selects pose %c, %u left\n",
+              (unsigned long long)latch_time, char('A' + selected), left);
+
+  advance_to(bench, latch0 + 50);
+  expect_reg(bench, BAT_LATCHES_OFFSET, 1, "LATCHES after slice 0");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES after slice 0");
+  const uint32_t after = entries();
+  bench.check(after == left, "STATUS shows " + std::to_string(after) +
+                                 " poses after the first latch, expected " +
+                                 std::to_string(left));
+
+  bench.set_frame_poses({std::vector<bat_pose_t>(slices, queued[size_t(selected)].pose)});
+  run_to_vsyncs(bench, 2);
+  FrameResult model = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(bench.display().frames(eye).size() == 1, eye_name(eye) + "frame 0 not received");
+    if (bench.display().frames(eye).empty()) continue;
+    compare_frame(bench, bench.display().frames(eye)[0], model.eye[eye],
+                  "frame 0 eye " + std::to_string(eye));
+  }
+
+  // Pose A (oldest due) and pose D (low word only) give other pixels
+  for (int wrong : {0, 3}) {
+    FrameConfig config = bench.frame_config(0);
+    config.slice_pose.assign(slices, queued[size_t(wrong)].pose);
+    bench.check(bench.model().render(config).eye[0].pixels != model.eye[0].pixels,
+                std::string("pose ") + char('A' + wrong) + " gives the same frame as pose C");
+  }
+  bench.check_protocol();
+  expect_reg(bench, BAT_LATCHES_OFFSET, slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, slices - 1, "STALE_LATCHES");
+  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
+  bench.check(entries() == left, "pose D left the queue");
+  uint32_t irq_status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
+  bench.check((irq_status & BAT_IRQ_STALE_LATCH) != 0, "STALE_LATCH not set");
+  bench.check((irq_status & BAT_IRQ_POSE_DROP) == 0, "POSE_DROP set");
+  expect_eye_counters(bench, timing.active_height, 0);
+}
+
+// ===========================================================================
+// Mesh rows read once per frame
+// ===========================================================================
+// Every 64-byte line of every mesh row that the active area needs must be
+// read exactly once in each enabled frame, after that frame's start, and no
+// other mesh byte and no texel byte after the disabling frame start.
+std::vector<uint64_t> mesh_lines(const EyeConfig& eye, const PanelTiming& timing) {
+  const uint32_t cell = 1u << eye.mesh_cell_log2;
+  const uint32_t columns = (timing.active_width + cell - 1) / cell + 1;
+  const uint32_t rows = (timing.active_height + cell - 1) / cell + 1;
+  const uint32_t row_lines = (columns * 16 + 63) / 64;
+  std::vector<uint64_t> lines;
+  for (uint32_t row = 0; row < rows; ++row) {
+    for (uint32_t line = 0; line < row_lines; ++line) {
+      lines.push_back(eye.mesh_base + uint64_t(row) * eye.mesh_stride + 64u * line);
+    }
+  }
+  return lines;
+}
+
+void test_mesh_reads(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.eye[1].mesh = "barrel64_ca";
+  sc.frames = 2;
+  start(bench, sc);
+  bench.schedule_poses(sc.frames);
+  bench.mem().set_beat_log(true);
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+
+  const std::vector<AxiMem::BeatRecord>& log = bench.mem().beat_log();
+  const uint64_t disabled_start = vsync_cycle(bench, sc.frames) + 1;
+  for (uint32_t frame = 0; frame < sc.frames; ++frame) {
+    const uint64_t from = vsync_cycle(bench, frame) + 1;
+    const uint64_t to = vsync_cycle(bench, frame + 1) + 1;
+    std::map<uint64_t, uint32_t> reads;
+    for (const AxiMem::BeatRecord& beat : log) {
+      if (beat.cycle < from || beat.cycle >= to || beat.addr >> 36 != 3) continue;
+      ++reads[beat.addr];
+    }
+    uint32_t expected_lines = 0;
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      const EyeConfig config = bench.frame_config(frame).eye[eye];
+      uint32_t wrong = 0;
+      for (uint64_t line : mesh_lines(config, timing)) {
+        ++expected_lines;
+        auto found = reads.find(line);
+        uint32_t count = found == reads.end() ? 0 : found->second;
+        if (found != reads.end()) reads.erase(found);
+        if (count == 1) continue;
+        if (wrong++ < 4) {
+          bench.check(false, "frame " + std::to_string(frame) + " " + eye_name(eye) +
+                                 "mesh line " + hex(line) + " read " + std::to_string(count) +
+                                 " times");
+        }
+      }
+      bench.check(wrong == 0, "frame " + std::to_string(frame) + " " + eye_name(eye) + "has " +
+                                  std::to_string(wrong) + " mesh lines not read exactly once");
+    }
+    bench.check(reads.empty(), "frame " + std::to_string(frame) + " read " +
+                                   std::to_string(reads.size()) + " mesh lines outside the rows");
+    std::printf("frame %u: %u mesh lines read once each\n", frame, expected_lines);
+  }
+
+  // Frame 0's mesh reads come after its frame start, and nothing after the disable
+  uint32_t early = 0, late = 0;
+  for (const AxiMem::BeatRecord& beat : log) {
+    if (beat.cycle < vsync_cycle(bench, 0) + 1) ++early;
+    if (beat.cycle >= disabled_start) ++late;
+  }
+  bench.check(early == 0, std::to_string(early) + " beats before the first frame start");
+  bench.check(late == 0, std::to_string(late) + " beats after the disabling frame start");
+}
+
+// ===========================================================================
+// Display pulses during reset
+// ===========================================================================
+// The display runs through two frames while rst_n is low, and rst_n rises in
+// the middle of a line. The pulses of the reset must not count, so FRAMES
+// holds only the vsyncs after it and LINE_PERIOD stays zero until two line
+// starts have followed the reset.
+void test_reset_pulses(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  sc.frames = 2;
+  bench.build(sc);
+  bench.start_display();
+  bench.set_watchdog((sc.frames + 8) * bench.frame_cycles() + 20000);
+  while (!(bench.display().vsync_count() == 2 && bench.display().display_line() == 5 &&
+           bench.display().line_cycle() == timing.line_cycles / 4)) {
+    bench.step();
+  }
+  const uint64_t vsyncs_in_reset = bench.display().vsync_count();
+  bench.release_reset();
+  bench.steps(4);
+  expect_reg(bench, BAT_FRAMES_OFFSET, 0, "FRAMES after the pulses in reset");
+  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, 0, "LINE_PERIOD after the pulses in reset");
+
+  // One line start after the reset gives no period, the second gives it
+  auto after_next_pulse = [&]() {
+    const uint32_t line = bench.display().display_line();
+    while (bench.display().display_line() == line) bench.step();
+    bench.steps(8);
+  };
+  after_next_pulse();
+  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, 0, "LINE_PERIOD after one line start");
+  after_next_pulse();
+  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, timing.line_cycles,
+             "LINE_PERIOD after two line starts");
+
+  bench.program();
+  bench.check(bench.display().vsync_count() == vsyncs_in_reset,
+              "a vsync came before the engine was programmed");
+  while (bench.display().vsync_count() == vsyncs_in_reset) bench.step();
+  const uint64_t first_vsync = bench.cycle() - 1;
+  bench.schedule_poses(sc.frames, first_vsync);
+  bool stopped = false;
+  while (bench.display().frames(0).size() < sc.frames ||
+         bench.display().frames(1).size() < sc.frames) {
+    bench.service_poses();
+    if (!stopped && bench.display().vsync_count() >= vsyncs_in_reset + sc.frames) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  if (!stopped) bench.stop_engine();
+  while (bench.display().vsync_count() < vsyncs_in_reset + sc.frames + 1) bench.step();
+  bench.steps(64);
+
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+  const uint32_t vsyncs_after = uint32_t(bench.display().vsync_count() - vsyncs_in_reset);
+  std::printf("%llu vsyncs in reset, %u after it\n", (unsigned long long)vsyncs_in_reset,
+              vsyncs_after);
+  expect_reg(bench, BAT_FRAMES_OFFSET, vsyncs_after, "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices_of(sc), "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, timing.line_cycles, "LINE_PERIOD at the end");
+  expect_eye_counters(bench, sc.frames * timing.active_height, 0);
+}
+
+// ===========================================================================
+// Largest eye buffer
+// ===========================================================================
+// Both eyes read a buffer of 8,191 x 8,191 texels, the largest SUB_WIDTH and
+// SUB_HEIGHT, looking at its bottom-right corner, so the tile addresses use
+// the highest tile row and column and the samples leave the buffer on its
+// right and bottom edges. Eye 0 fades over 8 texels and eye 1 samples half
+// texels. Only the tiles near the corner are written.
+void test_large_buffer(Bench& bench, Scenario sc) {
+  const uint32_t size = 8191;
+  sc.buffer_width = size;
+  sc.buffer_height = size;
+  sc.write_buffers = false;
+  sc.pose_mode = PoseMode::RENDER;
+  sc.eye[0].mesh = "identity";
+  sc.eye[1].mesh = "identity";
+  sc.frames = 2;
+  sc.eye[0].shift_x = 8130.0 - size / 2.0;
+  sc.eye[0].shift_y = 8172.0 - size / 2.0;
+  sc.eye[0].fade_gain = 65536 / 8;
+  sc.eye[1].shift_x = 8135.5 - size / 2.0;
+  sc.eye[1].shift_y = 8165.5 - size / 2.0;
+  sc.eye[1].source_scale = 1.1;
+  start(bench, sc);
+  bench.schedule_poses(sc.frames);
+  bench.check(bench.cycle() + 100 < vsync_cycle(bench, 0), "buffer set up too late");
+
+  // Texels of the corner region, random in every byte
+  const EyeBuffer buffer = bench.frame_config(0).buffer;
+  const uint32_t texel_bytes = buffer.format == BAT_FMT_RGBA16F ? 8 : 4;
+  const uint32_t tile_bytes = 16 * texel_bytes;
+  std::vector<uint8_t> tile(tile_bytes);
+  uint64_t state = 0x9E3779B97F4A7C15ull * (sc.eye[0].seed + 1);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    for (uint32_t tile_y = 7900 / 4; tile_y <= (size - 1) / 4; ++tile_y) {
+      for (uint32_t tile_x = 7900 / 4; tile_x <= (size - 1) / 4; ++tile_x) {
+        for (uint8_t& byte : tile) {
+          state ^= state << 13;
+          state ^= state >> 7;
+          state ^= state << 17;
+          byte = uint8_t(state >> 24);
+        }
+        bench.mem().write(buffer.base[eye] + uint64_t(tile_y) * buffer.pitch +
+                              uint64_t(tile_x) * tile_bytes,
+                          tile.data(), tile.size());
+      }
+    }
+  }
+
+  // The scene must read the last tile row and column and show both outside edges
+  FrameResult model = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const uint64_t last_tile = FrameModel::tile_address(buffer, eye, size - 1, size - 1);
+    bench.check(model.eye[eye].tiles.count(last_tile) == 1,
+                eye_name(eye) + "does not read the last tile");
+    uint32_t right = 0, bottom = 0, inside = 0;
+    const int32_t last = int32_t(size - 1) * 256;
+    for (const ChannelSample& sample : model.eye[eye].samples) {
+      if (!sample.valid) continue;
+      if (sample.u > last + 256) ++right;
+      if (sample.v > last + 256) ++bottom;
+      if (sample.u >= 0 && sample.u < last && sample.v >= 0 && sample.v < last) ++inside;
+    }
+    std::printf("%ssamples right of the buffer %u, below it %u, inside %u, tiles %zu\n",
+                eye_name(eye).c_str(), right, bottom, inside, model.eye[eye].tiles.size());
+    bench.check(right > 0 && bottom > 0 && inside > 0,
+                eye_name(eye) + "misses an outside edge or the inside of the buffer");
+  }
+
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+}
+
+// ===========================================================================
+// Corner validity and reciprocal range
+// ===========================================================================
+// Row 2 of KMESH is set so that w = 6.02 + 10.98 tx + ty over the panel,
+// with tx and ty the tangents of the identity mesh. Corners with w at or
+// below 1/16 (negative ones included) or at or above 16 are invalid and
+// their pixels take the border color, and the valid corners reach every
+// shift s of 0 to 7 of the reciprocal. Identity poses keep H equal to
+// K_src K, so the w of each corner follows from the registers alone.
+void test_w_range(Bench& bench, Scenario sc) {
+  const PanelTiming& timing = sc.timing;
+  const double slope_x = 10.98, slope_y = 1.0, offset = 6.02;
+  sc.pose_mode = PoseMode::RENDER;
+  sc.eye[0].mesh = "identity";
+  sc.eye[1].mesh = "identity";
+  sc.frames = 2;
+  start(bench, sc);
+
+  // Column 0 and 1 entries have an LSB of 2^-40 per mesh unit, and the mesh
+  // has 2^14 units per tangent
+  const int32_t k20 = int32_t(std::llround(slope_x * 67108864.0));
+  const int32_t k21 = int32_t(std::llround(slope_y * 67108864.0));
+  const int32_t k22 = int32_t(std::llround(offset * 268435456.0));
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.write_reg(BAT_EYE_REG(eye, BAT_EYE_KMESH_OFFSET(2, 0)), uint32_t(k20));
+    bench.write_reg(BAT_EYE_REG(eye, BAT_EYE_KMESH_OFFSET(2, 1)), uint32_t(k21));
+    bench.write_reg(BAT_EYE_REG(eye, BAT_EYE_KMESH_OFFSET(2, 2)), uint32_t(k22));
+  }
+  bench.check(bench.cycle() + 100 < vsync_cycle(bench, 0), "KMESH written too late");
+  bench.set_frame_adjust([=](uint32_t, FrameConfig& config) {
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      config.eye[eye].geom.kmesh[6] = k20;
+      config.eye[eye].geom.kmesh[7] = k21;
+      config.eye[eye].geom.kmesh[8] = k22;
+    }
+  });
+  bench.schedule_poses(sc.frames);
+
+  // Block corners by their w, from the tangents of the identity mesh
+  const double focal = timing.active_width / 2.0;
+  uint32_t low = 0, high = 0, shifts[8] = {};
+  for (uint32_t y = 0; y <= timing.active_height; y += 4) {
+    for (uint32_t x = 0; x <= timing.active_width; x += 16) {
+      double tx = (double(x) - timing.active_width / 2.0) / focal;
+      double ty = (double(y) - timing.active_height / 2.0) / focal;
+      double w = offset + slope_x * tx + slope_y * ty;
+      if (w <= 1.0 / 16) {
+        ++low;
+      } else if (w >= 16.0) {
+        ++high;
+      } else {
+        int shift = 0;
+        while (w < 8.0 / double(1 << shift)) ++shift;
+        ++shifts[std::min(shift, 7)];
+      }
+    }
+  }
+  std::printf("corners with w below 1/16: %u, above 16: %u, by shift:", low, high);
+  for (uint32_t count : shifts) std::printf(" %u", count);
+  std::printf("\n");
+  bench.check(low > 0 && high > 0, "no corner lies outside the w range on both sides");
+  for (int shift = 0; shift < 8; ++shift) {
+    bench.check(shifts[shift] > 0, "no corner has shift " + std::to_string(shift));
+  }
+
+  // The model must give both invalid samples and samples that read texels
+  FrameResult model = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    uint32_t invalid = 0, valid = 0;
+    for (const ChannelSample& sample : model.eye[eye].samples) {
+      (sample.valid ? valid : invalid)++;
+    }
+    std::printf("%smodel samples valid %u, invalid %u, tiles %zu\n", eye_name(eye).c_str(),
+                valid, invalid, model.eye[eye].tiles.size());
+    bench.check(invalid > 0 && valid > 0 && !model.eye[eye].tiles.empty(),
+                eye_name(eye) + "has no invalid sample or reads no tile");
+  }
+
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+}
+
+// ===========================================================================
+// Alignment of a submission
+// ===========================================================================
+// Submissions whose base or pitch breaks the tile alignment of their format
+// must be refused with PSLVERR and leave the queue unchanged. Two aligned
+// submissions close to those are accepted, and the first buffer is submitted
+// again last, so that frame 0 takes it and retires the others in order.
+void test_submit_alignment(Bench& bench, Scenario sc) {
+  sc.frames = 1;
+  start(bench, sc);
+  bench.schedule_poses(sc.frames);
+  const EyeBuffer buffer = bench.frame_config(0).buffer;
+  bench.check(buffer.format != BAT_FMT_RGBA16F && buffer.pitch % 128 == 0 &&
+                  buffer.base[0] % 128 == 0 && buffer.base[1] % 128 == 0,
+              "the first buffer is not aligned for every format");
+  auto pending = [&]() {
+    return field(bench.read_reg(BAT_STATUS_OFFSET), BAT_STATUS_SUB_PENDING_MASK,
+                 BAT_STATUS_SUB_PENDING_SHIFT);
+  };
+  auto stage = [&](uint32_t id, uint32_t format, uint64_t base0, uint64_t base1, uint32_t pitch) {
+    bench.write_reg(BAT_SUB_ID_OFFSET, id);
+    bench.write_reg(BAT_SUB_FORMAT_OFFSET, format);
+    bench.write_reg(BAT_SUB_BASE0_LO_OFFSET, uint32_t(base0));
+    bench.write_reg(BAT_SUB_BASE0_HI_OFFSET, uint32_t(base0 >> 32));
+    bench.write_reg(BAT_SUB_BASE1_LO_OFFSET, uint32_t(base1));
+    bench.write_reg(BAT_SUB_BASE1_HI_OFFSET, uint32_t(base1 >> 32));
+    bench.write_reg(BAT_SUB_PITCH_OFFSET, pitch);
+  };
+  auto submit = [&](bool accepted, const std::string& what) {
+    const uint32_t before = pending();
+    const uint64_t timeouts = bench.apb().timeouts();
+    const bool ok = bench.apb().write(BAT_SUB_SUBMIT_OFFSET, 1);
+    bench.check(bench.apb().timeouts() == timeouts, "SUB_SUBMIT of " + what + " got no PREADY");
+    bench.check(ok == accepted, "SUB_SUBMIT of " + what + (accepted ? " gave" : " gave no") +
+                                    " PSLVERR");
+    const uint32_t after = pending();
+    bench.check(after == before + (accepted ? 1 : 0),
+                "SUB_SUBMIT of " + what + " left " + std::to_string(after) +
+                    " pending, expected " + std::to_string(before + (accepted ? 1 : 0)));
+  };
+
+  // Refused, one broken rule each
+  struct Broken {
+    uint32_t format;
+    uint64_t base0_offset, base1_offset;
+    uint32_t pitch_offset;
+    const char* what;
+  };
+  const Broken broken[] = {
+      {BAT_FMT_RGBA8_UNORM, 32, 0, 0, "RGBA8 UNORM with base 0 off by 32"},
+      {BAT_FMT_RGBA8_UNORM, 4, 0, 0, "RGBA8 UNORM with base 0 off by 4"},
+      {BAT_FMT_RGBA8_SRGB, 0, 16, 0, "RGBA8 sRGB with base 1 off by 16"},
+      {BAT_FMT_RGB10A2, 0, 0, 32, "RGB10A2 with the pitch off by 32"},
+      {BAT_FMT_RGB10A2, 0, 0, 4, "RGB10A2 with the pitch off by 4"},
+      {BAT_FMT_RGBA16F, 64, 0, 0, "RGBA16F with base 0 on 64 bytes"},
+      {BAT_FMT_RGBA16F, 0, 64, 0, "RGBA16F with base 1 on 64 bytes"},
+      {BAT_FMT_RGBA16F, 0, 0, 64, "RGBA16F with a pitch of 64-byte multiples"},
+  };
+  uint32_t id = 0x3000;
+  for (const Broken& entry : broken) {
+    stage(id++, entry.format, buffer.base[0] + entry.base0_offset,
+          buffer.base[1] + entry.base1_offset, buffer.pitch + entry.pitch_offset);
+    submit(false, entry.what);
+  }
+  expect_reg(bench, BAT_SUB_DROPS_OFFSET, 0, "SUB_DROPS after the refused submissions");
+  expect_reg(bench, BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID after the refused submissions");
+
+  // Accepted at the smallest steps the rules allow
+  stage(0x2001, BAT_FMT_RGB10A2, buffer.base[0] + 64, buffer.base[1] + 192, buffer.pitch + 64);
+  submit(true, "RGB10A2 on 64-byte steps");
+  stage(0x2002, BAT_FMT_RGBA16F, buffer.base[0] + 128, buffer.base[1] + 384, buffer.pitch + 128);
+  submit(true, "RGBA16F on 128-byte steps");
+  stage(0x1235, buffer.format, buffer.base[0], buffer.base[1], buffer.pitch);
+  submit(true, "the first buffer again");
+  bench.check(bench.display().vsync_count() == 0, "submissions ran past the first vsync");
+
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_counters(sc.frames);
+  bench.check_protocol();
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | 0x1235, "CURRENT_ID");
+  for (uint32_t retired : {0x1234u, 0x2001u, 0x2002u}) {
+    expect_reg(bench, BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | retired, "RETIRE_ID");
+  }
+  expect_reg(bench, BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID of the empty FIFO");
+}
+
+int plus_int(int argc, char** argv, const char* name, int fallback) {
+  size_t length = std::strlen(name);
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], name, length) == 0) return std::atoi(argv[i] + length);
+  }
+  return fallback;
+}
+
+}  // namespace
+
+// ===========================================================================
+// Entry
+// ===========================================================================
+bool run_feature_test(const std::string& test, Bench& bench, Scenario scenario, uint64_t seed,
+                      int argc, char** argv) {
+  (void)seed;
+  if (test == "min_height") {
+    test_min_height(bench, scenario);
+  } else if (test == "short_height") {
+    test_short_height(bench, scenario, uint32_t(plus_int(argc, argv, "+height=", 2)));
+  } else if (test == "enable") {
+    test_enable(bench, scenario);
+  } else if (test == "pose_order") {
+    test_pose_order(bench, scenario);
+  } else if (test == "mesh_reads") {
+    test_mesh_reads(bench, scenario);
+  } else if (test == "reset_pulses") {
+    test_reset_pulses(bench, scenario);
+  } else if (test == "large_buffer") {
+    test_large_buffer(bench, scenario);
+  } else if (test == "w_range") {
+    test_w_range(bench, scenario);
+  } else if (test == "submit_alignment") {
+    test_submit_alignment(bench, scenario);
+  } else {
+    return false;
+  }
+  return true;
+}
+
+}  // namespace bat
