@@ -810,6 +810,153 @@ void test_submit_alignment(Bench& bench, Scenario sc) {
   expect_reg(bench, BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID of the empty FIFO");
 }
 
+// ===========================================================================
+// Mesh bursts on a full-width panel
+// ===========================================================================
+// Both eyes look far right of their buffers, so no texel is read and every
+// burst is a mesh read. A mesh row of the 2,880-pixel panel is 46 beats with
+// 16-pixel cells and 23 with 32-pixel cells, and rows cross 4 KB boundaries.
+// Bursts of at most 16 beats within 4 KB need at least the bursts counted
+// here for the rows.
+uint64_t least_bursts(uint64_t start, uint32_t beats) {
+  uint64_t bursts = 0;
+  while (beats != 0) {
+    const uint32_t to_page = uint32_t((AxiMem::PAGE_BYTES - start % AxiMem::PAGE_BYTES) / 64);
+    const uint32_t segment = std::min(beats, to_page);
+    bursts += (segment + 15) / 16;
+    beats -= segment;
+    start += uint64_t(segment) * 64;
+  }
+  return bursts;
+}
+
+void test_mesh_bursts(Bench& bench, Scenario sc) {
+  PanelTiming& timing = sc.timing;
+  timing.active_width = 2880;
+  timing.active_height = 8;
+  timing.frame_lines = timing.first_active_line + timing.active_height + 4;
+  timing.line_cycles = timing.active_width / BAT_PIX_PER_CLK + 600;
+  sc.latch_lead0 = 12 * timing.line_cycles;
+  sc.eye[0].mesh = "barrel16";
+  sc.eye[1].mesh = "barrel32_ca";
+  sc.eye[0].shift_x = 20000.0;
+  sc.eye[1].shift_x = 20000.0;
+  sc.frames = 2;
+  start(bench, sc);
+  bench.schedule_poses(sc.frames);
+  bench.mem().set_beat_log(true);
+
+  uint64_t row_bursts = 0, row_beats = 0;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const EyeConfig config = bench.frame_config(0).eye[eye];
+    bench.check(bench.model_frame(0).eye[eye].tiles.empty(), eye_name(eye) + "reads texels");
+    const uint32_t cell = 1u << config.mesh_cell_log2;
+    const uint32_t columns = (timing.active_width + cell - 1) / cell + 1;
+    const uint32_t rows = (timing.active_height + cell - 1) / cell + 1;
+    const uint32_t beats = (columns * 16 + 63) / 64;
+    bench.check(beats > 16, eye_name(eye) + "mesh row fits one burst");
+    for (uint32_t row = 0; row < rows; ++row) {
+      row_bursts += least_bursts(config.mesh_base + uint64_t(row) * config.mesh_stride, beats);
+      row_beats += beats;
+    }
+  }
+
+  // The long latch lead leaves LATCH_MAX above the bound of the small panels,
+  // so the counters are checked here
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect_eye_counters(bench, sc.frames * timing.active_height, 0);
+  uint64_t texel_beats = 0, mesh_beats = 0;
+  for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
+    (beat.addr >> 36 == 3 ? mesh_beats : texel_beats)++;
+  }
+  std::printf("%llu bursts of %llu mesh beats, at least %llu bursts needed\n",
+              (unsigned long long)bench.mem().bursts(), (unsigned long long)mesh_beats,
+              (unsigned long long)(sc.frames * row_bursts));
+  bench.check(texel_beats == 0, std::to_string(texel_beats) + " texel beats read");
+  bench.check(mesh_beats == sc.frames * row_beats,
+              std::to_string(mesh_beats) + " mesh beats, expected " +
+                  std::to_string(sc.frames * row_beats));
+  bench.check(bench.mem().bursts() >= sc.frames * row_bursts,
+              std::to_string(bench.mem().bursts()) +
+                  " bursts are too few for bursts of at most 16 beats");
+  expect_reg(bench, BAT_MESH_BYTES_LO_OFFSET, uint32_t(row_beats * 64), "MESH_BYTES_LO");
+}
+
+// ===========================================================================
+// Frame-start updates seen five cycles after the vsync
+// ===========================================================================
+// Reads of FRAMES, IRQ_STATUS and the byte snapshots have their access phase
+// 5, 7, 9 and 11 cycles after the vsync pulse of frames 1 and 2, with
+// FRAME_START cleared before. Each must see the update of that frame start.
+// The byte counts are the beats accepted from three cycles before the
+// previous frame-start cycle up to four cycles before the new one.
+uint32_t read_in_cycle(Bench& bench, uint64_t access_cycle, uint32_t addr) {
+  advance_to(bench, access_cycle - 1);
+  uint32_t value = 0;
+  bench.check(bench.apb().read(addr, value), "read of " + hex(addr) + " failed");
+  bench.check(bench.apb().last_wait_cycles() == 0,
+              "read of " + hex(addr) + " in cycle " + std::to_string(access_cycle) +
+                  " took a wait state");
+  return value;
+}
+
+void test_frame_start_reads(Bench& bench, Scenario sc) {
+  sc.frames = 2;
+  start(bench, sc);
+  bench.schedule_poses(sc.frames);
+  bench.mem().set_beat_log(true);
+
+  for (uint32_t frame = 1; frame <= sc.frames; ++frame) {
+    const uint64_t vsync = vsync_cycle(bench, frame);
+    if (frame == sc.frames) {
+      advance_to(bench, vsync - 2000);
+      bench.stop_engine();
+    }
+    advance_to(bench, vsync - 40);
+    bench.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_FRAME_START);
+    bench.check((bench.read_reg(BAT_IRQ_STATUS_OFFSET) & BAT_IRQ_FRAME_START) == 0,
+                "FRAME_START not cleared before frame start " + std::to_string(frame));
+    expect_reg(bench, BAT_FRAMES_OFFSET, frame, "FRAMES before frame start " +
+                                                    std::to_string(frame));
+
+    const uint32_t frames = read_in_cycle(bench, vsync + 5, BAT_FRAMES_OFFSET);
+    const uint32_t irq_status = read_in_cycle(bench, vsync + 7, BAT_IRQ_STATUS_OFFSET);
+    const uint32_t mesh_bytes = read_in_cycle(bench, vsync + 9, BAT_MESH_BYTES_LO_OFFSET);
+    const uint32_t eye_bytes = read_in_cycle(bench, vsync + 11,
+                                             BAT_EYE_CNT_REG(1, BAT_EYE_FRAME_BYTES_LO_OFFSET));
+
+    // Beats counted from the log of the memory
+    const uint64_t from = vsync_cycle(bench, frame - 1) + 1 - 3;
+    const uint64_t to = vsync + 1 - 3;
+    uint64_t want_mesh = 0, want_eye = 0;
+    for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
+      if (beat.cycle < from || beat.cycle >= to) continue;
+      if (beat.addr >> 36 == 3) want_mesh += 64;
+      if (beat.addr >> 36 == 2) want_eye += 64;
+    }
+    const std::string where = " 5 to 11 cycles after vsync " + std::to_string(frame);
+    bench.check(frames == frame + 1, "FRAMES is " + std::to_string(frames) + where);
+    bench.check((irq_status & BAT_IRQ_FRAME_START) != 0, "FRAME_START clear" + where);
+    bench.check(mesh_bytes == want_mesh, "MESH_BYTES_LO is " + std::to_string(mesh_bytes) +
+                                             ", expected " + std::to_string(want_mesh) + where);
+    bench.check(eye_bytes == want_eye, "eye 1 FRAME_BYTES_LO is " + std::to_string(eye_bytes) +
+                                           ", expected " + std::to_string(want_eye) + where);
+    // Frame 1 finds the buffer in the cache, so only frame 0 must read texels
+    bench.check(want_mesh != 0 && (frame > 1 || want_eye != 0),
+                "no beat counted for frame " + std::to_string(frame - 1));
+  }
+  advance_to(bench, vsync_cycle(bench, sc.frames + 1) + 64);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices_of(sc), "LATCHES");
+  expect_eye_counters(bench, sc.frames * sc.timing.active_height, 0);
+}
+
 int plus_int(int argc, char** argv, const char* name, int fallback) {
   size_t length = std::strlen(name);
   for (int i = 1; i < argc; ++i) {
@@ -844,6 +991,10 @@ bool run_feature_test(const std::string& test, Bench& bench, Scenario scenario, 
     test_w_range(bench, scenario);
   } else if (test == "submit_alignment") {
     test_submit_alignment(bench, scenario);
+  } else if (test == "mesh_bursts") {
+    test_mesh_bursts(bench, scenario);
+  } else if (test == "frame_start_reads") {
+    test_frame_start_reads(bench, scenario);
   } else {
     return false;
   }
