@@ -1149,20 +1149,479 @@ FRAME_BYTES of the first frame equals the unique tile bytes on every run
 (overfetch 1.000), because the whole small buffer fits in the cache.
 Without the checkers top_smoke takes about 1 s.
 
-6. Not Covered Yet
-==================
+6. Features at the Top Level
+============================
 
-The table in section 2 does not list the error, overflow and sweep runs.
-Mesh errors, a late vsync, line starts during a line, pose queue overflow and
-submission queue overflow run as ``top_mesh_error``, ``top_late_vsync``,
-``top_line_overrun``, ``top_pose_drop`` and ``top_sub_queue``, and the
-parameter sweep as the ``top_p1`` to ``top_c1024`` runs, all in
-``dv/tests.list``. The throughput, late-latch and overfetch targets are
-measured by the ``perf`` runs of the Measured Results document.
+Every feature of the Interface Specification is listed below with the
+top-level runs that exercise it and compare its effect, as read in the run
+sources. A run that only passes through a feature is not listed for it. The
+section numbers are those of the Interface Specification. Runs named
+``feature`` are described in section 6.1, and the error, overflow and
+parameter sweep runs appear only in this table. Unit runs are named only
+where no top-level run compares the feature.
 
-No top-level run gives more than four latches waiting for their first pixel
-or an ACTIVE_HEIGHT below 4. They are listed among the
-known issues (Belfort-ATW, section 6).
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Section
+     - Runs
+     - Checked
+   * - Reset of every register, queue and port
+     - 4
+     - top_reset on top, top_p1 and top_p4
+     - Ports quiet in reset, ID after 3 and 1 wait cycles, CTRL, FRAMES,
+       LATCHES and LINES_SENT cleared, frames exact after each reset
+   * - ``axi_rready`` after reset
+     - 4
+     - Every run
+     - Low for three cycles after ``rst_n`` rises (bench), high from the
+       second cycle of the released reset (``bat_top_chk``)
+   * - Display pulses during reset
+     - 4
+     - top_feature_reset_pulses
+     - FRAMES counts only the vsyncs after reset, LINE_PERIOD zero until two
+       line starts follow it, frames exact
+   * - Time base from zero after reset
+     - 4, 8.4
+     - top_late_latch on top, top_p1 and top_p4
+     - Slice 0 takes the pose stamped with the time base of its latch cycle
+   * - Access rules, strobes, PPROT, unmapped and misaligned addresses
+     - 5.1
+     - top_gap_apb_rules
+     - Section 2
+   * - ID and CTRL reset values
+     - 5.1, 5.2
+     - Every run
+     - Read before programming
+   * - CTRL.ENABLE (frame-shadowed) and STATUS.ACTIVE
+     - 5.2, 8.2, 11
+     - top_feature_enable on top and top_p4, random_config
+     - No beat, read or latch in a disabled frame, ACTIVE set only by the
+       frame start after the write, a frame finished after a disable in it,
+       FRAMES counting disabled frames
+   * - STATUS queue fields and BUFFER_VALID
+     - 5.2
+     - top_feature_enable, top_sub_queue, top_pose_drop,
+       top_feature_pose_order, random_config
+     - Each field after the events that change it
+   * - STATUS mesh swap pending and mesh valid
+     - 5.2, 8.2
+     - top_feature_enable, top_mesh_swap_before_frame_start,
+       top_mesh_swap_at_frame_start, top_gap_idle_eye
+     - Before and after the frame start that applies the swap, also in a
+       disabled frame
+   * - IRQ_STATUS, IRQ_ENABLE and ``irq``
+     - 5.6, 12
+     - top_mem_random, top_gap_frame_lead, top_w1c_before_frame_start,
+       top_w1c_at_frame_start, top_w1c_after_frame_start, random_config
+     - W1C, a bit kept when its event meets the write, ``irq`` following the
+       enabled bits with random enables
+   * - TIME_LO and TIME_HI
+     - 5.2
+     - Every run
+     - TIME_HI zero and TIME_LO against the bench's cycle count at
+       programming
+   * - COUNTER_CLEAR
+     - 5.7, 12
+     - top_counter_clear on top, top_p1 and top_p4
+     - Section 2
+   * - ACTIVE_WIDTH
+     - 5.2, 7
+     - Small panels (128), random_config (16 to 2,880),
+       top_feature_mesh_bursts (2,880), perf_w4096_overfetch (4,096)
+     - Beats per line, every line exact (exact or black in the perf run)
+   * - ACTIVE_HEIGHT of 4 and of the panel
+     - 5.2, 8.3
+     - top_feature_min_height on top, top_p1 and top_p4, every run
+     - One band and one latch per frame, exact
+   * - ACTIVE_HEIGHT of 0 and 1 to 3
+     - 5.2, 8.3
+     - top_gap_no_height, top_feature_short_height_h1 to h3 on top, h2 on
+       top_p1, h2 and h3 on top_p4
+     - No beat or latch at 0, full framing of 1 to 3 lines and one latch,
+       exact frames after
+   * - FIRST_ACTIVE
+     - 5.2, 7
+     - random_config, top_late_latch (0), every run (16)
+     - No line before the pulse of its display line, exact frames
+   * - FRAME_LEAD
+     - 5.2, 8.2
+     - top_gap_frame_lead, top_counter_clear
+     - TIMING_ERRORS at one cycle short and not at an equal lead
+   * - SLICE_LINES
+     - 5.2, 8.3
+     - Every run (8), top_short_last_slice (12), random_config (8 to 128)
+     - LATCHES per frame, a pose per slice, exact
+   * - LATCH_LEAD, LATCH_LEAD0 and latch cycles
+     - 5.2, 8.3
+     - top_latch_back_to_back, top_latch_back_to_back_l600,
+       top_latch_cold_period on top and top_p4, top_gap_latch_slots,
+       top_shadow_registers
+     - LATCH_LAST equal to the first left-eye beat minus the latch cycle of
+       section 8.3 plus one
+   * - LINE_PERIOD
+     - 5.2, 8.1
+     - top_vsync_alone, top_late_vsync, top_feature_reset_pulses
+     - Value after a vsync alone, after a late vsync and after reset
+   * - PLANE_NX to PLANE_INV_DIST
+     - 5.2, 9.5
+     - Every warped run, random_config (tilted planes),
+       top_shadow_registers
+     - Exact pixels, a write within a frame from the next latch
+   * - Pose queue depth and drop of the oldest
+     - 5.3
+     - top_pose_drop
+     - Eight entries, POSE_DROPS, the dropped pose never used
+   * - Pose selection and 64-bit timestamps
+     - 5.3, 8.4
+     - top_feature_pose_order, top_pose_in_latch, top_late_latch
+     - Newest due entry taken, older entries removed, later ones kept, a
+       timestamp of 2^32 not due, a push in the latch cycle
+   * - Stale latch and the identity pose after reset
+     - 8.4
+     - top_pose_drop, top_gap_latch_slots, top_feature_pose_order
+     - STALE_LATCHES, STALE_LATCH, previous or identity pose kept
+   * - Submission queue and SUB_DROPS
+     - 5.4
+     - top_sub_queue, top_gap_apb_rules, top_gap_retire_pop_before
+     - Four pending, the oldest dropped and retired
+   * - Submission alignment
+     - 5.4
+     - top_feature_submit_alignment, top_sub_queue
+     - PSLVERR and an unchanged queue for each broken rule in each format,
+       acceptance on 64-byte and 128-byte steps
+   * - Retirement, RETIRE_ID, RETIRE_LOST and CURRENT_ID
+     - 5.4, 8.2, 12
+     - top_sub_queue, top_gap_retire_pop_before, _same and _after,
+       top_submit_before_frame_start, top_submit_at_frame_start,
+       top_feature_submit_alignment
+     - Retire order, lost IDs, a pop beside the frame-start retirements,
+       CURRENT_ID
+   * - SUB_WIDTH, SUB_HEIGHT and SUB_PITCH at their largest
+     - 5.4, 6.1
+     - top_feature_large_buffer on top (RGBA8 and RGBA16F), top_p1 and
+       top_p4
+     - Exact pixels at the last tile row and column of an 8,191-texel
+       buffer, samples outside on the right and bottom
+   * - Render pose
+     - 5.4, 9.2, 9.4
+     - Every warped run
+     - Exact pixels under the pose set
+   * - SRC_FX to SRC_CY, EYE_OFS and KMESH
+     - 5.5, 9.4, 9.5
+     - Every warped run, random_config, top_shadow_registers,
+       top_feature_w_range
+     - Exact pixels, off-diagonal KMESH and offsets drawn at random, writes
+       within a slice from the next latch
+   * - Mesh registers and MESH_SWAP
+     - 5.5, 8.2, 12
+     - top_mesh_swap, top_mesh_swap_before_frame_start,
+       top_mesh_swap_at_frame_start, top_shadow_registers,
+       top_mesh_cell_three
+     - Old mesh until the frame start after the request, a request in the
+       frame-start cycle one frame later, MESH_CELL 3 acting as 2
+   * - BORDER_COLOR
+     - 5.5, 9.12
+     - top_edges, top_feature_large_buffer, top_shadow_registers
+     - Exact outside samples on all four sides
+   * - FADE_GAIN
+     - 5.5, 9.10
+     - top_edges, top_feature_large_buffer, random_config,
+       top_shadow_registers
+     - Exact pixels near the near and the far buffer edges
+   * - Interrupt events
+     - 5.6, 11
+     - top_underflow and top_abandon (UNDERFLOW0, UNDERFLOW1, BAND_ABANDON),
+       top_mem_random (FILL_ERROR), top_mesh_error (MESH_ERROR),
+       top_gap_frame_lead and top_line_overrun (TIMING_ERROR), top_sub_queue
+       (SUB_DROP), top_pose_drop (POSE_DROP, STALE_LATCH), top_w1c runs
+       (FRAME_START), top_submit_before_frame_start (SUB_RETIRE)
+     - Each bit set by its event, ``irq`` following it
+   * - Counters
+     - 5.7
+     - top_counter_clear and the run of each event
+     - Every counter but WALK_IDLE, and TAG_STALLS only as zero after a
+       clear
+   * - Byte snapshots
+     - 5.7, 8.2
+     - top_gap_byte_boundary_o4 and _o6, top_feature_frame_start_reads,
+       top_smoke
+     - Beats from three cycles before the previous frame-start cycle to four
+       before the new one, seen within 3 cycles (FRAME_BYTES) and 5 to 11
+       cycles after the vsync
+   * - Eye buffer tiling and texel formats
+     - 6.1, 9.13
+     - top_smoke, top_first_proof, top_format_srgb, top_format_10a2,
+       top_format_16f, top_fill_error_16f, top_feature_large_buffer_16f
+     - Exact pixels, the identity warp against the texels, RGBA16F special
+       values and both beats of a tile
+   * - Mesh layout and mesh reads
+     - 6.2, 10
+     - Every warped run, top_feature_mesh_reads,
+       top_feature_mesh_bursts on top, top_p1 and top_p4
+     - Every line of every row once per frame after its frame start, burst
+       count of rows of 46 beats, nothing read after a disabling frame start
+   * - Video framing and hold
+     - 7
+     - Every run
+     - Section 1.1
+   * - Black lines without a buffer or a mesh
+     - 7, 8.2
+     - top_gap_latch_slots, top_gap_idle_eye, top_slow_start_one_eye_s51
+     - Black lines with full framing, not counted as underflows, no read
+   * - Vsync as a line start, line start seen three cycles later
+     - 8.1
+     - top_vsync_alone, every run
+     - First beat of each line at least three cycles after its pulse
+   * - Order of the frame-start steps
+     - 8.2, 12
+     - top_submit_before_frame_start, top_submit_at_frame_start,
+       top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start,
+       top_feature_enable, top_feature_frame_start_reads
+     - Buffer and mesh taken or left pending by the cycle of the request
+   * - Latch rules, homography time and slice hold
+     - 8.3
+     - top_latch_back_to_back, top_slow_start runs, top_late_latch,
+       top_early_vsync_in_homography, top_gap_vsync_homography runs
+     - Section 2
+   * - Four LATCH_LAST measurement places
+     - 8.3
+     - top_gap_latch_slots
+     - Slices 0 to 3 measured, 4 to 7 not
+   * - Bands, underflow and abandonment
+     - 8.5
+     - top_underflow, top_abandon, top_p4_abandon, top_p4_abandon_b10,
+       top_slow_start_abandon runs, random_config
+     - Section 2
+   * - Line start during a line
+     - 8.6
+     - top_line_overrun, top_ignored_last_line, top_ignored_late_band,
+       top_early_vsync_pending on top and top_p4
+     - Section 2
+   * - Early and late vsync
+     - 8.7
+     - top_early_vsync on top, top_p1 and top_p4, top_early_vsync_midband
+       runs, top_waiting_line_vsync, top_waiting_late_band_vsync,
+       top_late_vsync
+     - Section 2
+   * - Throughput and overfetch targets
+     - 8.8
+     - perf runs
+     - Measured Results
+   * - Homography arithmetic
+     - 9.2 to 9.5
+     - Every warped run, random_config, top_model_check
+     - Exact pixels, identity homography against double precision
+   * - Corner directions and cell sizes
+     - 9.6
+     - top_first_proof (16), top_multi_frame and top_mesh_swap (32),
+       top_mesh_cell_three and top_feature_mesh_reads (64)
+     - Exact pixels
+   * - Corner projection, validity and reciprocal
+     - 9.7, 9.8
+     - Every warped run, top_feature_w_range on top, top_p1 and top_p4,
+       top_model_check
+     - Corners with w below 1/16 and above 16 invalid, every shift from 0
+       to 7, reciprocal against double precision
+   * - Pixel coordinates and filter
+     - 9.9, 9.12
+     - Every run
+     - Exact pixels, the identity warp against the texels (top_smoke)
+   * - Footprint, pair split and STEP_STALLS
+     - 9.11
+     - top_edges, top_step_split and top_step_split_roll on top, top_p1 and
+       top_p4, random_split runs
+     - Section 2 and section 3
+   * - Geometric accuracy
+     - 9.14
+     - top_accuracy_c16, c32 and c64
+     - Section 4, on the model alone
+   * - Read address fields, alignment and 4 KB
+     - 10
+     - Every run
+     - Bench and ``bat_top_chk``
+   * - Reads in flight
+     - 10
+     - Every run, top_tag_miss_window on top, top_p1 and top_p4
+     - Never more than OUTSTANDING (``a_in_flight_limit``), exactly 512
+       reached
+   * - Read order by ID, interleaving and reordering
+     - 10, 12
+     - top_mem_random, top_mem_random_s5, top_tag_miss_window
+     - Exact pixels with data of different IDs interleaved and reordered
+   * - No tile read twice while cached, texel bursts
+     - 10
+     - top_tag_same_set on top, top_p1, top_p4 and top_c256, every run
+     - Overfetch exactly 1.000, FRAME_BYTES of frame 0 at least the unique
+       tile bytes
+   * - Texel fill errors
+     - 10, 11
+     - top_mem_random, top_mem_random_s5, top_fill_error_16f
+     - Border on the failed line, FILL_ERRORS, FIRST_ERR_ADDR, and frame 1
+       exact, so the failed line is not hit again
+   * - Mesh errors
+     - 10, 11
+     - top_mesh_error
+     - Four vertices invalid for the frame, MESH_ERRORS, MESH_ERROR
+   * - Cache replacement order
+     - 10.1
+     - tag_small_stamp_wrap and tag_small_stamp_tie (unit),
+       top_tag_churn, top_tag_band_reuse
+     - Victim order at the unit, exact pixels and reads again on top_c256
+
+6.1 Runs of Single Features
+---------------------------
+
+The runs below are in ``dv/top/bat_feature_tests.cpp``. They use the panel
+of top_first_proof unless stated, and take every expected value from the
+reference model or from the rule of the Interface Specification computed in
+the run. Each was shown to fail when one expected value was made wrong in a
+copy of the source. The times were measured by ``make COVERAGE=0 test
+TESTS=<runs>`` on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Builds and seeds
+     - Stimulus
+     - Checks
+     - Time
+   * - top_feature_min_height
+     - top 61, top_p1 65, top_p4 66
+     - ACTIVE_HEIGHT 4 over 3 frames, so each frame has one band and one
+       slice shorter than SLICE_LINES
+     - Every pixel exact, LATCHES 3, LINES_SENT 12, counters of section 3
+     - 6.2, 4.0 and 11.7 s
+   * - top_feature_short_height_h1, _h2, _h3
+     - top 62, 61 and 62, h2 on top_p1 67 and top_p4 68, h3 on top_p4 74
+     - ACTIVE_HEIGHT 1, 2 or 3 in frame 0, back to 64 in frames 1 and 2
+     - Frame 0 carries exactly that many lines with full framing and one
+       latch, LINES_SENT counts them, frames 1 and 2 exact with no further
+       underflow, no timing error
+     - 15.2 to 17.1 s, 12.8 s, 40.2 and 40.4 s
+   * - top_feature_enable
+     - top 61, top_p4 73
+     - CTRL cleared before the first vsync and set in frame 0, cleared again
+       in frame 2
+     - STATUS before and after each frame start, no beat, read or latch in
+       frames 0 and 3, frames 1 and 2 exact, FRAMES 5, CURRENT_ID
+     - 31.3 and 40.8 s
+   * - top_feature_pose_order
+     - top 61
+     - Poses A and C due, B and D with timestamp 2^32, pushed in the order A,
+       B, C, D before the first vsync
+     - Slice 0 takes C and leaves D queued, the later slices stale, frame
+       exact with C, and poses A and D change the model's pixels
+     - 7.1 s
+   * - top_feature_mesh_reads
+     - top 61
+     - 16-pixel cells on eye 0 and 64-pixel cells on eye 1 over 2 frames
+     - Every 64-byte line of every mesh row read once per frame after its
+       frame start, no beat before the first frame start or after the
+       disabling one
+     - 12.0 s
+   * - top_feature_reset_pulses
+     - top 63
+     - The display runs two frames with ``rst_n`` low, which rises in the
+       middle of a line
+     - FRAMES 0 and LINE_PERIOD 0 after reset, LINE_PERIOD 0 after one line
+       start and 400 after two, 2 frames exact, FRAMES equal to the vsyncs
+       after reset
+     - 67.4 s
+   * - top_feature_large_buffer, top_feature_large_buffer_16f
+     - top 63 (RGBA8 UNORM and RGBA16F), top_p1 71, top_p4 72
+     - Identity mesh on an 8,191 x 8,191 buffer centred near its bottom-right
+       corner, edge fade on eye 0, half-texel samples on eye 1, random texels
+       in the corner tiles
+     - 2 frames exact, the last tile read, samples inside and outside on the
+       right and bottom
+     - 12.0, 10.9, 6.8 and 28.7 s
+   * - top_feature_w_range
+     - top 63, top_p1 69, top_p4 70
+     - Identity mesh with KMESH row 2 giving w = 6.02 + 10.98 tx + ty, so 35
+       block corners lie at or below w = 1/16 and 17 at or above 16
+     - 2 frames exact, every reciprocal shift from 0 to 7 among the valid
+       corners, valid and invalid samples in the model
+     - 19.3, 11.6 and 18.7 s
+   * - top_feature_submit_alignment
+     - top 64
+     - Eight submissions that break one alignment rule each in all four
+       formats, two aligned on the smallest steps, and the first buffer again
+     - PSLVERR and an unchanged queue for each broken rule, the others
+       accepted, frame 0 exact on the last submission, RETIRE_ID order
+     - 6.8 s
+   * - top_feature_mesh_bursts
+     - top 75, top_p1 76, top_p4 76
+     - 2,880 x 8 panel whose samples all lie right of the buffer, so every
+       read is a mesh read, 16-pixel cells on eye 0 and 32-pixel cells on
+       eye 1
+     - No texel beat, each row's beats once per frame, at least the bursts
+       that rows of 46 and 23 beats need in bursts of at most 16 beats
+       within 4 KB (22 over 2 frames, and 22 seen), MESH_BYTES
+     - 22.2, 27.7 and 25.5 s
+   * - top_feature_frame_start_reads
+     - top 75
+     - FRAME_START cleared 40 cycles before the vsyncs of frames 1 and 2
+     - FRAMES, FRAME_START, MESH_BYTES and FRAME_BYTES of eye 1 read with
+       their access phase 5, 7, 9 and 11 cycles after the vsync, the byte
+       counts equal to the beats of the window of section 5.7
+     - 15.4 s
+
+The runs of ACTIVE_HEIGHT 1 to 3 see every line of frame 0 black and
+counted in UNDERFLOW_LINES on both eyes. The Interface Specification gives
+undefined output there and does not say whether those lines count, so the
+runs print the count and require only that no later frame adds to it.
+
+6.2 Not Covered Yet
+-------------------
+
+The features below have no top-level run that compares them, for the reasons
+given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Section
+     - Reason
+   * - TIME_HI captured by a TIME_LO read with a nonzero high word
+     - 5.2
+     - Needs 2^32 cycles, so every run reads TIME_HI as zero
+   * - Counter saturation
+     - 5.7
+     - Needs 2^32 events
+   * - HI halves of FRAME_BYTES and MESH_BYTES
+     - 5.7
+     - Need 4 GB in one frame, so every run reads them as zero
+   * - Values of TAG_STALLS and WALK_IDLE
+     - 5.7
+     - Both count internal events, so the runs print them and
+       top_counter_clear checks TAG_STALLS only after a clear
+   * - ``tuser`` and ``tlast`` low while ``tvalid`` is low
+     - 7
+     - Neither the display model nor ``bat_top_chk`` looks at them outside
+       a beat
+   * - Mesh reads ahead of texel reads, the eyes taking turns, and no delay
+       of a read by a returning beat
+     - 10
+     - The ports do not show which reads wait, and the bench records no
+       read address
+   * - OUTSTANDING reached on top_os64 and top_os256
+     - 10
+     - Their runs only show that the limit is never passed
+   * - Victim order at the top level
+     - 10.1
+     - Checked by the tag unit runs of section 2.2 only
+   * - More than four latches waiting for their first pixel while an eye
+       renders
+     - 8.3
+     - The slice hold leaves at most three such latches, so only
+       top_gap_latch_slots, without a buffer, has more than four
+   * - LINE_PERIOD two cycles after its pulse
+     - 8.1
+     - Read only some cycles after the pulse
 
 7. Cover Points
 ===============
