@@ -1300,8 +1300,8 @@ where no top-level run compares the feature.
        CURRENT_ID
    * - SUB_WIDTH, SUB_HEIGHT and SUB_PITCH at their largest
      - 5.4, 6.1
-     - top_feature_large_buffer on top (RGBA8 and RGBA16F), top_p1 and
-       top_p4
+     - top_feature_large_buffer on top (RGBA8 and RGBA16F), top_p1, top_p4
+       and top_c256
      - Exact pixels at the last tile row and column of an 8,191-texel
        buffer, samples outside on the right and bottom
    * - Render pose
@@ -1420,8 +1420,8 @@ where no top-level run compares the feature.
      - Exact pixels
    * - Corner projection, validity and reciprocal
      - 9.7, 9.8
-     - Every warped run, top_feature_w_range on top, top_p1 and top_p4,
-       top_model_check
+     - Every warped run, top_feature_w_range on top, top_p1, top_p4 and
+       top_c256, top_model_check
      - Corners with w below 1/16 and above 16 invalid, every shift from 0
        to 7, reciprocal against double precision
    * - Pixel coordinates and filter
@@ -1531,20 +1531,20 @@ TESTS=<runs>`` on a loaded machine.
        after reset
      - 67.4 s
    * - top_feature_large_buffer, top_feature_large_buffer_16f
-     - top 63 (RGBA8 UNORM and RGBA16F), top_p1 71, top_p4 72
+     - top 63 (RGBA8 UNORM and RGBA16F), top_p1 71, top_p4 72, top_c256 81
      - Identity mesh on an 8,191 x 8,191 buffer centred near its bottom-right
        corner, edge fade on eye 0, half-texel samples on eye 1, random texels
        in the corner tiles
      - 2 frames exact, the last tile read, samples inside and outside on the
        right and bottom
-     - 12.0, 10.9, 6.8 and 28.7 s
+     - 12.0, 10.9, 6.8, 28.7 and 8.3 s
    * - top_feature_w_range
-     - top 63, top_p1 69, top_p4 70
+     - top 63, top_p1 69, top_p4 70, top_c256 82
      - Identity mesh with KMESH row 2 giving w = 6.02 + 10.98 tx + ty, so 35
        block corners lie at or below w = 1/16 and 17 at or above 16
      - 2 frames exact, every reciprocal shift from 0 to 7 among the valid
        corners, valid and invalid samples in the model
-     - 19.3, 11.6 and 18.7 s
+     - 19.3, 11.6, 18.7 and 8.0 s
    * - top_feature_submit_alignment
      - top 64
      - Eight submissions that break one alignment rule each in all four
