@@ -1241,6 +1241,13 @@ where no top-level run compares the feature.
        top_p1, h2 and h3 on top_p4
      - No beat or latch at 0, full framing of 1 to 3 lines and one latch,
        exact frames after
+   * - SLICE_LINES and ACTIVE_WIDTH outside their ranges, FIRST_ACTIVE
+       past the frame
+     - 5.2, 8.7
+     - top_feature_range runs on top and top_p4
+     - No hang, full framing of the frame, exact frames after, an early
+       vsync when no active line starts. ACTIVE_WIDTH 120 stops at a checker
+       (Belfort-ATW, section 6)
    * - FIRST_ACTIVE
      - 5.2, 7
      - random_config, top_late_latch (0), every run (16)
@@ -1552,6 +1559,18 @@ TESTS=<runs>`` on a loaded machine.
      - PSLVERR and an unchanged queue for each broken rule, the others
        accepted, frame 0 exact on the last submission, RETIRE_ID order
      - 6.8 s
+   * - top_feature_range_slice0, _slice4, _slice13, _slice255, _width120,
+       _first1000
+     - top 91, and slice0, slice13, width120 and first1000 on top_p4 92
+     - Frame 0 with SLICE_LINES 0, 4, 13 or 255, ACTIVE_WIDTH 120, or
+       FIRST_ACTIVE 1,000 on an 84-line frame, the panel value written back
+       in frame 0, one pose for every latch
+     - Frame 0 sends every line with full framing at its width, or nothing
+       with FIRST_ACTIVE 1,000, where the next vsync counts one timing error
+       and one restart. Frames 1 and 2 exact, LATCHES of 8 per frame after
+       frame 0, no later underflow. The width120 runs are known issues
+       (Belfort-ATW, section 6)
+     - 18.3 to 36.5 s
    * - top_feature_mesh_bursts
      - top 75, top_p1 76, top_p4 76
      - 2,880 x 8 panel whose samples all lie right of the buffer, so every

@@ -957,10 +957,110 @@ void test_frame_start_reads(Bench& bench, Scenario sc) {
   expect_eye_counters(bench, sc.frames * sc.timing.active_height, 0);
 }
 
+// ===========================================================================
+// Register values outside their stated ranges
+// ===========================================================================
+// Frame 0 runs with one register outside its range (SLICE_LINES of 0, 4, 13
+// or 255, ACTIVE_WIDTH of 120) or with FIRST_ACTIVE past the end of the
+// frame. Its pixels are undefined, but the engine must not hang, every line
+// it sends must carry full framing, and frames 1 and 2 must be exact. With
+// FIRST_ACTIVE past the frame no active line starts, so frame 0 sends nothing
+// and the next vsync is early (section 8.7).
+void test_out_of_range(Bench& bench, Scenario sc, const std::string& name) {
+  const PanelTiming panel = sc.timing;
+  struct Case {
+    const char* name;
+    uint32_t addr;
+    uint32_t value;
+    uint32_t panel_value;
+  };
+  const Case cases[] = {
+      {"slice0", BAT_SLICE_LINES_OFFSET, 0, sc.slice_lines},
+      {"slice4", BAT_SLICE_LINES_OFFSET, 4, sc.slice_lines},
+      {"slice13", BAT_SLICE_LINES_OFFSET, 13, sc.slice_lines},
+      {"slice255", BAT_SLICE_LINES_OFFSET, 255, sc.slice_lines},
+      {"width120", BAT_ACTIVE_WIDTH_OFFSET, 120, panel.active_width},
+      {"first1000", BAT_FIRST_ACTIVE_OFFSET, 1000, panel.first_active_line},
+  };
+  const Case* chosen = nullptr;
+  for (const Case& entry : cases) {
+    if (name == entry.name) chosen = &entry;
+  }
+  if (chosen == nullptr) bench.fail("unknown out-of-range case " + name);
+  const bool no_lines = chosen->addr == BAT_FIRST_ACTIVE_OFFSET;
+
+  sc.pose_mode = PoseMode::RENDER;
+  sc.frames = 3;
+  start(bench, sc);
+  bench.write_reg(chosen->addr, chosen->value);
+  PanelTiming frame0 = panel;
+  if (chosen->addr == BAT_ACTIVE_WIDTH_OFFSET) frame0.active_width = chosen->value;
+  bench.display().configure(frame0);
+  const uint64_t vsync0 = vsync_cycle(bench, 0);
+  bench.check(bench.cycle() < vsync0, "the register was written after the first vsync");
+  write_in_cycle(bench, vsync0 + 200, chosen->addr, chosen->panel_value);
+
+  // Poses from frame 1 on, which the model numbers from 0
+  const uint64_t vsync1 = vsync_cycle(bench, 1);
+  bench.schedule_poses(2, vsync1);
+  advance_to(bench, vsync1 - 100);
+  const uint32_t lines0 = no_lines ? 0 : panel.active_height;
+  const uint32_t latches0 = bench.read_reg(BAT_LATCHES_OFFSET);
+  uint32_t underflow0[NUM_EYES];
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const uint64_t line_beats = frame0.active_width / BAT_PIX_PER_CLK;
+    bench.check(bench.display().beats(eye) == lines0 * line_beats,
+                eye_name(eye) + "sent " + std::to_string(bench.display().beats(eye)) +
+                    " beats in frame 0, expected " + std::to_string(lines0 * line_beats));
+    bench.check(bench.display().frames(eye).size() == (no_lines ? 0u : 1u),
+                eye_name(eye) + "frame 0 not received whole");
+    underflow0[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET));
+    std::printf("%sframe 0: %u lines, UNDERFLOW_LINES %u\n", eye_name(eye).c_str(), lines0,
+                underflow0[eye]);
+  }
+  std::printf("frame 0: LATCHES %u\n", latches0);
+  bench.display().configure(panel);
+
+  run_to_vsyncs(bench, 4);
+  const size_t first = no_lines ? 0 : 1;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(bench.display().frames(eye).size() == first + 2,
+                eye_name(eye) + "received " + std::to_string(bench.display().frames(eye).size()) +
+                    " frames, expected " + std::to_string(first + 2));
+  }
+  for (uint32_t frame = 0; frame < 2; ++frame) {
+    FrameResult model = bench.model_frame(frame);
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      if (bench.display().frames(eye).size() <= first + frame) continue;
+      compare_frame(bench, bench.display().frames(eye)[first + frame], model.eye[eye],
+                    "frame " + std::to_string(frame + 1) + " eye " + std::to_string(eye));
+    }
+  }
+  bench.check_protocol();
+  expect_reg(bench, BAT_FRAMES_OFFSET, 4, "FRAMES");
+  expect_reg(bench, BAT_LATCHES_OFFSET, latches0 + 2 * slices_of(sc), "LATCHES");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, no_lines ? 1 : 0, "TIMING_ERRORS");
+  expect_reg(bench, BAT_FRAME_RESTARTS_OFFSET, no_lines ? 1 : 0, "FRAME_RESTARTS");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+               lines0 + 2 * panel.active_height, eye_name(eye) + "LINES_SENT");
+    expect_reg(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), underflow0[eye],
+               eye_name(eye) + "UNDERFLOW_LINES after frame 0");
+  }
+}
+
 int plus_int(int argc, char** argv, const char* name, int fallback) {
   size_t length = std::strlen(name);
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], name, length) == 0) return std::atoi(argv[i] + length);
+  }
+  return fallback;
+}
+
+std::string plus_text(int argc, char** argv, const char* name, const char* fallback) {
+  size_t length = std::strlen(name);
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], name, length) == 0) return argv[i] + length;
   }
   return fallback;
 }
@@ -995,6 +1095,8 @@ bool run_feature_test(const std::string& test, Bench& bench, Scenario scenario, 
     test_mesh_bursts(bench, scenario);
   } else if (test == "frame_start_reads") {
     test_frame_start_reads(bench, scenario);
+  } else if (test == "out_of_range") {
+    test_out_of_range(bench, scenario, plus_text(argc, argv, "+case=", ""));
   } else {
     return false;
   }
