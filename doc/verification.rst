@@ -1264,13 +1264,16 @@ where no top-level run compares the feature.
      - 5.2, 8.3
      - top_latch_back_to_back, top_latch_back_to_back_l600,
        top_latch_cold_period on top and top_p4, top_gap_latch_slots,
-       top_shadow_registers
+       top_shadow_registers, top_feature_latch_period on top and top_p4
      - LATCH_LAST equal to the first left-eye beat minus the latch cycle of
-       section 8.3 plus one
+       section 8.3 plus one, with the line period held at the frame start
    * - LINE_PERIOD
      - 5.2, 8.1
-     - top_vsync_alone, top_late_vsync, top_feature_reset_pulses
-     - Value after a vsync alone, after a late vsync and after reset
+     - top_vsync_alone, top_late_vsync, top_feature_reset_pulses,
+       top_feature_latch_period on top and top_p4
+     - Value after a vsync alone, after a late vsync and after reset, the old
+       value in the frame-start cycle and the new one five cycles after the
+       vsync
    * - PLANE_NX to PLANE_INV_DIST
      - 5.2, 9.5
      - Every warped run, random_config (tilted planes),
@@ -1587,6 +1590,15 @@ TESTS=<runs>`` on a loaded machine.
        their access phase 5, 7, 9 and 11 cycles after the vsync, the byte
        counts equal to the beats of the window of section 5.7
      - 15.4 s
+   * - top_feature_latch_period
+     - top 93, top_p4 94
+     - No buffer, the line before the first vsync and every later line 450
+       cycles long instead of 400, leads of 2,400
+     - LINE_PERIOD 400 in the frame-start cycle and 450 five cycles after
+       the vsync, LATCH_LAST of all 16 slices from the latch cycles of
+       section 8.3 with 400 in frame 0 and 450 in frame 1, LATCHES 16, no
+       read
+     - 14.7 and 20.9 s
 
 The runs of ACTIVE_HEIGHT 1 to 3 see every line of frame 0 black and
 counted in UNDERFLOW_LINES on both eyes. The Interface Specification gives
@@ -1638,9 +1650,9 @@ given.
      - 8.3
      - The slice hold leaves at most three such latches, so only
        top_gap_latch_slots, without a buffer, has more than four
-   * - LINE_PERIOD two cycles after its pulse
+   * - LINE_PERIOD in the second to fourth cycle after its pulse
      - 8.1
-     - Read only some cycles after the pulse
+     - Read only in the cycle after the pulse and five cycles after it
 
 7. Cover Points
 ===============

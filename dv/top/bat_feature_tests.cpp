@@ -1049,6 +1049,100 @@ void test_out_of_range(Bench& bench, Scenario sc, const std::string& name) {
   }
 }
 
+// ===========================================================================
+// Line period held at the frame start
+// ===========================================================================
+// No buffer is submitted, so no eye renders and no slice is held. The line
+// before the first vsync lasts 450 cycles instead of 400, and so does every
+// later line. LINE_PERIOD still reads 400 in the frame-start cycle and 450
+// once the vsync's own line start has been measured, and frame 0 must place
+// its latches with the 400 held at its frame start, frame 1 with 450. Each
+// latch is found from LATCH_LAST read after its slice's first left-eye beat.
+void test_latch_period(Bench& bench, Scenario sc) {
+  const uint32_t old_period = sc.timing.line_cycles;
+  const uint32_t new_period = old_period + 50;
+  const PanelTiming& timing = sc.timing;
+  sc.latch_lead0 = 2400;
+  sc.latch_lead = 2400;
+  sc.frames = 2;
+  start(bench, sc, false);
+  const uint32_t slices = slices_of(sc);
+  const uint32_t line_beats = timing.active_width / BAT_PIX_PER_CLK;
+
+  // Lengthen the last line before the first vsync and every line after it
+  while (!(bench.display().vsync_count() == 0 &&
+           bench.display().display_line() == timing.frame_lines - 1)) {
+    bench.step();
+  }
+  PanelTiming longer = timing;
+  longer.line_cycles = new_period;
+  bench.display().configure(longer);
+  bench.set_watchdog(bench.cycle() + 4 * uint64_t(new_period) * timing.frame_lines);
+
+  uint64_t beats_before = 0;
+  for (uint32_t frame = 0; frame < sc.frames; ++frame) {
+    // The next clock drives the vsync
+    const uint64_t vsyncs = bench.display().vsync_count();
+    while (!(bench.display().display_line() == 0 && bench.display().line_cycle() == 0)) {
+      bench.step();
+    }
+    const uint64_t vsync = bench.cycle();
+    const uint32_t held = frame == 0 ? old_period : new_period;
+    if (frame == 0) {
+      // Set up in the vsync cycle, so the access phase is the frame-start cycle
+      uint32_t at_start = 0;
+      bench.check(bench.apb().read(BAT_LINE_PERIOD_OFFSET, at_start), "LINE_PERIOD read failed");
+      bench.check(bench.apb().last_wait_cycles() == 0, "LINE_PERIOD read took a wait state");
+      bench.check(at_start == old_period, "LINE_PERIOD in the frame-start cycle is " +
+                                              std::to_string(at_start) + ", expected " +
+                                              std::to_string(old_period));
+      bench.steps(2);
+      expect_reg(bench, BAT_LINE_PERIOD_OFFSET, new_period, "LINE_PERIOD after the vsync");
+    } else {
+      bench.step();
+    }
+    bench.check(bench.display().vsync_count() == vsyncs + 1, "vsync not in the planned cycle");
+
+    for (uint32_t slice = 0; slice < slices; ++slice) {
+      const uint32_t lead = slice == 0 ? sc.latch_lead0 : sc.latch_lead;
+      const uint64_t latch =
+          vsync + latch_delay(timing.first_active_line, slice, sc.slice_lines, held, lead);
+      const uint64_t other =
+          vsync + latch_delay(timing.first_active_line, slice, sc.slice_lines,
+                              frame == 0 ? new_period : old_period, lead);
+      const uint64_t first_beat = beats_before + uint64_t(slice) * sc.slice_lines * line_beats;
+      while (bench.display().beats(0) <= first_beat) bench.step();
+      const uint64_t beat_cycle = bench.cycle() - 1;
+      const uint32_t want = uint32_t(beat_cycle - latch + 1);
+      bench.check(latch != other, "the two periods give the same latch");
+      bench.steps(4);
+      const uint32_t got = bench.read_reg(BAT_LATCH_LAST_OFFSET);
+      std::printf("frame %u slice %u: latch %llu, first beat %llu, LATCH_LAST %u, expected %u "
+                  "(%u with the other period)\n",
+                  frame, slice, (unsigned long long)(latch - vsync),
+                  (unsigned long long)(beat_cycle - vsync), got, want,
+                  uint32_t(beat_cycle - other + 1));
+      bench.check(got == want, "frame " + std::to_string(frame) + " slice " +
+                                   std::to_string(slice) + " LATCH_LAST is " +
+                                   std::to_string(got) + ", expected " + std::to_string(want));
+    }
+    beats_before += uint64_t(timing.active_height) * line_beats;
+    if (frame + 1 == sc.frames) bench.stop_engine();
+  }
+  const uint64_t last_vsyncs = bench.display().vsync_count();
+  while (bench.display().vsync_count() == last_vsyncs) bench.step();
+  bench.steps(64);
+
+  for (const auto& text : bench.mem().violations()) bench.check(false, text);
+  for (const auto& text : bench.display().violations()) bench.check(false, text);
+  bench.check(bench.mem().bursts() == 0, "a read was issued without a buffer in use");
+  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices, "LATCHES");
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, sc.frames * slices, "STALE_LATCHES");
+  expect_reg(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect_reg(bench, BAT_LINE_PERIOD_OFFSET, new_period, "LINE_PERIOD at the end");
+  expect_eye_counters(bench, sc.frames * timing.active_height, 0);
+}
+
 int plus_int(int argc, char** argv, const char* name, int fallback) {
   size_t length = std::strlen(name);
   for (int i = 1; i < argc; ++i) {
@@ -1095,6 +1189,8 @@ bool run_feature_test(const std::string& test, Bench& bench, Scenario scenario, 
     test_mesh_bursts(bench, scenario);
   } else if (test == "frame_start_reads") {
     test_frame_start_reads(bench, scenario);
+  } else if (test == "latch_period") {
+    test_latch_period(bench, scenario);
   } else if (test == "out_of_range") {
     test_out_of_range(bench, scenario, plus_text(argc, argv, "+case=", ""));
   } else {
