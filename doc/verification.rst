@@ -1558,10 +1558,14 @@ TESTS=<runs>`` on a loaded machine.
    * - top_feature_submit_alignment
      - top 64
      - Eight submissions that break one alignment rule each in all four
-       formats, two aligned on the smallest steps, and the first buffer again
+       formats, two aligned on the smallest steps, and the first buffer
+       again. In frame 0 one more aligned submission and the first buffer
+       again
      - PSLVERR and an unchanged queue for each broken rule, the others
-       accepted, frame 0 exact on the last submission, RETIRE_ID order
-     - 6.8 s
+       accepted, 2 frames exact on the last submission of each, RETIRE_ID
+       order with frame 1 retiring the older pending entry before the
+       buffer in use
+     - 8.4 s
    * - top_feature_range_slice0, _slice4, _slice13, _slice255, _width120,
        _first1000
      - top 91, and slice0, slice13, width120 and first1000 on top_p4 92

@@ -729,9 +729,11 @@ void test_w_range(Bench& bench, Scenario sc) {
 // Submissions whose base or pitch breaks the tile alignment of their format
 // must be refused with PSLVERR and leave the queue unchanged. Two aligned
 // submissions close to those are accepted, and the first buffer is submitted
-// again last, so that frame 0 takes it and retires the others in order.
+// again last, so that frame 0 takes it and retires the others in order. In
+// frame 0 two more are pushed, the first buffer again last, so that frame 1
+// retires the older pending entry and then the buffer in use.
 void test_submit_alignment(Bench& bench, Scenario sc) {
-  sc.frames = 1;
+  sc.frames = 2;
   start(bench, sc);
   bench.schedule_poses(sc.frames);
   const EyeBuffer buffer = bench.frame_config(0).buffer;
@@ -799,12 +801,25 @@ void test_submit_alignment(Bench& bench, Scenario sc) {
   submit(true, "the first buffer again");
   bench.check(bench.display().vsync_count() == 0, "submissions ran past the first vsync");
 
+  // Two more in frame 0, taken at the frame start of frame 1
+  while (!(bench.display().vsync_count() == 1 &&
+           bench.display().display_line() >= sc.timing.first_active_line + 10)) {
+    bench.service_poses();
+    bench.step();
+  }
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | 0x1235,
+             "CURRENT_ID in frame 0");
+  stage(0x2003, BAT_FMT_RGBA8_SRGB, buffer.base[0] + 64, buffer.base[1] + 64, buffer.pitch);
+  submit(true, "RGBA8 sRGB in frame 0");
+  stage(0x1236, buffer.format, buffer.base[0], buffer.base[1], buffer.pitch);
+  submit(true, "the first buffer in frame 0");
+
   bench.run_frames(sc.frames);
   bench.compare_frames(0, sc.frames, false);
   bench.check_counters(sc.frames);
   bench.check_protocol();
-  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | 0x1235, "CURRENT_ID");
-  for (uint32_t retired : {0x1234u, 0x2001u, 0x2002u}) {
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | 0x1236, "CURRENT_ID");
+  for (uint32_t retired : {0x1234u, 0x2001u, 0x2002u, 0x2003u, 0x1235u}) {
     expect_reg(bench, BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | retired, "RETIRE_ID");
   }
   expect_reg(bench, BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID of the empty FIFO");
