@@ -1486,9 +1486,9 @@ where no top-level run compares the feature.
 The runs below are in ``dv/top/bat_feature_tests.cpp``. They use the panel
 of top_first_proof unless stated, and take every expected value from the
 reference model or from the rule of the Interface Specification computed in
-the run. Each was shown to fail when one expected value was made wrong in a
-copy of the source. The times were measured by ``make COVERAGE=0 test
-TESTS=<runs>`` on a loaded machine.
+the run. Every test of the file was shown to fail on ``top`` when one of
+its expected values was made wrong in a copy of the source. The times were
+measured by ``make COVERAGE=0 test TESTS=<runs>`` on a loaded machine.
 
 .. list-table::
    :header-rows: 1
