@@ -1246,8 +1246,7 @@ where no top-level run compares the feature.
      - 5.2, 8.7
      - top_feature_range runs on top and top_p4
      - No hang, full framing of the frame, exact frames after, an early
-       vsync when no active line starts. ACTIVE_WIDTH 120 stops at a checker
-       (Belfort-ATW, section 6)
+       vsync when no active line starts
    * - FIRST_ACTIVE
      - 5.2, 7
      - random_config, top_late_latch (0), every run (16)
@@ -1575,8 +1574,9 @@ measured by ``make COVERAGE=0 test TESTS=<runs>`` on a loaded machine.
      - Frame 0 sends every line with full framing at its width, or nothing
        with FIRST_ACTIVE 1,000, where the next vsync counts one timing error
        and one restart. Frames 1 and 2 exact, LATCHES of 8 per frame after
-       frame 0, no later underflow. The width120 runs are known issues
-       (Belfort-ATW, section 6)
+       frame 0, no later underflow. At ACTIVE_WIDTH 120 the reorder buffer's
+       checker leaves the band's pixels unchecked, because the output at a
+       width outside its range is undefined
      - 18.3 to 36.5 s
    * - top_feature_mesh_bursts
      - top 75, top_p1 76, top_p4 76

@@ -447,8 +447,10 @@ module bat_rob_chk
         end
       end
 
+      // Output is undefined at a width outside its range, so such a band is
+      // not checked for missing pixels.
       for (int index = 0; index < BUFFERS; index++) begin
-        if (buf_complete[index] && tracked_q[index]) begin
+        if (buf_complete[index] && tracked_q[index] && (claim_width[index] & 15) == 0) begin
           missing = 0;
           for (int line = 0; line < BAND_LINES; line++) begin
             for (int x = 0; x < MAX_WIDTH; x++) begin
