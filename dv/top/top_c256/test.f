@@ -17,6 +17,8 @@ dv/checkers/bat_texstore_chk.sv
 dv/checkers/bat_top_chk.sv
 dv/checkers/bat_vxform_chk.sv
 dv/checkers/bat_walk_chk.sv
+dv/checkers/bat_walk_pair_queue_chk.sv
+dv/checkers/bat_walk_column_queue_chk.sv
 dv/checkers/bat_pose_queue_cov.sv
 dv/checkers/bat_regs_cov.sv
 dv/checkers/bat_rob_cov.sv

@@ -12,6 +12,8 @@ dv/checkers/bat_fifo_chk.sv
 dv/checkers/bat_fifo_banks_chk.sv
 dv/checkers/bat_mesh_chk.sv
 dv/checkers/bat_walk_chk.sv
+dv/checkers/bat_walk_pair_queue_chk.sv
+dv/checkers/bat_walk_column_queue_chk.sv
 dv/checkers/bat_walk_cov.sv
 +define+BAT_WALK_PIX_PER_CLK=1
 dv/unit/walk/bat_walk_tb.sv
