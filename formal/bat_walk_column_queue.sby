@@ -1,17 +1,21 @@
 [tasks]
 prove
 cover
+bmc
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 40
-timeout 60
+bmc: mode bmc
+bmc: depth 20
+prove: timeout 60
+cover: timeout 60
+bmc: timeout 300
 
 [engines]
-prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang --top bat_walk_column_queue -G DEPTH=4 bat_pkg.sv bat_walk_pkg.sv bat_walk_column_queue.sv bat_walk_column_queue_formal.sv
