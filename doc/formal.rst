@@ -11,7 +11,7 @@ Belfort-ATW Formal Proofs
 
 The proofs cover the invariants that random simulation reaches least often.
 These are line reuse in the tag banks, the miss frontier, the read tracker's
-free entries and the FIFO wrapper. Each unit is elaborated alone at a reduced
+free entries, the FIFO wrapper and the walker's pair and column queues. Each unit is elaborated alone at a reduced
 size with Yosys ``read_slang`` and checked with SymbiYosys.
 
 A proof wrapper ``formal/bat_<unit>_formal.sv`` is bound into the unit. It
@@ -50,10 +50,10 @@ depth), read from the task's options, and then the summary line
 ``formal: N passed, N failed``. It fails unless every task returns PASS. A
 time-out, an error or an undecided result counts as a failure. Each task
 stops at its time limit, which is 600 seconds for the three tag bank tasks,
-180 seconds for the shared-ID tracker proof, 120 seconds for the other
-tracker proof, the shared-ID bounded check and the wide frontier miter, and
-60 seconds for the others, so a run ends within 45 minutes even when every
-task runs out of time. The tag bank tasks have the longest limits, because
+180 seconds for the shared-ID tracker proof and the pair queue proof, 120
+seconds for the other tracker proof, the shared-ID bounded check and the wide
+frontier miter, and 60 seconds for the others, so a run ends within 51
+minutes even when every task runs out of time. The tag bank tasks have the longest limits, because
 the 12-cycle check of ``bat_tag_bank_tag`` took 79 s alone and ran out of
 180 s among the other CI jobs.
 
@@ -75,6 +75,13 @@ The proof file's ``bmc`` task, a bound of 20 cycles with abc bmc3, is not in
 ``formal/proofs.list``, and the unbounded prove task holds the same
 properties. It reached 18 cycles in 500 seconds without a failure and did
 not finish.
+
+The four walker queue tasks were run with the whole list by ``make formal``
+on commit ad6b13d, where all 17 tasks passed in 108 seconds on a shared
+machine of 8 cores. Their times are given in their rows. The column queue
+proof file also holds a ``bmc`` task of 20 cycles, which is not in
+``formal/proofs.list``. It gives the counterexamples of section 4.6, and on
+the product it passed in 32 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -155,6 +162,28 @@ not finish.
      - abc bmc3
      - 14 cycles
      - No failure within the bound
+   * - ``bat_walk_pair_queue_prove``
+     - ``bat_walk_pair_queue``, DEPTH 4, TAG_BITS 2, COORD_BITS 3,
+       FADE_BITS 4
+     - abc pdr
+     - Unbounded
+     - Proved in 15 s
+   * - ``bat_walk_pair_queue_cover``
+     - As ``bat_walk_pair_queue_prove``
+     - smtbmc yices
+     - Cover within 16 steps
+     - Reached in 2 s
+   * - ``bat_walk_column_queue_prove``
+     - ``bat_walk_column_queue``, DEPTH 4, fields at their ``bat_pkg``
+       widths
+     - smtbmc bitwuzla
+     - Unbounded, k-induction of depth 2
+     - Proved in 4 s
+   * - ``bat_walk_column_queue_cover``
+     - As ``bat_walk_column_queue_prove``
+     - smtbmc bitwuzla
+     - Cover within 40 steps
+     - Reached in 7 s
 
 4. Properties
 =============
@@ -453,6 +482,137 @@ counterexample named.
      - ``a_same_newest`` fails
      - ``a_clear_outside`` fails
 
+4.6 Walker Queues
+-----------------
+
+The walker's two queues are filled field by field. A pair queue entry takes
+its tag when the group is issued, its coordinates one clock later and its
+fade with the push from the last output stage. A column queue entry takes its
+tag at the column's first issue and its six corner results (two rows of three
+channels) as they return, and it is pushed with the last one. A flush of the
+column queue drops every entry and reservation.
+
+Each proof counts the entries from the inputs alone and follows one freely
+chosen tag write to its pop. For each later field and for the pop, it counts
+down the entries ahead that still wait for the same step, records the field
+written when none is left ahead, and compares the head with the record at
+the pop. The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+     - Checker counterpart
+   * - ``a_open_range``
+     - No more than DEPTH entries are held from tag write to pop
+     - ``a_tag_room``
+   * - ``a_count_held``
+     - The count equals the entries pushed and not popped
+     - ``a_count_held``
+   * - ``a_reserved_open`` (column)
+     - ``reserved`` equals the entries tagged and not popped
+     - ``a_reserved_held``
+   * - ``a_valid_not_empty``
+     - ``pop_valid`` is set exactly when the count is not zero
+     - ``a_valid_not_empty``
+   * - ``a_watch_pop_ahead``, ``a_watch_visible``
+     - The followed entry stays among the held ones, and fewer entries than
+       the count are ahead of it exactly when it has been pushed
+     - ``a_count_held``
+   * - ``a_watch_coord_ahead``, ``a_watch_push_ahead``,
+       ``a_watch_pushed_coord``, ``a_watch_coord_first`` (pair)
+     - Its coordinates and push come in tag order and its push never before
+       its coordinates
+     - ``a_coord_has_tag``, ``a_push_has_coord``
+   * - ``a_fill_idle``, ``a_watch_mask``, ``a_watch_mask_waiting``,
+       ``a_watch_filled``, ``a_watch_pop_split`` (column)
+     - Corner results reach only the oldest entry not yet pushed, and the
+       followed entry has all six fields written when it is pushed
+     - ``a_corner_has_tag``, ``a_push_filled``
+   * - ``a_watch_tag``, ``a_watch_coord``, ``a_watch_fade`` (pair),
+       ``a_watch_tag``, ``a_watch_corner`` (column)
+     - The followed entry pops in order with every field as last written to
+       it
+     - ``a_pop_tag``, ``a_pop_coord``, ``a_pop_fade``, ``a_pop_corner``
+
+With abc pdr the column queue proof at full field widths did not finish
+within 60 seconds, so it runs by k-induction with the lemmas below. They name
+the queue's pointers and storage and have no checker counterpart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - ``a_inv_pop_ptr``
+     - The pop pointer is below DEPTH
+   * - ``a_inv_tag_ptr``, ``a_inv_corner_ptr``
+     - The tag and corner pointers lead the pop pointer by ``reserved`` and
+       by the count, modulo DEPTH
+   * - ``a_inv_watch_tag``, ``a_inv_watch_corner``
+     - The storage entry of the followed entry holds its tag and every corner
+       field written so far
+
+The environment gives the writer's contract, which the checkers assert in
+every walker and top-level run. A tag write needs a free entry, counting an
+entry popped in the same cycle. The pair queue's coordinates follow a tag and
+its push follows coordinates, each in the same cycle or later. The column
+queue's corner results and push come only while an entry is tagged and not
+pushed, a result names a channel below 3, a push comes once the entry's six
+fields are written, and nothing is written or pushed in a flush cycle. The
+checker counterparts are ``a_tag_room``, ``a_coord_has_tag``,
+``a_push_has_coord``, ``a_flush_quiet``, ``a_corner_has_tag``,
+``a_corner_channel``, ``a_push_has_tag`` and ``a_push_filled``. The checker
+also asserts ``a_corner_once`` (each field written once), which the proof does
+not assume, so the proof also holds when a field is written again.
+
+The cover tasks reach a full queue and the pop of a followed entry after
+it. In the pair queue that entry took its three fields in three different
+cycles, and in the column queue the next entry is being filled at the pop,
+and a followed entry also pops after a flush of a full queue.
+
+Copies of the queues with one planted fault each make the proofs and the
+checkers fail. These are deliberate test faults in copies outside the
+repository, and the product carries none of them. The walker column gives
+the first assertion that fired in the walker unit binary at PIX_PER_CLK 2
+with the command lines of ``walk_random_c16``, ``walk_random_mixed`` and
+``walk_abandon``, and the last column the same runs built without the two
+queue checkers. For the column queue the prove task ends undecided, which
+``make formal`` counts as a failure, and the ``bmc`` task gives the
+counterexample named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Walker runs
+     - Without the queue checkers
+   * - Pair queue coordinates written at the tag pointer
+     - ``a_watch_coord`` fails at step 4
+     - ``a_pop_coord`` fires in all three
+     - 270 pixel errors in two runs, ``a_pair_hold`` in the third
+   * - Pair queue count raised by a push and a pop in the same cycle
+     - ``a_count_held`` fails at step 6
+     - ``a_count_held`` fires in all three
+     - ``a_pair_fifo_credit`` fires in all three
+   * - Column queue corner pointer skips its last entry
+     - Induction fails on ``a_inv_corner_ptr``, ``bmc`` fails on it at
+       step 19
+     - ``a_pop_corner`` fires in all three
+     - 270, 266 and 165 pixel errors
+   * - Column queue corner results written at the tag pointer
+     - Induction fails on ``a_inv_watch_corner``, ``bmc`` fails on it at
+       step 3
+     - ``a_pop_corner`` fires in one run, ``a_pop_hold`` in two
+     - 270, 270 and 191 pixel errors
+   * - Column queue reservations kept by a flush
+     - Induction fails on ``a_reserved_open``, ``bmc`` fails on
+       ``a_inv_tag_ptr`` at step 3
+     - ``a_reserved_held`` fires in ``walk_abandon``, the other two pass
+     - ``a_column_tag_space`` fires in ``walk_abandon``, the other two pass
+
 5. Limits of the reduced sizes
 ==============================
 
@@ -498,3 +658,10 @@ points below are not covered by the proofs and rest on simulation alone.
    numbering kept in ``formal/``, so it shows that the change of structure
    kept the behaviour and not that the behaviour is right, which the frontier
    proof and the tag unit tests check.
+8. The walker queue proofs use DEPTH 4, where the product has 16 pair queue
+   entries and 4 or 8 column queue entries, and the pair queue proof uses
+   fields of 2 to 4 bits. The pointer and count logic is the same at every
+   depth. The column queue proof takes a flush in any cycle, but neither
+   proof takes a reset in the middle of operation, which the ``walk_reset``
+   runs check with the checkers bound. That the walker keeps the writer's
+   contract is checked in simulation only.

@@ -84,6 +84,44 @@ gives each 4x4 tile its own color with a small gradient inside, so every tile
 boundary is an edge. RGBA16F buffers also carry negative values, values
 above one, infinities, NaN and subnormals.
 
+1.3 Walker Queue Checkers
+-------------------------
+
+The walker's pair and column queues are filled field by field and have bound
+checkers of their own, ``bat_walk_pair_queue_chk`` and
+``bat_walk_column_queue_chk``. They are built into the ``walk``, ``walk_p1``
+and ``walk_p4`` unit binaries and into every top-level binary. Each keeps
+shadow queues of the fields in write order and makes the checks below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Assertions
+   * - A tag write finds a free entry, a later field is written only to an
+       entry that holds the earlier ones, every corner field of a column is
+       written once before its push, and nothing is written in a flush cycle
+     - ``a_tag_room``, ``a_coord_has_tag``, ``a_push_has_coord``,
+       ``a_flush_quiet``, ``a_corner_has_tag``, ``a_corner_channel``,
+       ``a_corner_once``, ``a_push_has_tag``, ``a_push_filled``
+   * - The count equals the entries pushed and not popped, ``reserved`` the
+       entries tagged and not popped, ``pop_valid`` is set exactly when the
+       count is not zero, and reset empties the queue
+     - ``a_count_range``, ``a_reserved_range``, ``a_count_held``,
+       ``a_reserved_held``, ``a_valid_not_empty``, ``a_reset_empty``
+   * - Every pop carries the oldest pushed entry with each field as written,
+       and a head that is not taken stays
+     - ``a_pop_tag``, ``a_pop_coord``, ``a_pop_fade``, ``a_pop_corner``,
+       ``a_pop_hold``
+
+With both checkers bound, the 29 walker unit runs of ``dv/tests.list`` gave
+28 passes and the listed known issue ``walk_p4_throughput_shared_s12``, which
+fails its check of one group per clock and fires no assertion (``make test
+TESTS="<walker runs>" COVERAGE=0``), and ``top_smoke`` passed (``make test
+TESTS=top_smoke COVERAGE=0``). No other top-level run has been made with
+them. The proofs of the same properties, and the planted faults that the
+proofs and the checkers catch, are given in Formal Proofs, section 4.6.
+
 2. Runs
 =======
 
