@@ -119,7 +119,10 @@ With both checkers bound, the 29 walker unit runs of ``dv/tests.list`` gave
 fails its check of one group per clock and fires no assertion (``make test
 TESTS="<walker runs>" COVERAGE=0``), and ``top_smoke`` passed (``make test
 TESTS=top_smoke COVERAGE=0``). No other top-level run has been made with
-them. The proofs of the same properties, and the planted faults that the
+them. Counts added to a copy of the checkers showed that 11 of the walker
+runs fill the pair queue to its 16 entries and hold its head, 15 fill the
+column queue, and the six abandonment and early vsync runs flush a column
+queue that holds entries. The proofs of the same properties, and the planted faults that the
 proofs and the checkers catch, are given in Formal Proofs, section 4.6.
 
 2. Runs
