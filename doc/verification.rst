@@ -117,9 +117,10 @@ shadow queues of the fields in write order and makes the checks below.
 With both checkers bound, the 29 walker unit runs of ``dv/tests.list`` gave
 28 passes and the listed known issue ``walk_p4_throughput_shared_s12``, which
 fails its check of one group per clock and fires no assertion (``make test
-TESTS="<walker runs>" COVERAGE=0``), and ``top_smoke`` passed (``make test
-TESTS=top_smoke COVERAGE=0``). No other top-level run has been made with
-them. Counts added to a copy of the checkers showed that 11 of the walker
+TESTS="<walker runs>" COVERAGE=0``). All 143 runs of ``dv/tests.list`` on the
+``top``, ``top_p1`` and ``top_p4`` binaries passed with them (``make test
+TESTS="<those runs>" COVERAGE=0``). The ``perf`` binaries and the other swept
+top-level binaries have not been run with them. Counts added to a copy of the checkers showed that 11 of the walker
 runs fill the pair queue to its 16 entries and hold its head, 15 fill the
 column queue, and the six abandonment and early vsync runs flush a column
 queue that holds entries. The proofs of the same properties, and the planted faults that the
