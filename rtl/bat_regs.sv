@@ -320,34 +320,59 @@ module bat_regs
   // ===========================================================================
   // Read-write registers
   // ===========================================================================
-  logic [31:0] global_rw_q[GLOBAL_WORDS];
-  logic [31:0] eye_rw_q[NUM_EYES][EYE_REG_WORDS];
+  // Each word is built on its own with its constant field mask, so that bits
+  // outside the mask and unlisted words hold no flop. A shared array indexed
+  // by the access address would keep every bit, because synthesis does not
+  // see that the looked-up mask is constant per word.
+  logic [31:0] global_rw[GLOBAL_WORDS];
+  logic [31:0] eye_rw   [    NUM_EYES] [EYE_REG_WORDS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int word = 0; word < GLOBAL_WORDS; word++) begin
-        global_rw_q[word] <= '0;
+  for (genvar word = 0; word < GLOBAL_WORDS; word++) begin : g_global_rw
+    localparam logic [31:0] FIELD_MASK = GLOBAL_RW_MASK[word];
+
+    if (FIELD_MASK != '0) begin : g_stored
+      logic        word_write;
+      logic [31:0] value_q;
+
+      assign word_write = global_write && (access_q.word == 6'(word));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          value_q <= '0;
+        end else if (word_write) begin
+          value_q <= merge_write(value_q, FIELD_MASK, strobe_mask, apb_pwdata);
+        end
       end
-    end else if (global_write) begin
-      global_rw_q[access_q.word] <= merge_write(
-          global_rw_q[access_q.word], GLOBAL_RW_MASK[access_q.word], strobe_mask, apb_pwdata);
+
+      assign global_rw[word] = value_q & FIELD_MASK;
+    end else begin : g_none
+      assign global_rw[word] = '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int eye = 0; eye < NUM_EYES; eye++) begin
-        for (int word = 0; word < EYE_REG_WORDS; word++) begin
-          eye_rw_q[eye][word] <= '0;
+  for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_eye_rw
+    for (genvar word = 0; word < EYE_REG_WORDS; word++) begin : g_word
+      localparam logic [31:0] FIELD_MASK = EYE_RW_MASK[word];
+
+      if (FIELD_MASK != '0) begin : g_stored
+        logic        word_write;
+        logic [31:0] value_q;
+
+        assign word_write = eye_write && (access_q.eye == 1'(eye)) &&
+            (access_q.word[4:0] == 5'(word));
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            value_q <= '0;
+          end else if (word_write) begin
+            value_q <= merge_write(value_q, FIELD_MASK, strobe_mask, apb_pwdata);
+          end
         end
+
+        assign eye_rw[eye][word] = value_q & FIELD_MASK;
+      end else begin : g_none
+        assign eye_rw[eye][word] = '0;
       end
-    end else if (eye_write) begin
-      eye_rw_q[access_q.eye][access_q.word[4:0]] <= merge_write(
-          eye_rw_q[access_q.eye][access_q.word[4:0]],
-          EYE_RW_MASK[access_q.word[4:0]],
-          strobe_mask,
-          apb_pwdata
-      );
     end
   end
 
@@ -373,35 +398,35 @@ module bat_regs
   endfunction
 
   assign pose_staged.pose = pose_from_words(
-      global_rw_q[WORD_POSE_QW],
-      global_rw_q[WORD_POSE_QW+1],
-      global_rw_q[WORD_POSE_QW+2],
-      global_rw_q[WORD_POSE_QW+3],
-      global_rw_q[WORD_POSE_QW+4],
-      global_rw_q[WORD_POSE_QW+5],
-      global_rw_q[WORD_POSE_QW+6]
+      global_rw[WORD_POSE_QW],
+      global_rw[WORD_POSE_QW+1],
+      global_rw[WORD_POSE_QW+2],
+      global_rw[WORD_POSE_QW+3],
+      global_rw[WORD_POSE_QW+4],
+      global_rw[WORD_POSE_QW+5],
+      global_rw[WORD_POSE_QW+6]
   );
-  assign pose_staged.timestamp = {global_rw_q[WORD_POSE_TIME_HI], global_rw_q[WORD_POSE_TIME_LO]};
+  assign pose_staged.timestamp = {global_rw[WORD_POSE_TIME_HI], global_rw[WORD_POSE_TIME_LO]};
 
-  assign sub_staged.id = global_rw_q[WORD_SUB_ID][SUB_ID_W-1:0];
-  assign sub_staged.format = bat_format_e'(global_rw_q[WORD_SUB_FORMAT][1:0]);
-  assign sub_staged.width = global_rw_q[WORD_SUB_WIDTH][TEXEL_W-1:0];
-  assign sub_staged.height = global_rw_q[WORD_SUB_HEIGHT][TEXEL_W-1:0];
-  assign sub_staged.pitch = global_rw_q[WORD_SUB_PITCH][23:0];
+  assign sub_staged.id = global_rw[WORD_SUB_ID][SUB_ID_W-1:0];
+  assign sub_staged.format = bat_format_e'(global_rw[WORD_SUB_FORMAT][1:0]);
+  assign sub_staged.width = global_rw[WORD_SUB_WIDTH][TEXEL_W-1:0];
+  assign sub_staged.height = global_rw[WORD_SUB_HEIGHT][TEXEL_W-1:0];
+  assign sub_staged.pitch = global_rw[WORD_SUB_PITCH][23:0];
   assign sub_staged.base[0] = {
-    global_rw_q[WORD_SUB_BASE0_HI][AXI_ADDR_W-33:0], global_rw_q[WORD_SUB_BASE0_LO]
+    global_rw[WORD_SUB_BASE0_HI][AXI_ADDR_W-33:0], global_rw[WORD_SUB_BASE0_LO]
   };
   assign sub_staged.base[1] = {
-    global_rw_q[WORD_SUB_BASE1_HI][AXI_ADDR_W-33:0], global_rw_q[WORD_SUB_BASE1_LO]
+    global_rw[WORD_SUB_BASE1_HI][AXI_ADDR_W-33:0], global_rw[WORD_SUB_BASE1_LO]
   };
   assign sub_staged.render_pose = pose_from_words(
-      global_rw_q[WORD_SUB_QW],
-      global_rw_q[WORD_SUB_QW+1],
-      global_rw_q[WORD_SUB_QW+2],
-      global_rw_q[WORD_SUB_QW+3],
-      global_rw_q[WORD_SUB_QW+4],
-      global_rw_q[WORD_SUB_QW+5],
-      global_rw_q[WORD_SUB_QW+6]
+      global_rw[WORD_SUB_QW],
+      global_rw[WORD_SUB_QW+1],
+      global_rw[WORD_SUB_QW+2],
+      global_rw[WORD_SUB_QW+3],
+      global_rw[WORD_SUB_QW+4],
+      global_rw[WORD_SUB_QW+5],
+      global_rw[WORD_SUB_QW+6]
   );
 
   // RGBA16F tiles are 128 bytes, so that format needs one more zero bit
@@ -525,17 +550,17 @@ module bat_regs
   bat_frame_cfg_t frame_cfg_staged;
 
   always_comb begin
-    frame_cfg_staged.enable            = global_rw_q[WORD_CTRL][0];
-    frame_cfg_staged.active_width      = global_rw_q[WORD_ACTIVE_WIDTH][XPOS_W-1:0];
-    frame_cfg_staged.active_height     = global_rw_q[WORD_ACTIVE_HEIGHT][LINE_W-1:0];
-    frame_cfg_staged.first_active_line = global_rw_q[WORD_FIRST_ACTIVE][FRAME_LINE_W-1:0];
-    frame_cfg_staged.frame_lead        = global_rw_q[WORD_FRAME_LEAD];
-    frame_cfg_staged.slice_lines       = global_rw_q[WORD_SLICE_LINES][7:0];
-    frame_cfg_staged.latch_lead        = global_rw_q[WORD_LATCH_LEAD];
-    frame_cfg_staged.latch_lead0       = global_rw_q[WORD_LATCH_LEAD0];
+    frame_cfg_staged.enable            = global_rw[WORD_CTRL][0];
+    frame_cfg_staged.active_width      = global_rw[WORD_ACTIVE_WIDTH][XPOS_W-1:0];
+    frame_cfg_staged.active_height     = global_rw[WORD_ACTIVE_HEIGHT][LINE_W-1:0];
+    frame_cfg_staged.first_active_line = global_rw[WORD_FIRST_ACTIVE][FRAME_LINE_W-1:0];
+    frame_cfg_staged.frame_lead        = global_rw[WORD_FRAME_LEAD];
+    frame_cfg_staged.slice_lines       = global_rw[WORD_SLICE_LINES][7:0];
+    frame_cfg_staged.latch_lead        = global_rw[WORD_LATCH_LEAD];
+    frame_cfg_staged.latch_lead0       = global_rw[WORD_LATCH_LEAD0];
     for (int eye = 0; eye < NUM_EYES; eye++) begin
-      frame_cfg_staged.border_color[eye] = eye_rw_q[eye][EYE_WORD_BORDER_COLOR][PIXEL_W-1:0];
-      frame_cfg_staged.fade_gain[eye]    = eye_rw_q[eye][EYE_WORD_FADE_GAIN][19:0];
+      frame_cfg_staged.border_color[eye] = eye_rw[eye][EYE_WORD_BORDER_COLOR][PIXEL_W-1:0];
+      frame_cfg_staged.fade_gain[eye]    = eye_rw[eye][EYE_WORD_FADE_GAIN][19:0];
     end
   end
 
@@ -557,19 +582,19 @@ module bat_regs
 
   always_comb begin
     for (int axis = 0; axis < 3; axis++) begin
-      slice_cfg_staged.plane_normal[axis] = global_rw_q[WORD_PLANE_NX+axis];
+      slice_cfg_staged.plane_normal[axis] = global_rw[WORD_PLANE_NX+axis];
     end
-    slice_cfg_staged.plane_inv_dist = global_rw_q[WORD_PLANE_INV_DIST];
+    slice_cfg_staged.plane_inv_dist = global_rw[WORD_PLANE_INV_DIST];
     for (int eye = 0; eye < NUM_EYES; eye++) begin
-      slice_cfg_staged.eye[eye].src_fx = eye_rw_q[eye][EYE_WORD_SRC_FX];
-      slice_cfg_staged.eye[eye].src_fy = eye_rw_q[eye][EYE_WORD_SRC_FY];
-      slice_cfg_staged.eye[eye].src_cx = eye_rw_q[eye][EYE_WORD_SRC_CX];
-      slice_cfg_staged.eye[eye].src_cy = eye_rw_q[eye][EYE_WORD_SRC_CY];
+      slice_cfg_staged.eye[eye].src_fx = eye_rw[eye][EYE_WORD_SRC_FX];
+      slice_cfg_staged.eye[eye].src_fy = eye_rw[eye][EYE_WORD_SRC_FY];
+      slice_cfg_staged.eye[eye].src_cx = eye_rw[eye][EYE_WORD_SRC_CX];
+      slice_cfg_staged.eye[eye].src_cy = eye_rw[eye][EYE_WORD_SRC_CY];
       for (int axis = 0; axis < 3; axis++) begin
-        slice_cfg_staged.eye[eye].eye_offset[axis] = eye_rw_q[eye][EYE_WORD_EYE_OFS_X+axis];
+        slice_cfg_staged.eye[eye].eye_offset[axis] = eye_rw[eye][EYE_WORD_EYE_OFS_X+axis];
       end
       for (int entry = 0; entry < 9; entry++) begin
-        slice_cfg_staged.eye[eye].kmesh_inv[entry] = eye_rw_q[eye][EYE_WORD_KMESH_00+entry];
+        slice_cfg_staged.eye[eye].kmesh_inv[entry] = eye_rw[eye][EYE_WORD_KMESH_00+entry];
       end
     end
   end
@@ -596,11 +621,11 @@ module bat_regs
     bat_mesh_cfg_t mesh_staged;
     logic [1:0] cell_select;
 
-    assign cell_select = eye_rw_q[eye][EYE_WORD_MESH_CELL][1:0];
+    assign cell_select = eye_rw[eye][EYE_WORD_MESH_CELL][1:0];
     assign mesh_staged.base = {
-      eye_rw_q[eye][EYE_WORD_MESH_BASE_HI][AXI_ADDR_W-33:0], eye_rw_q[eye][EYE_WORD_MESH_BASE_LO]
+      eye_rw[eye][EYE_WORD_MESH_BASE_HI][AXI_ADDR_W-33:0], eye_rw[eye][EYE_WORD_MESH_BASE_LO]
     };
-    assign mesh_staged.stride = eye_rw_q[eye][EYE_WORD_MESH_STRIDE][23:0];
+    assign mesh_staged.stride = eye_rw[eye][EYE_WORD_MESH_STRIDE][23:0];
     assign mesh_staged.cell_log2_sel = (cell_select == 2'd3) ? 2'd2 : cell_select;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -693,7 +718,7 @@ module bat_regs
 
   // W1C acts whatever the strobes, like a command
   assign irq_clear  = write_irq_status ? apb_pwdata[IRQ_W-1:0] : '0;
-  assign irq_enable = global_rw_q[WORD_IRQ_ENABLE][IRQ_W-1:0];
+  assign irq_enable = global_rw[WORD_IRQ_ENABLE][IRQ_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -734,7 +759,7 @@ module bat_regs
       global_word = {sub_retire_valid, 15'd0, sub_retire_valid ? sub_retire_id : '0};
       6'(WORD_CURRENT_ID):
       global_word = {sub_current_valid, 15'd0, sub_current_valid ? sub_current.id : '0};
-      default: global_word = global_rw_q[setup_decode.word];
+      default: global_word = global_rw[setup_decode.word];
     endcase
   end
 
@@ -743,7 +768,7 @@ module bat_regs
     if (setup_decode.mapped) begin
       case (setup_decode.region)
         REGION_GLOBAL: setup_rdata = global_word;
-        REGION_EYE: setup_rdata = eye_rw_q[setup_decode.eye][setup_decode.word[4:0]];
+        REGION_EYE: setup_rdata = eye_rw[setup_decode.eye][setup_decode.word[4:0]];
         REGION_COUNTER: setup_rdata = counter_global_words[setup_decode.word[3:0]];
         REGION_EYE_COUNTER:
         setup_rdata = counter_eye_words[setup_decode.eye][setup_decode.word[3:0]];
