@@ -34,7 +34,8 @@ module bat_sub_queue
     output logic            [RETIRE_BURST_W-1:0] sub_retire_lost
 );
 
-  bat_submission_t                     pending_q       [PENDING_DEPTH];
+  logic            [     SUB_ID_W-1:0] pending_id_q    [PENDING_DEPTH];
+  bat_submission_t                     newest_q;
   logic            [PENDING_PTR_W-1:0] pending_head_q;
   logic            [PENDING_CNT_W-1:0] pending_count_q;
   bat_submission_t                     current_q;
@@ -88,9 +89,12 @@ module bat_sub_queue
     end
   end
 
+  // A frame start takes the newest entry and retires the older ones by ID, so
+  // only the newest entry is kept whole and the others keep just their IDs.
   always_ff @(posedge clk) begin
     if (regs_sub_submit) begin
-      pending_q[submit_slot] <= regs_sub_entry;
+      pending_id_q[submit_slot] <= regs_sub_entry.id;
+      newest_q                  <= regs_sub_entry;
     end
   end
 
@@ -103,7 +107,7 @@ module bat_sub_queue
       current_q       <= '0;
     end else if (frame_take) begin
       current_valid_q <= 1'b1;
-      current_q       <= pending_q[newest_slot];
+      current_q       <= newest_q;
     end
   end
 
@@ -129,14 +133,14 @@ module bat_sub_queue
     if (frame_take) begin
       for (int item = 0; item < RETIRE_BURST; item++) begin
         if (PENDING_CNT_W'(item) < older_count) begin
-          retire_ids[item] = pending_q[pending_head_q+PENDING_PTR_W'(item)].id;
+          retire_ids[item] = pending_id_q[pending_head_q+PENDING_PTR_W'(item)];
         end else if (PENDING_CNT_W'(item) == older_count) begin
           retire_ids[item] = current_q.id;
         end
       end
       retire_new = older_count + RETIRE_BURST_W'(current_valid_q);
     end else if (submit_drop) begin
-      retire_ids[0] = pending_q[head_after_frame].id;
+      retire_ids[0] = pending_id_q[head_after_frame];
       retire_new    = RETIRE_BURST_W'(1);
     end
   end
