@@ -77,10 +77,21 @@ module bat_counters
   // ===========================================================================
   // Saturating add
   // ===========================================================================
+  // The increment arrives late in the cycle, so it only adds into the low
+  // bits, and its carry then selects the upper bits or their increment,
+  // which come straight from the counter.
   function automatic count_t saturate_add(count_t value, logic [INC_W-1:0] increment);
-    logic [COUNT_W:0] sum;
-    sum = {1'b0, value} + (COUNT_W + 1)'(increment);
-    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+    logic [          INC_W:0] low_sum;
+    logic [COUNT_W-INC_W-1:0] high;
+    low_sum = {1'b0, value[INC_W-1:0]} + {1'b0, increment};
+    high    = value[COUNT_W-1:INC_W];
+    if (!low_sum[INC_W]) begin
+      return {high, low_sum[INC_W-1:0]};
+    end else if (&high) begin
+      return '1;
+    end else begin
+      return {high + (COUNT_W - INC_W)'(1), low_sum[INC_W-1:0]};
+    end
   endfunction
 
   function automatic beat_count_t saturate_beat(beat_count_t value, logic beat);
