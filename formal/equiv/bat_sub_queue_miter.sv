@@ -140,8 +140,15 @@ module bat_sub_queue_miter
 
     always_comb begin
       if (!first_q && PENDING_CNT_W'(slot) < u_gold.pending_count_q) begin
-        l_entry : assert (u_gate.pending_q[gate_slot] == u_gold.pending_q[gold_slot]);
+        l_entry_id : assert (u_gate.pending_id_q[gate_slot] == u_gold.pending_id_q[gold_slot]);
       end
+    end
+  end
+
+  // Every pending entry follows a submit, which writes the newest entry
+  always_comb begin
+    if (!first_q && (u_gold.pending_count_q != '0)) begin
+      l_newest : assert (u_gate.newest_q == u_gold.newest_q);
     end
   end
 
