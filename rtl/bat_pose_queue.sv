@@ -116,12 +116,14 @@ module bat_pose_queue
   // Due flags
   // ===========================================================================
   // The time base steps by one every cycle, so a stored entry becomes due in
-  // the cycle its timestamp equals the next time value and stays due. An
-  // equality per entry replaces a magnitude compare, and only a push needs
-  // one. The two differ only after the 64-bit time base wraps.
+  // the cycle its timestamp equals the next time value and stays due until
+  // the time base wraps to zero. An equality per entry replaces a magnitude
+  // compare, and only a push needs one.
   logic push_due;
+  logic time_wrap;
 
-  assign push_due = (regs_pose_entry.timestamp <= time_next);
+  assign push_due  = (regs_pose_entry.timestamp <= time_next);
+  assign time_wrap = (time_next == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +133,7 @@ module bat_pose_queue
         if (regs_pose_push && (push_slot == PTR_W'(slot))) begin
           due_q[slot] <= push_due;
         end else begin
-          due_q[slot] <= due_q[slot] || (entry_q[slot].timestamp == time_next);
+          due_q[slot] <= (due_q[slot] && !time_wrap) || (entry_q[slot].timestamp == time_next);
         end
       end
     end
