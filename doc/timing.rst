@@ -69,13 +69,13 @@ no other setting, unless noted below the table.
      - Worst path end
      - Levels
    * - ``bat_regs``
-     - 66,484
-     - 9,211
+     - 46,086
+     - 6,568
      - None
-     - 627.6
-     - Input ``eye_regs_events[0]``
-     - ``u_counters.counter_eye_words[241]``
-     - 13
+     - 672.8
+     - Input ``apb_penable``
+     - Output ``apb_prdata[10]``
+     - 5
    * - ``bat_seq``
      - 8,906
      - 1,207
@@ -221,12 +221,16 @@ no other setting, unless noted below the table.
      - ``g_bank[2].u_bank.u_tag_ram`` row select register
      - 33
 
-``bat_regs``, ``bat_homography``, ``bat_recip`` and ``bat_vxform`` were
-synthesized before the RAM wrapper, texel store and tag bank changes were
-merged, and none of their sources changed in those merges. The other units
-were synthesized on the final RTL. ``bat_texstore`` was run with
-``BAT_PARAMS="CACHE_LINES 8192"``, the value ``bat_eye`` gives it, since the
-unit's own default is 4,096. Its rows at one and four pixels per clock add
+``bat_homography``, ``bat_recip`` and ``bat_vxform`` were synthesized
+before the RAM wrapper, texel store and tag bank changes were merged, and
+none of their sources changed in those merges. The other units were
+synthesized on the final RTL. The ``bat_regs`` row is of the register bank
+with one flop per writable register bit and a submission queue that keeps
+only its newest entry whole (section 6.8), measured at commit 0539af1 with
+``NUM_CORES=2`` and ``PNR_WORK=/tmp/regscells_flat_after``.
+``bat_texstore`` was run with ``BAT_PARAMS="CACHE_LINES 8192"``, the value
+``bat_eye`` gives it, since the unit's own default is 4,096. Its rows at one
+and four pixels per clock add
 ``PIX_PER_CLK 1`` or ``PIX_PER_CLK 4`` to the same setting, and those of
 ``bat_filter`` were run with ``BAT_PARAMS="PIX_PER_CLK 1"`` or
 ``BAT_PARAMS="PIX_PER_CLK 4"``.
@@ -367,10 +371,10 @@ budgets leave 839 ps for a path from an input to an output.
      - Register to output
      - Input to output
    * - ``bat_regs``
-     - 1,146.3
-     - 627.6
-     - 1,238.7
-     - 665.7
+     - 1,117.5
+     - 689.5
+     - 1,248.3
+     - 672.8
    * - ``bat_seq``
      - 803.0
      - 254.4
@@ -1625,7 +1629,7 @@ over their utilisation in section 6.5.
 The two units without macros lie on a line of about 0.26 GB per 1,000
 instances above 0.9 GB. Those two units have 1.10 (``bat_recip``) and 1.31
 (``bat_seq``) instances per synthesized cell, so ``bat_homography``,
-``bat_filter``, ``bat_regs`` and ``bat_vxform`` (58,242 to 67,769 cells) can
+``bat_filter`` and ``bat_vxform`` (58,242 to 67,769 cells) can
 be expected to have 64,000 to 89,000 instances, and the line gives 18 to 24
 GB for them with 4 threads. That is above the 12 GB limit of the layout
 shell now in use. The runs of section 6.5 had 14 GB, and the 12.5 GB of
@@ -1828,6 +1832,99 @@ UNIT=bat_axi_rd`` on the netlist of section 3 passes. The gate-level reset
 testbench of ``bat_rob`` fixes PIX_PER_CLK, so the netlist at four pixels per
 clock was not checked that way.
 
+The cells of ``bat_regs`` by part are listed below, before and after the
+changes described next. The parts were measured by ``make synth-unit
+UNIT=bat_regs SYNTH_KEEP=1000 NUM_CORES=2`` at commits 33767e2 (before,
+``PNR_WORK=/tmp/regscells_a``) and 0539af1 (after,
+``PNR_WORK=/tmp/regscells_after``), and the flat totals by the same command
+without ``SYNTH_KEEP`` in ``/tmp/regscells_flat_a`` and
+``/tmp/regscells_flat_after``. Flops are counted from the synthesis
+statistics report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells before
+     - Flops before
+     - Cells after
+     - Flops after
+   * - ``bat_regs`` itself
+     - 36,150
+     - 5,848
+     - 21,537
+     - 3,960
+   * - ``bat_pose_queue``
+     - 13,695
+     - 2,543
+     - 12,932
+     - 2,543
+   * - ``bat_sub_queue``
+     - 10,867
+     - 2,032
+     - 5,065
+     - 962
+   * - ``bat_counters``
+     - 6,869
+     - 1,189
+     - 7,146
+     - 1,189
+   * - Total, kept modules
+     - 67,581
+     - 11,612
+     - 46,680
+     - 8,654
+   * - Total, flat
+     - 66,484
+     - 11,612
+     - 46,086
+     - 8,654
+
+The worst setup slack of the runs with kept modules was 370.3 ps before and
+401.0 ps after, on paths from the APB inputs through the queues to a
+counter, and that of the flat runs 627.6 ps and 672.8 ps (section 3).
+
+Each register word used to be written through an index by the access
+address, with its field mask looked up by the same index. Synthesis could
+not tell that the mask is constant for every word, so it kept a reset flop,
+a write multiplexer and a read input for each of the 4,096 bits of the 64
+global and 64 eye words, where the register map has 2,208 writable bits.
+Every word is now built on its own with its constant mask, and bits outside
+it hold no flop. The submission queue kept four whole entries of 378 bits.
+A frame start takes only the newest entry and retires the older ones by ID,
+and a drop retires the oldest by ID, so the queue now keeps the newest entry
+whole and a 16-bit ID for each pending entry. The pose queue sets the due
+flag of a stored entry when its timestamp equals the next time base value
+and clears it when the time base wraps to zero, which gives the flag of the
+magnitude compare with one equality per entry. A counter now adds its
+increment into its low bits and selects its upper bits or their increment
+by the carry. That costs about 480 cells, and it took the worst path of the
+run with kept modules, from ``apb_penable`` to the RETIRE_LOST counter, from
+248.9 ps (commit 611b902, ``PNR_WORK=/tmp/regscells_b``) to 442.0 ps (commit
+edd7354, ``PNR_WORK=/tmp/regscells_c``).
+
+Every part still has 5 to 6 cells per flop, because ASAP7 has no flop with
+an enable, so every stored bit has a multiplexer and every reset flop an
+inverter. The 8,654 flops are those the register map needs: 2,208 register
+bits, 1,531 frame, slice and mesh shadow bits, the 2,304 bits of the eight
+pose entries, the latched pose, the newest and the current submission, the
+retire FIFO, the counters and the time base. The unit is therefore estimated at 14.3 to 16.9
+GB in the table below, which is still above 12 GB.
+
+After the change the four ``regs`` runs, mutants M021, M022 (its miter
+proof) and M023, ``make lint`` and ``make gate-reset UNIT=bat_regs`` on the
+flat netlist pass. So do ``top_smoke``, ``top_first_proof``,
+``top_multi_frame``, ``top_reset``, ``top_mesh_swap``, ``top_early_vsync``,
+``top_pose_in_latch``, ``top_mesh_error``, ``top_line_overrun``,
+``top_pose_drop``, ``top_sub_queue``, ``top_fill_error_16f``,
+``top_early_vsync_pending``, ``top_latch_back_to_back``,
+``top_shadow_registers``, ``top_late_latch``, ``top_counter_clear``,
+``top_gap_apb_rules``, the three ``top_gap_retire_pop`` runs, both
+``top_gap_byte_boundary`` runs, the two submit and two mesh-swap runs at the
+frame start, the three ``top_w1c`` runs and ``top_random_config_s1``, the
+smoke, first-proof, shadow-register, counter-clear and late-latch runs of
+``top_p1`` and the last three of ``top_p4``, all without coverage.
+
 The table below gives the estimate of the line above for every unit not yet
 laid out, at the size it would be laid out at. The cells of
 ``bat_regs`` and ``bat_vxform`` are those of section 3, those of
@@ -1858,9 +1955,9 @@ commit 81eb8d7 below.
      - No
    * - ``bat_regs``
      - No size parameter
-     - 66,484
-     - 72,900 to 87,000
-     - 20.2 to 24.0 GB
+     - 46,086
+     - 50,500 to 60,300
+     - 14.3 to 16.9 GB
      - No
    * - ``bat_vxform``
      - No size parameter
