@@ -1898,10 +1898,11 @@ flag of a stored entry when its timestamp equals the next time base value
 and clears it when the time base wraps to zero, which gives the flag of the
 magnitude compare with one equality per entry. A counter now adds its
 increment into its low bits and selects its upper bits or their increment
-by the carry. That costs about 480 cells, and it took the worst path of the
-run with kept modules, from ``apb_penable`` to the RETIRE_LOST counter, from
-248.9 ps (commit 611b902, ``PNR_WORK=/tmp/regscells_b``) to 442.0 ps (commit
-edd7354, ``PNR_WORK=/tmp/regscells_c``).
+by the carry. That adds about 480 cells to ``bat_counters``, and it took the
+worst path of the run with kept modules, from ``apb_penable`` to the
+RETIRE_LOST counter, from 248.9 ps (commit 611b902,
+``PNR_WORK=/tmp/regscells_b``) to 442.0 ps (commit edd7354,
+``PNR_WORK=/tmp/regscells_c``).
 
 Every part still has 5 to 6 cells per flop, because ASAP7 has no flop with
 an enable, so every stored bit has a multiplexer and every reset flop an
