@@ -1909,8 +1909,9 @@ an enable, so every stored bit has a multiplexer and every reset flop an
 inverter. The 8,654 flops are those the register map needs: 2,208 register
 bits, 1,531 frame, slice and mesh shadow bits, the 2,304 bits of the eight
 pose entries, the latched pose, the newest and the current submission, the
-retire FIFO, the counters and the time base. The unit is therefore estimated at 14.3 to 16.9
-GB in the table below, which is still above 12 GB.
+retire FIFO, the counters and the time base. The unit is therefore
+estimated at 14.3 to 16.9 GB in the table below, which is still above
+12 GB.
 
 After the change the four ``regs`` runs, mutants M021, M022 (its miter
 proof) and M023, ``make lint`` and ``make gate-reset UNIT=bat_regs`` on the
