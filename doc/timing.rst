@@ -604,6 +604,21 @@ run 6 under 6000000, run 7 under 16000000) and measured with
        (section 5.4)
      - 171 min 22 s, and 11 min 35 s of timing
      - 4.7 GB (yosys), 5.6 GB (OpenSTA)
+   * - 8
+     - ``bat_eye``
+     - ``make synth-unit UNIT=bat_eye SYNTH_KEEP=1000``
+     - Allocation registered in the banks, window test a cycle ahead
+     - Netlist and timing report, -207.4 ps in ``bat_texstore`` (section 5.6)
+     - 25 min
+     - 2.0 GB
+   * - 9
+     - ``bat_top``
+     - ``make synth SYNTH_KEEP=1000``
+     - As run 8, with the texel store's lane copy of the queue head
+     - Netlist and timing report, 425.3 ps of setup slack on data pins
+       (section 5.7)
+     - 78 min 56 s, and 3 min 14 s of timing
+     - 5.2 GB (yosys), 4.9 GB (OpenSTA)
 
 An earlier run of ``bat_top`` with ``SYNTH_HIERARCHICAL=1`` and
 ``SYNTH_MOCK_LARGE_MEMORIES=1`` was stopped after 18 minutes in the first
@@ -1004,6 +1019,126 @@ slot (commit 33767e2). The table below gives both runs.
      - 872.0, input ``filter_texstore_rd_en`` to a pending bit
      - 1,141.3, held decode to a write data pin
      - Above 1,141.3
+
+5.7 Top Level on the Current RTL
+--------------------------------
+
+Run 9 is ``make synth SYNTH_KEEP=1000`` of ``bat_top`` at the default size
+(PIX_PER_CLK 2, MAX_WIDTH 2,880, OUTSTANDING 512, CACHE_LINES 8,192) on
+commit 33767e2, alone on the machine apart from simulation builds. It holds
+the registered allocation of the tag banks and the texel store change of
+section 5.6. OpenSTA read the netlist with the slow-corner libraries and
+``syn/constraint.sdc``, as ``syn/sta_unit.tcl`` does, and listed every
+endpoint of the clock's path group with less than 250 ps. The table below
+gives the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,314,033
+   * - Area (um\ :sup:`2`)
+     - 1,632,333
+   * - Macros
+     - 408 fakeram7_2048x39, 112 fakeram7_64x28, 64 fakeregfile_128x64,
+       48 fakeram7_128x64, 16 fakeram7_256x256, 12 fakeram7_256x32
+   * - Worst setup slack on a data pin (ps)
+     - 425.3, from ``apb_penable`` to a counter of ``bat_regs``
+   * - Endpoints on data pins below 250 ps
+     - None
+   * - Worst register to output (ps)
+     - 1,113.3, from the output FIFO of eye 0 to ``vid0_tdata``
+   * - Worst input to output (ps)
+     - 641.8, from ``apb_penable`` to ``apb_prdata``
+   * - Worst hold slack before placement (ps)
+     - 5.0, at the write data of a tag RAM macro
+   * - Worst recovery slack (ps)
+     - -304,444.5, on the asynchronous reset pins (section 5.4)
+
+Every data path of the engine now has at least 250 ps of setup slack before
+placement. The frontier paths of run 7 and the texel store paths of run 8
+are gone. The recovery figure is that of the unbuffered reset net, as in run
+7.
+
+The table below splits the netlist by unit, from the flow's hierarchical
+statistics (``synth_stat.txt``), with every kept module counted in the unit
+that holds it. The eye units are given per eye, and the two eyes differ by
+less than 1.3 percent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells per instance
+     - Flops per instance
+     - Cells in all
+   * - ``bat_tag``
+     - 2
+     - 234,388 and 231,636
+     - 36,766
+     - 466,024
+   * - ``bat_walk``
+     - 2
+     - 105,702 and 106,906
+     - 14,882
+     - 212,608
+   * - ``bat_texstore``
+     - 2
+     - 96,960 and 96,934
+     - 10,466
+     - 193,894
+   * - ``bat_filter``
+     - 2
+     - 64,721 and 64,401
+     - 2,905
+     - 129,122
+   * - ``bat_axi_rd``
+     - 1
+     - 77,107
+     - 5,629
+     - 77,107
+   * - ``bat_vxform``
+     - 1
+     - 70,588
+     - 5,812
+     - 70,588
+   * - ``bat_regs``
+     - 1
+     - 66,926
+     - 11,612
+     - 66,926
+   * - ``bat_homography``
+     - 1
+     - 59,117
+     - 6,020
+     - 59,117
+   * - ``bat_mesh``
+     - 2
+     - 10,312
+     - 736
+     - 20,624
+   * - ``bat_seq``
+     - 1
+     - 9,601
+     - 962
+     - 9,601
+   * - ``bat_rob``
+     - 2
+     - 4,224 and 4,187
+     - 660
+     - 8,411
+   * - ``bat_top`` own logic
+     - 1
+     - 11
+     - 3
+     - 11
+
+The tag units hold 35 percent of the cells and 45 percent of the 162,868
+flops. ``bat_regs`` was restructured after this run (section 6.8) and now
+synthesizes alone to 46,086 cells and 8,654 flops.
 
 6. Layout
 =========
@@ -2985,9 +3120,10 @@ of a pass given above.
 8. Misses and Runs Not Made
 ===========================
 
-``bat_eye`` meets 450 MHz before placement with 58.9 ps of slack (run 6 of
-section 5), after it missed by 62.4 ps in run 3. No unit that was timed on its
-own misses. The list below gives the misses and what was not measured.
+``bat_top`` meets 450 MHz before placement at the default size with 425.3
+ps of setup slack on data pins (run 9, section 5.7), and no endpoint of it
+lies below the 250 ps margin. No unit that was timed on its own misses. The
+list below gives the earlier misses and what was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -2995,18 +3131,14 @@ own misses. The list below gives the misses and what was not measured.
    * - Design
      - Status
    * - ``bat_top``
-     - Misses by 143.1 ps before placement (run 7 of section 5), on the
-       frontier path that run 6 removes from ``bat_eye``. It has not been
-       synthesized on the RTL with the registered allocation count, because
-       a run takes about three hours
+     - Meets with 425.3 ps before placement (run 9). Run 7 missed by 143.1
+       ps on the frontier path, on the RTL before the allocation count was
+       registered
    * - ``bat_eye``
-     - Meets with 58.9 ps before placement (run 6 of section 5), once the
-       allocation count is registered ahead of the frontier's add. Runs 3
-       and 5 missed by 62.4 ps and 68.7 ps on the frontier's ``newest``
-       count. With the allocation registered in the banks (run 8, section
-       5.6) the frontier paths have 1,228.8 ps or more, and the eye misses by
-       207.4 ps on a ``bat_texstore`` path from the queue head to the lanes'
-       RAM write data
+     - Not run again after run 8, which missed by 207.4 ps on a
+       ``bat_texstore`` path from the queue head to the lanes' RAM write
+       data. Run 9 holds both eyes with the texel store change and has no
+       such path below 250 ps
    * - ``bat_tag``, PIX_PER_CLK 1, CACHE_LINES 1,024
      - Meets 450 MHz with 392.8 ps before placement, above the 250 ps
        margin (section 3)
