@@ -138,9 +138,3 @@ export HOLD_SLACK_MARGIN = 20
 ifeq ($(BAT_DESIGN),bat_rob)
 export HOLD_SLACK_MARGIN = 40
 endif
-
-# Every repair step may add buffers up to 30 percent of the instances,
-# against the flow's 20, through syn/repair_hold.tcl.
-export BAT_MAX_BUFFER_PERCENT = 30
-export PRE_CTS_TCL            = $(BAT_ROOT)/syn/repair_hold.tcl
-export PRE_GLOBAL_ROUTE_TCL   = $(BAT_ROOT)/syn/repair_hold.tcl
