@@ -102,7 +102,28 @@ void Display::sample(const VideoPins (&video)[EYES]) {
   uint32_t beats_per_line = timing_.active_width / timing_.pix_per_clk;
   for (int eye = 0; eye < EYES; ++eye) {
     const VideoPins& pins = video[eye];
-    if (!(pins.tvalid && pins.tready)) continue;
+
+    // Idle sideband and early offer, checked in every cycle
+    if (!pins.tvalid) {
+      if ((pins.tuser || pins.tlast) && cycle_ != 0) {
+        char text[64];
+        std::snprintf(text, sizeof text, "tuser %d, tlast %d while tvalid is low", pins.tuser,
+                      pins.tlast);
+        violation(eye, text);
+      }
+      continue;
+    }
+    if (beat_in_line_[eye] == 0 && !(pulsed_[eye] && !pins.tuser)) {
+      uint32_t line = pins.tuser ? 0 : line_in_frame_[eye];
+      uint32_t display_line = timing_.first_active_line + line;
+      if (running_ && (line_ < display_line || (line_ == display_line && line_cycle_ == 0))) {
+        char text[96];
+        std::snprintf(text, sizeof text, "active line %u offered in display line %u cycle %u",
+                      line, line_, line_cycle_);
+        violation(eye, text);
+      }
+    }
+    if (!pins.tready) continue;
     --tokens_[eye];
     ++beats_[eye];
     last_beat_cycle_[eye] = cycle_;
