@@ -86,6 +86,7 @@ AxiMem::Burst* AxiMem::pick_burst() {
 void AxiMem::drive(AxiPins& pins) {
   std::uniform_int_distribution<uint32_t> percent(0, 99);
   pins.arready = percent(rng_) >= config_.arstall_percent;
+  if (cycle_ >= ar_block_from_ && cycle_ < ar_block_to_) pins.arready = false;
 
   // Hold a presented beat until it is taken
   if (r_pending_) {
@@ -137,6 +138,7 @@ void AxiMem::sample(const AxiPins& pins) {
   }
   ar_pending_ = pins.arvalid && !pins.arready;
   if (ar_pending_) ar_hold_ = pins;
+  bool beat_taken = r_pending_ && pins.rready;
 
   // AR accept
   if (pins.arvalid && pins.arready) {
@@ -155,6 +157,13 @@ void AxiMem::sample(const AxiPins& pins) {
     if (pins.araddr % BEAT_BYTES != 0) {
       std::snprintf(text, sizeof text, "ARADDR 0x%llx not beat aligned",
                     (unsigned long long)pins.araddr);
+      violation(text);
+    }
+    // A texel read is one or two beats and a mesh burst at most 16 (Interface
+    // Specification, sections 6.2 and 10)
+    if (beats > 16) {
+      std::snprintf(text, sizeof text, "burst at 0x%llx of %u beats, more than 16",
+                    (unsigned long long)pins.araddr, beats);
       violation(text);
     }
     if ((pins.araddr % PAGE_BYTES) + uint64_t(beats) * BEAT_BYTES > PAGE_BYTES) {
@@ -176,7 +185,8 @@ void AxiMem::sample(const AxiPins& pins) {
     }
     uint64_t end = burst.addr + uint64_t(beats) * BEAT_BYTES;
     for (const auto& hold : holds_) {
-      if (cycle_ < hold.until && burst.addr < hold.base + hold.size && hold.base < end) {
+      bool in_window = cycle_ >= hold.from && cycle_ < hold.until;
+      if (in_window && burst.addr < hold.base + hold.size && hold.base < end) {
         burst.ready_cycle = std::max(burst.ready_cycle, hold.until);
         burst.held = true;
       }
@@ -199,6 +209,7 @@ void AxiMem::sample(const AxiPins& pins) {
         break;
       }
     }
+    read_log_.push_back(ReadRecord{cycle_, burst.addr, burst.id, beats, beat_taken});
     by_id_[burst.id].push_back(burst);
     ++bursts_;
     ++outstanding_;

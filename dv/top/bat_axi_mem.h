@@ -58,6 +58,7 @@ struct AxiHoldRange {
   uint64_t base;
   uint64_t size;
   uint64_t until;    // bursts touching the range return no earlier than this cycle
+  uint64_t from = 0; // and are accepted in this cycle or later
 };
 
 struct AxiErrorRange {
@@ -91,6 +92,12 @@ class AxiMem {
   void set_stall(uint64_t from, uint64_t to) {
     stall_from_ = from;
     stall_to_ = to;
+  }
+
+  // ARREADY held low in cycles [from, to)
+  void set_ar_block(uint64_t from, uint64_t to) {
+    ar_block_from_ = from;
+    ar_block_to_ = to;
   }
 
   // Bursts that touch the range and are accepted before its end cycle wait for it
@@ -130,6 +137,16 @@ class AxiMem {
   void set_beat_log(bool on) { log_beats_ = on; }
   const std::vector<BeatRecord>& beat_log() const { return beat_log_; }
 
+  // Every accepted burst, with an R beat taken in the same cycle flagged
+  struct ReadRecord {
+    uint64_t cycle;
+    uint64_t addr;
+    uint32_t id;
+    uint32_t beats;
+    bool with_beat;
+  };
+  const std::vector<ReadRecord>& read_log() const { return read_log_; }
+
  private:
   struct Burst {
     uint64_t order;
@@ -157,6 +174,8 @@ class AxiMem {
   uint64_t order_ = 0;
   uint64_t stall_from_ = 0;
   uint64_t stall_to_ = 0;
+  uint64_t ar_block_from_ = 0;
+  uint64_t ar_block_to_ = 0;
   uint64_t cycle_ = 0;
   Burst* active_ = nullptr;   // burst whose beat is on the R channel
   bool driving_ = false;
@@ -174,6 +193,7 @@ class AxiMem {
   std::vector<std::string> violations_;
   bool log_beats_ = false;
   std::vector<BeatRecord> beat_log_;
+  std::vector<ReadRecord> read_log_;
 };
 
 }  // namespace bat
