@@ -17,6 +17,7 @@
 #include "bat_bench.h"
 #include "bat_directed_tests.h"
 #include "bat_feature_tests.h"
+#include "bat_port_tests.h"
 #include "bat_gap_tests.h"
 #include "bat_geom_ref.h"
 #include "bat_shadow_tests.h"
@@ -2034,6 +2035,7 @@ int main(int argc, char** argv) {
   } else if (run_gap_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_tag_stress_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_feature_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_port_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {

@@ -1,0 +1,372 @@
+// =============================================================================
+// bat_port_tests.cpp: top-level runs of the read port and counters
+// =============================================================================
+
+#include "bat_port_tests.h"
+
+#include <algorithm>
+#include <chrono>
+#include <cstdint>
+#include <cstdio>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "bat_regs.h"
+
+namespace bat {
+
+namespace {
+
+// ===========================================================================
+// Common steps
+// ===========================================================================
+std::string eye_name(int eye) { return "eye " + std::to_string(eye) + " "; }
+
+uint64_t vsync_cycle(Bench& bench, uint32_t frame) {
+  return bench.first_vsync_cycle() + uint64_t(frame) * bench.frame_cycles();
+}
+
+void expect_value(Bench& bench, uint32_t addr, uint64_t want, const std::string& name) {
+  uint32_t got = bench.read_reg(addr);
+  bench.check(got == want,
+              name + " is " + std::to_string(got) + ", expected " + std::to_string(want));
+}
+
+void start(Bench& bench, const Scenario& sc) {
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  bench.start_display();
+  bench.schedule_poses(sc.frames);
+  bench.set_watchdog((sc.frames + 4) * bench.frame_cycles() + 20000);
+}
+
+void advance_to(Bench& bench, uint64_t cycle) {
+  while (bench.cycle() < cycle) {
+    bench.service_poses();
+    bench.step();
+  }
+}
+
+// Frames with the engine stopped before the last vsync, without the overfetch
+// check of run_frames, which a frame with reads held past its end cannot meet
+void run_to_frames(Bench& bench, uint32_t frames) {
+  Display& display = bench.display();
+  bool stopped = false;
+  while (display.frames(0).size() < frames || display.frames(1).size() < frames) {
+    bench.service_poses();
+    if (!stopped && display.vsync_count() >= frames) {
+      bench.stop_engine();
+      stopped = true;
+    }
+    bench.step();
+  }
+  if (!stopped) bench.stop_engine();
+  while (display.vsync_count() < frames + 1) bench.step();
+  bench.steps(64);
+}
+
+void print_speed(Bench& bench, std::chrono::steady_clock::time_point started) {
+  double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+  std::printf("%llu cycles in %.1f s, %.0f cycles per second\n",
+              (unsigned long long)bench.cycle(), seconds,
+              seconds > 0.0 ? double(bench.cycle()) / seconds : 0.0);
+}
+
+// ===========================================================================
+// Read classes of the bench's address map
+// ===========================================================================
+enum class ReadKind { TEXEL, MESH, OTHER };
+
+struct ReadClass {
+  ReadKind kind;
+  int eye;
+};
+
+ReadClass classify(uint64_t addr) {
+  switch (addr >> 36) {
+    case 1:
+      return {ReadKind::TEXEL, 0};
+    case 2:
+      return {ReadKind::TEXEL, 1};
+    case 3:
+      return {ReadKind::MESH, int(addr >> 20 & 1)};
+    default:
+      return {ReadKind::OTHER, -1};
+  }
+}
+
+std::string read_label(uint64_t addr) {
+  ReadClass read = classify(addr);
+  if (read.kind == ReadKind::MESH) return "M" + std::to_string(read.eye);
+  if (read.kind == ReadKind::TEXEL) return "T" + std::to_string(read.eye);
+  return "?";
+}
+
+// ===========================================================================
+// Checks of the reads waiting after a blocked read port
+// ===========================================================================
+// Issue in every cycle while reads wait (Interface Specification, section 10)
+void check_every_cycle(Bench& bench, const std::vector<AxiMem::ReadRecord>& drain,
+                       const std::set<uint64_t>& beat_cycles, uint64_t release) {
+  for (size_t k = 1; k < drain.size(); ++k) {
+    if (drain[k].cycle == release + k) continue;
+    uint64_t gap = drain[k - 1].cycle + 1;
+    bench.check(false, "read " + std::to_string(k) + " of the window waited " +
+                           std::to_string(drain[k].cycle - gap) + " cycles from cycle " +
+                           std::to_string(gap) + (beat_cycles.count(gap) ? ", with" : ", without") +
+                           " an R beat in that cycle");
+    break;
+  }
+}
+
+// Mesh reads ahead of texel reads (section 10). The first read was chosen
+// before the block.
+void check_mesh_first(Bench& bench, const std::vector<AxiMem::ReadRecord>& drain) {
+  bool texel_seen = false;
+  for (size_t k = 1; k < drain.size(); ++k) {
+    ReadKind kind = classify(drain[k].addr).kind;
+    if (kind == ReadKind::TEXEL) texel_seen = true;
+    if (kind == ReadKind::MESH && texel_seen) {
+      bench.check(false, "mesh read " + std::to_string(k) + " of the window at cycle " +
+                             std::to_string(drain[k].cycle) + " went after a texel read");
+      break;
+    }
+  }
+}
+
+// The eyes take turns among texel reads while both have one waiting (section 10)
+void check_turns(Bench& bench, const std::vector<AxiMem::ReadRecord>& drain) {
+  std::vector<size_t> texels;
+  for (size_t k = 0; k < drain.size(); ++k) {
+    if (classify(drain[k].addr).kind == ReadKind::TEXEL) texels.push_back(k);
+  }
+  for (size_t i = 1; i < texels.size(); ++i) {
+    int eye = classify(drain[texels[i]].addr).eye;
+    if (classify(drain[texels[i - 1]].addr).eye != eye) continue;
+    bool other_waits = false;
+    for (size_t j = i + 1; j < texels.size(); ++j) {
+      other_waits = other_waits || classify(drain[texels[j]].addr).eye != eye;
+    }
+    if (other_waits) {
+      bench.check(false, "reads " + std::to_string(texels[i - 1]) + " and " +
+                             std::to_string(texels[i]) + " of the window are both of " +
+                             eye_name(eye) + "while the other eye had a read waiting");
+      break;
+    }
+  }
+}
+
+// ===========================================================================
+// Read order after a blocked read port
+// ===========================================================================
+// ARREADY is held low from active line 48 of frame 0 until 4 lines after the
+// vsync of frame 1. By its end both eyes hold misses of the last bands of
+// frame 0 and the mesh reads of frame 1. The walkers of frame 1 wait for their
+// mesh, so until the data of a read issued after the block returns, one
+// latency later, the reads are the ones waiting at the end of the block and
+// any that the returning beats of frame 0 release. Reads accepted in the 4
+// lines before the block return from its last cycle on, so beats arrive while
+// the waiting reads go out.
+void test_read_order(Bench& bench, Scenario sc, bool mesh_first) {
+  const auto started = std::chrono::steady_clock::now();
+  const PanelTiming& timing = sc.timing;
+  const uint64_t line = timing.line_cycles;
+  sc.frames = 3;
+  start(bench, sc);
+  bench.mem().set_beat_log(true);
+
+  const uint64_t vsync1 = vsync_cycle(bench, 1);
+  const uint64_t block_from = vsync1 - 20 * line;
+  const uint64_t release = vsync1 + 4 * line;
+  const uint64_t window_end = release + sc.memory.latency_min;
+  bench.mem().set_ar_block(block_from, release);
+  bench.mem().set_stall(block_from - 4 * line, release);
+
+  run_to_frames(bench, sc.frames);
+  bench.compare_frames(1, 2, false);
+  bench.check_protocol();
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::printf("%sUNDERFLOW_LINES %u ABANDONED_BANDS %u\n", eye_name(eye).c_str(),
+                bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET)),
+                bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET)));
+  }
+
+  // Reads and beats of the window
+  std::vector<AxiMem::ReadRecord> drain;
+  for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
+    if (read.cycle >= block_from && read.cycle < release) {
+      bench.check(false, "read accepted in cycle " + std::to_string(read.cycle) +
+                             " while ARREADY was low");
+    }
+    if (read.cycle >= release && read.cycle < window_end) drain.push_back(read);
+  }
+  std::set<uint64_t> beat_cycles;
+  for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
+    if (beat.cycle >= release && beat.cycle < window_end) beat_cycles.insert(beat.cycle);
+  }
+  if (drain.empty() || drain.front().cycle != release) {
+    bench.fail("the read waiting through the block was not taken in its last cycle");
+  }
+
+  std::string order;
+  uint32_t mesh_reads = 0, texel_reads[NUM_EYES] = {}, with_beat = 0;
+  for (size_t k = 0; k < drain.size(); ++k) {
+    ReadClass read = classify(drain[k].addr);
+    if (k < 48) order += read_label(drain[k].addr) + " ";
+    if (k == 0) continue;
+    if (read.kind == ReadKind::MESH) ++mesh_reads;
+    if (read.kind == ReadKind::TEXEL) ++texel_reads[read.eye];
+    if (drain[k].with_beat) ++with_beat;
+  }
+  std::printf("%zu reads from cycle %llu, %u mesh, %u and %u texel, %u with an R beat, %zu R "
+              "beats in the window\norder: %s\n",
+              drain.size(), (unsigned long long)release, mesh_reads, texel_reads[0],
+              texel_reads[1], with_beat, beat_cycles.size(), order.c_str());
+
+  // The window must hold every case the checks below compare
+  if (mesh_first) {
+    bench.check(mesh_reads > 0, "no mesh read waited at the end of the block");
+    bench.check(texel_reads[0] + texel_reads[1] > 0,
+                "no texel read waited at the end of the block");
+    check_mesh_first(bench, drain);
+  } else {
+    bench.check(texel_reads[0] >= 2 && texel_reads[1] >= 2,
+                "fewer than two texel reads of an eye waited at the end of the block");
+    bench.check(with_beat >= 4, "fewer than four reads met a returning beat");
+    check_every_cycle(bench, drain, beat_cycles, release);
+    check_turns(bench, drain);
+  }
+  print_speed(bench, started);
+}
+
+
+// ===========================================================================
+// Bounds of TAG_STALLS and WALK_IDLE
+// ===========================================================================
+// Frame 0 of a 2,880 x 8 window holds the texel reads of eye 0 until 10 line
+// periods after its vsync, and frame 1 the mesh reads of eye 1 until 5. The
+// two holds are kept apart because a missing mesh of one eye also holds back
+// the walker of the other. Eye 1 cannot
+// offer a pixel group before its mesh arrives, and until then each cycle of
+// its frame counts in WALK_IDLE, either with a band claimed or with a buffer
+// free and bands left. Eye 0 fills its request queue with requests whose data
+// is held, and from then on each cycle in which its walker has a pair ready
+// counts in TAG_STALLS. The queue needs at most 2,048 pairs, which the walker
+// offers within the 4 line periods of the band (throughput of the Interface
+// Specification, section 8.8) after the slice 0 latch and the mesh.
+void test_counter_bounds(Bench& bench, Scenario sc) {
+  const auto started = std::chrono::steady_clock::now();
+  PanelTiming& timing = sc.timing;
+  timing.active_width = 2880;
+  timing.active_height = 8;
+  timing.frame_lines = timing.first_active_line + timing.active_height + 4;
+  timing.line_cycles = timing.active_width / BAT_PIX_PER_CLK + 600;
+  const uint64_t line = timing.line_cycles;
+  sc.latch_lead0 = uint32_t((timing.first_active_line - 1) * line);
+  sc.buffer_width = 2880;
+  sc.buffer_height = 16;
+  sc.pose_mode = PoseMode::RENDER;
+  for (EyeScenario& eye : sc.eye) {
+    eye.mesh = "identity";
+    eye.source_scale = 1.0;
+  }
+  sc.memory.latency_min = 300;
+  sc.memory.latency_max = 300;
+  sc.frames = 2;
+  start(bench, sc);
+  bench.mem().set_beat_log(true);
+
+  const uint64_t vsync0 = vsync_cycle(bench, 0);
+  const uint64_t vsync1 = vsync_cycle(bench, 1);
+  const uint64_t texel_hold = vsync0 + 10 * line;
+  const uint64_t mesh_hold = vsync1 + 5 * line;
+  bench.mem().add_hold(AxiHoldRange{0x1000000000ull, 0x1000000000ull, texel_hold, 0});
+  bench.mem().add_hold(AxiHoldRange{0x3000100000ull, 0x100000ull, mesh_hold, vsync1});
+
+  advance_to(bench, vsync0 - 200);
+  const uint64_t clear_cycle = bench.cycle();
+  bench.write_reg(BAT_COUNTER_CLEAR_OFFSET, BAT_COUNTER_CLEAR_CLEAR_MASK);
+  bench.run_frames(sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+
+  const uint64_t read_cycle = bench.cycle();
+  uint32_t tag_stalls[NUM_EYES], walk_idle[NUM_EYES];
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    tag_stalls[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_TAG_STALLS_OFFSET));
+    walk_idle[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_WALK_IDLE_OFFSET));
+    std::printf("%sTAG_STALLS %u WALK_IDLE %u over %llu cycles\n", eye_name(eye).c_str(),
+                tag_stalls[eye], walk_idle[eye], (unsigned long long)(read_cycle - clear_cycle));
+    bench.check(tag_stalls[eye] <= read_cycle - clear_cycle,
+                eye_name(eye) + "TAG_STALLS exceeds the cycles since the clear");
+    bench.check(walk_idle[eye] <= read_cycle - clear_cycle,
+                eye_name(eye) + "WALK_IDLE exceeds the cycles since the clear");
+    expect_value(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0,
+                 eye_name(eye) + "UNDERFLOW_LINES");
+    expect_value(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+                 sc.frames * timing.active_height, eye_name(eye) + "LINES_SENT");
+  }
+  expect_value(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
+  expect_value(bench, BAT_LATCHES_OFFSET, sc.frames, "LATCHES");
+
+  // Eye 1 idles at least until its first mesh beat
+  uint64_t first_mesh_beat = UINT64_MAX;
+  for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
+    if (beat.cycle < vsync1) continue;
+    ReadClass read = classify(beat.addr);
+    if (read.kind == ReadKind::MESH && read.eye == 1) {
+      first_mesh_beat = std::min(first_mesh_beat, beat.cycle);
+    }
+  }
+  bench.check(bench.mem().held_bursts() > 0, "no read was held");
+  const uint64_t walk_bound = first_mesh_beat - vsync1 - 16;
+  std::printf("eye 1 first mesh beat %llu cycles after the vsync of frame 1, WALK_IDLE at least "
+              "%llu\n",
+              (unsigned long long)(first_mesh_beat - vsync1), (unsigned long long)walk_bound);
+  bench.check(first_mesh_beat != UINT64_MAX && walk_idle[1] >= walk_bound,
+              "eye 1 WALK_IDLE below the cycles before its first mesh beat");
+
+  const uint64_t queue_full = line + sc.memory.latency_max + 4 * line;
+  const uint64_t stall_bound = texel_hold - vsync0 - queue_full;
+  std::printf("eye 0 TAG_STALLS at least %llu\n", (unsigned long long)stall_bound);
+  bench.check(tag_stalls[0] >= stall_bound, "eye 0 TAG_STALLS below the cycles its held "
+                                            "requests kept the queue full");
+
+  // A disabled frame neither claims bands nor offers pairs
+  bench.steps(bench.frame_cycles());
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_value(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_TAG_STALLS_OFFSET), tag_stalls[eye],
+                 eye_name(eye) + "TAG_STALLS over a disabled frame");
+    expect_value(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_WALK_IDLE_OFFSET), walk_idle[eye],
+                 eye_name(eye) + "WALK_IDLE over a disabled frame");
+  }
+  print_speed(bench, started);
+}
+
+}  // namespace
+
+// ===========================================================================
+// Entry
+// ===========================================================================
+bool run_port_test(const std::string& test, Bench& bench, Scenario scenario, uint64_t seed,
+                   int argc, char** argv) {
+  (void)seed;
+  (void)argc;
+  (void)argv;
+  if (test == "read_turns") {
+    test_read_order(bench, scenario, false);
+  } else if (test == "read_mesh_first") {
+    test_read_order(bench, scenario, true);
+  } else if (test == "counter_bounds") {
+    test_counter_bounds(bench, scenario);
+  } else {
+    return false;
+  }
+  return true;
+}
+
+}  // namespace bat
