@@ -243,21 +243,20 @@ void test_read_order(Bench& bench, Scenario sc, bool mesh_first) {
   print_speed(bench, started);
 }
 
-
 // ===========================================================================
 // Bounds of TAG_STALLS and WALK_IDLE
 // ===========================================================================
 // Frame 0 of a 2,880 x 8 window holds the texel reads of eye 0 until 10 line
 // periods after its vsync, and frame 1 the mesh reads of eye 1 until 5. The
-// two holds are kept apart because a missing mesh of one eye also holds back
-// the walker of the other. Eye 1 cannot
-// offer a pixel group before its mesh arrives, and until then each cycle of
-// its frame counts in WALK_IDLE, either with a band claimed or with a buffer
-// free and bands left. Eye 0 fills its request queue with requests whose data
-// is held, and from then on each cycle in which its walker has a pair ready
-// counts in TAG_STALLS. The queue needs at most 2,048 pairs, which the walker
-// offers within the 4 line periods of the band (throughput of the Interface
-// Specification, section 8.8) after the slice 0 latch and the mesh.
+// holds are kept in different frames, because a missing mesh of one eye also
+// idles the walker of the other. Eye 1 cannot offer a pixel group before its
+// mesh arrives, and until then each cycle of its frame counts in WALK_IDLE,
+// either with a band claimed or with a buffer free and bands left. Eye 0
+// fills its request queue with requests whose data is held, and from then on
+// each cycle in which its walker has a pair ready counts in TAG_STALLS. The
+// queue holds at most 2,048 requests, which the walker offers within the 4
+// line periods of the band (throughput, Interface Specification, section
+// 8.8) after the slice 0 latch and the mesh.
 void test_counter_bounds(Bench& bench, Scenario sc) {
   const auto started = std::chrono::steady_clock::now();
   PanelTiming& timing = sc.timing;
