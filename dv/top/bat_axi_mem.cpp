@@ -49,6 +49,12 @@ void AxiMem::clear_counts() {
   lines_read_.clear();
 }
 
+void AxiMem::delay_in_flight(uint64_t until) {
+  for (auto& entry : by_id_) {
+    for (Burst& burst : entry.second) burst.ready_cycle = std::max(burst.ready_cycle, until);
+  }
+}
+
 void AxiMem::reset() {
   by_id_.clear();
   active_ = nullptr;

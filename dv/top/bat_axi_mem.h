@@ -100,6 +100,9 @@ class AxiMem {
     ar_block_to_ = to;
   }
 
+  // Bursts in flight now return no earlier than cycle until
+  void delay_in_flight(uint64_t until);
+
   // Bursts that touch the range and are accepted before its end cycle wait for it
   void add_hold(const AxiHoldRange& range) { holds_.push_back(range); }
   uint64_t held_bursts() const { return held_bursts_; }

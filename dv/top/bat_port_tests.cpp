@@ -109,16 +109,20 @@ std::string read_label(uint64_t addr) {
 // ===========================================================================
 // Checks of the reads waiting after a blocked read port
 // ===========================================================================
-// Issue in every cycle while reads wait (Interface Specification, section 10)
+// Issue in every cycle while reads wait (Interface Specification, section 10),
+// from the release to the cycle until, as long as a later read of the window
+// shows that reads still wait
 void check_every_cycle(Bench& bench, const std::vector<AxiMem::ReadRecord>& drain,
-                       const std::set<uint64_t>& beat_cycles, uint64_t release) {
-  for (size_t k = 1; k < drain.size(); ++k) {
-    if (drain[k].cycle == release + k) continue;
-    uint64_t gap = drain[k - 1].cycle + 1;
-    bench.check(false, "read " + std::to_string(k) + " of the window waited " +
-                           std::to_string(drain[k].cycle - gap) + " cycles from cycle " +
-                           std::to_string(gap) + (beat_cycles.count(gap) ? ", with" : ", without") +
-                           " an R beat in that cycle");
+                       const std::set<uint64_t>& beat_cycles, uint64_t release, uint64_t until) {
+  std::set<uint64_t> read_cycles;
+  for (const AxiMem::ReadRecord& read : drain) read_cycles.insert(read.cycle);
+  const uint64_t last_read = drain.back().cycle;
+  for (uint64_t cycle = release; cycle <= std::min(until, last_read); ++cycle) {
+    if (read_cycles.count(cycle)) continue;
+    bench.check(false, "no read in cycle " + std::to_string(cycle) + ", " +
+                           std::to_string(cycle - release) + " cycles after the block, " +
+                           (beat_cycles.count(cycle) ? "with" : "without") +
+                           " an R beat, while reads of the window follow");
     break;
   }
 }
@@ -161,55 +165,44 @@ void check_turns(Bench& bench, const std::vector<AxiMem::ReadRecord>& drain) {
 }
 
 // ===========================================================================
-// Read order after a blocked read port
+// Reads waiting after a blocked read port
 // ===========================================================================
-// ARREADY is held low from active line 48 of frame 0 until 4 lines after the
-// vsync of frame 1. By its end both eyes hold misses of the last bands of
-// frame 0 and the mesh reads of frame 1. The walkers of frame 1 wait for their
-// mesh, so until the data of a read issued after the block returns, one
-// latency later, the reads are the ones waiting at the end of the block and
-// any that the returning beats of frame 0 release. Reads accepted in the 4
-// lines before the block return from its last cycle on, so beats arrive while
-// the waiting reads go out.
-void test_read_order(Bench& bench, Scenario sc, bool mesh_first) {
-  const auto started = std::chrono::steady_clock::now();
-  const PanelTiming& timing = sc.timing;
-  const uint64_t line = timing.line_cycles;
-  sc.frames = 3;
-  start(bench, sc);
-  bench.mem().set_beat_log(true);
+struct PortBlock {
+  uint64_t from;
+  uint64_t release;
+  uint64_t window_end;   // one latency after the release
+  uint32_t in_flight;    // reads in flight at the release
+};
 
-  const uint64_t vsync1 = vsync_cycle(bench, 1);
-  const uint64_t block_from = vsync1 - 20 * line;
-  const uint64_t release = vsync1 + 4 * line;
-  const uint64_t window_end = release + sc.memory.latency_min;
-  bench.mem().set_ar_block(block_from, release);
-  bench.mem().set_stall(block_from - 4 * line, release);
-
-  run_to_frames(bench, sc.frames);
-  bench.compare_frames(1, 2, false);
-  bench.check_protocol();
+void report_counts(Bench& bench) {
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     std::printf("%sUNDERFLOW_LINES %u ABANDONED_BANDS %u\n", eye_name(eye).c_str(),
                 bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET)),
                 bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET)));
   }
+}
 
-  // Reads and beats of the window
+void check_window(Bench& bench, const PortBlock& block, bool mesh_first) {
   std::vector<AxiMem::ReadRecord> drain;
   for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
-    if (read.cycle >= block_from && read.cycle < release) {
+    if (read.cycle >= block.from && read.cycle < block.release) {
       bench.check(false, "read accepted in cycle " + std::to_string(read.cycle) +
                              " while ARREADY was low");
     }
-    if (read.cycle >= release && read.cycle < window_end) drain.push_back(read);
+    if (read.cycle >= block.release && read.cycle < block.window_end) drain.push_back(read);
   }
   std::set<uint64_t> beat_cycles;
   for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
-    if (beat.cycle >= release && beat.cycle < window_end) beat_cycles.insert(beat.cycle);
+    if (beat.cycle >= block.release && beat.cycle < block.window_end) {
+      beat_cycles.insert(beat.cycle);
+    }
   }
-  if (drain.empty() || drain.front().cycle != release) {
-    bench.fail("the read waiting through the block was not taken in its last cycle");
+  std::printf("ARREADY low from cycle %llu to %llu, %u reads in flight at its end\n",
+              (unsigned long long)block.from, (unsigned long long)block.release,
+              block.in_flight);
+  if (drain.empty() || drain.front().cycle != block.release) {
+    bench.fail("no read waited through the block, " + std::to_string(drain.size()) +
+               " reads in the window");
   }
 
   std::string order;
@@ -224,7 +217,7 @@ void test_read_order(Bench& bench, Scenario sc, bool mesh_first) {
   }
   std::printf("%zu reads from cycle %llu, %u mesh, %u and %u texel, %u with an R beat, %zu R "
               "beats in the window\norder: %s\n",
-              drain.size(), (unsigned long long)release, mesh_reads, texel_reads[0],
+              drain.size(), (unsigned long long)block.release, mesh_reads, texel_reads[0],
               texel_reads[1], with_beat, beat_cycles.size(), order.c_str());
 
   // The window must hold every case the checks below compare
@@ -234,12 +227,96 @@ void test_read_order(Bench& bench, Scenario sc, bool mesh_first) {
                 "no texel read waited at the end of the block");
     check_mesh_first(bench, drain);
   } else {
+    // Only the reads up to the cycle after the last returning beat are
+    // compared, because later the misses can reach the port at the rate the
+    // tag units find them, which the ports do not show
+    std::vector<AxiMem::ReadRecord> part;
+    uint64_t last_beat = beat_cycles.empty() ? block.release : *beat_cycles.rbegin();
+    for (const AxiMem::ReadRecord& read : drain) {
+      if (read.cycle <= last_beat + 1) part.push_back(read);
+    }
+    std::printf("%zu reads compared, up to cycle %llu\n", part.size(),
+                (unsigned long long)(last_beat + 1));
     bench.check(texel_reads[0] >= 2 && texel_reads[1] >= 2,
                 "fewer than two texel reads of an eye waited at the end of the block");
     bench.check(with_beat >= 4, "fewer than four reads met a returning beat");
-    check_every_cycle(bench, drain, beat_cycles, release);
-    check_turns(bench, drain);
+    check_every_cycle(bench, drain, beat_cycles, block.release, last_beat + 1);
+    check_turns(bench, part);
   }
+}
+
+// ARREADY is held low for 5 line periods from the 32nd texel read of frame 0,
+// about 50 cycles into the walk of band 0 (panel of top_first_proof,
+// 200-cycle latency). The reads in flight at its start return from its last
+// cycle on, so no fill completes during the block and R beats arrive while
+// the waiting reads go out. By its end the walkers have offered bands 0 and
+// 1, so for one latency the reads are the misses of those bands that waited
+// and any that the returning beats release.
+void test_read_turns(Bench& bench, Scenario sc) {
+  const auto started = std::chrono::steady_clock::now();
+  const uint64_t line = sc.timing.line_cycles;
+  sc.frames = 2;
+  start(bench, sc);
+  bench.mem().set_beat_log(true);
+
+  const uint64_t vsync0 = vsync_cycle(bench, 0);
+  const auto& reads = bench.mem().read_log();
+  size_t seen = 0;
+  uint32_t texels = 0;
+  while (texels < 32) {
+    if (bench.cycle() > vsync0 + bench.frame_cycles()) {
+      bench.fail("frame 0 read fewer than 32 texel tiles");
+    }
+    bench.service_poses();
+    bench.step();
+    for (; seen < reads.size(); ++seen) {
+      bool texel = classify(reads[seen].addr).kind == ReadKind::TEXEL;
+      if (reads[seen].cycle > vsync0 && texel) ++texels;
+    }
+  }
+  PortBlock block;
+  block.from = bench.cycle();
+  block.release = block.from + 5 * line;
+  block.window_end = block.release + sc.memory.latency_min;
+  bench.mem().set_ar_block(block.from, block.release);
+  bench.mem().delay_in_flight(block.release);
+
+  advance_to(bench, block.release);
+  block.in_flight = bench.mem().outstanding();
+  run_to_frames(bench, sc.frames);
+  bench.compare_frames(0, sc.frames, false);
+  bench.check_protocol();
+  report_counts(bench);
+  check_window(bench, block, false);
+  print_speed(bench, started);
+}
+
+// ARREADY is held low from active line 48 of frame 0 until 4 line periods
+// after the vsync of frame 1. By its end both eyes hold misses of the last
+// bands of frame 0, and the mesh reads of frame 1 are due. The walkers of
+// frame 1 wait for their mesh, so for one latency the reads are the ones that
+// waited and any that the returning beats of frame 0 release.
+void test_read_mesh_first(Bench& bench, Scenario sc) {
+  const auto started = std::chrono::steady_clock::now();
+  const uint64_t line = sc.timing.line_cycles;
+  sc.frames = 3;
+  start(bench, sc);
+  bench.mem().set_beat_log(true);
+
+  const uint64_t vsync1 = vsync_cycle(bench, 1);
+  PortBlock block;
+  block.from = vsync1 - 20 * line;
+  block.release = vsync1 + 4 * line;
+  block.window_end = block.release + sc.memory.latency_min;
+  bench.mem().set_ar_block(block.from, block.release);
+
+  advance_to(bench, block.release);
+  block.in_flight = bench.mem().outstanding();
+  run_to_frames(bench, sc.frames);
+  bench.compare_frames(1, 2, false);
+  bench.check_protocol();
+  report_counts(bench);
+  check_window(bench, block, true);
   print_speed(bench, started);
 }
 
@@ -357,9 +434,9 @@ bool run_port_test(const std::string& test, Bench& bench, Scenario scenario, uin
   (void)argc;
   (void)argv;
   if (test == "read_turns") {
-    test_read_order(bench, scenario, false);
+    test_read_turns(bench, scenario);
   } else if (test == "read_mesh_first") {
-    test_read_order(bench, scenario, true);
+    test_read_mesh_first(bench, scenario);
   } else if (test == "counter_bounds") {
     test_counter_bounds(bench, scenario);
   } else {
