@@ -1612,8 +1612,8 @@ runs print the count and require only that no later frame adds to it.
 6.2 Not Covered Yet
 -------------------
 
-The features below have no top-level run that compares them, for the reasons
-given.
+The features below have no top-level run that compares them in full, for the
+reasons given.
 
 .. list-table::
    :header-rows: 1
@@ -1623,26 +1623,36 @@ given.
      - Reason
    * - TIME_HI captured by a TIME_LO read with a nonzero high word
      - 5.2
-     - Needs 2^32 cycles, so every run reads TIME_HI as zero
+     - Needs 2^32 cycles, 5 to 12 days at the 4,300 to 10,100 cycles per
+       second of the port runs below, so every run reads TIME_HI as zero
    * - Counter saturation
      - 5.7
-     - Needs 2^32 events
-   * - HI halves of FRAME_BYTES and MESH_BYTES
+     - No counter advances by more than two in a cycle, so saturation needs
+       at least 2^31 cycles, over two days
+   * - HI half of FRAME_BYTES
      - 5.7
-     - Need 4 GB in one frame, so every run reads them as zero
-   * - Values of TAG_STALLS and WALK_IDLE
+     - Needs 2^26 beats of one eye in one frame, at least 67,108,864 cycles.
+       A frame that reads each tile once reads at most 512 MB for an eye
+       (an 8,191 x 8,191 RGBA16F buffer), so only a frame that reads its
+       tiles again many times can reach it
+   * - HI half of MESH_BYTES
      - 5.7
-     - Both count internal events, so the runs print them and
-       top_counter_clear checks TAG_STALLS only after a clear
-   * - ``tuser`` and ``tlast`` low while ``tvalid`` is low
-     - 7
-     - Neither the display model nor ``bat_top_chk`` looks at them outside
-       a beat
-   * - Mesh reads ahead of texel reads, the eyes taking turns, and no delay
-       of a read by a returning beat
+     - The meshes of both eyes for a 4,096 x 4,096 window with 16-pixel
+       cells hold about 2.1 MB, so the HI half is zero in every frame within
+       the stated ranges
+   * - Exact values of TAG_STALLS and WALK_IDLE
+     - 5.7
+     - Both count internal events. top_port_counter_bounds checks the bounds
+       that follow from their definitions, and top_counter_clear checks
+       TAG_STALLS after a clear
+   * - Mesh reads ahead of texel reads
      - 10
-     - The ports do not show which reads wait, and the bench records no
-       read address
+     - The ports do not show whether a mesh read waits.
+       top_port_read_mesh_first fails (Belfort-ATW, section 6)
+   * - The eyes taking turns, and no delay of a read by a returning beat,
+       outside the reads that wait at the end of a blocked read port
+     - 10
+     - The ports do not show which reads wait at other times
    * - OUTSTANDING reached on top_os64 and top_os256
      - 10
      - Their runs only show that the limit is never passed
@@ -1657,6 +1667,64 @@ given.
    * - LINE_PERIOD in the second to fourth cycle after its pulse
      - 8.1
      - Read only in the cycle after the pulse and five cycles after it
+
+In every run the display model fails ``tuser`` or ``tlast`` high while
+``tvalid`` is low, and a first beat of a line offered before the cycle after
+its line-start pulse. The memory model records every accepted read with its
+cycle, address, ID and length, and fails a burst of more than 16 beats.
+
+The port runs below look at the reads that wait at the end of a blocked
+read port, on the panel of top_first_proof with a 200-cycle latency. For one
+latency after the block no read can depend on the data of a read issued
+after it, so the reads of that window are the ones that waited, and any that
+the returning beats of earlier reads release. A released read can make a
+check below fail wrongly, but never pass wrongly. top_port_read_turns holds
+ARREADY low for 5 line periods from the 32nd texel read of frame 0, while
+the walkers offer bands 0 and 1, and returns the 32 reads in flight from the
+last cycle of the block on. Later in that window the misses
+can reach the port at the rate the tag units find them, which the ports do
+not show, so only the reads up to the cycle after the last returning beat
+are compared. top_port_read_mesh_first holds ARREADY low from active line 48
+of frame 0 until 4 line periods after the vsync of frame 1, so both eyes
+hold misses of the last bands of frame 0 and the mesh reads of frame 1 are
+due. The table below gives the runs, with their times from ``make test
+COVERAGE=0`` on the seven runs, two at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Builds
+     - Checks
+     - Time
+   * - top_port_read_turns
+     - top, top_p1, top_p4 (seed 95)
+     - A read in every cycle from the end of the block to the cycle after
+       the last returning beat, while later reads of the window show that
+       reads wait. At least four reads with an R beat taken in the same
+       cycle. Two texel reads of one eye never follow each other while the
+       other eye has a later one. Both frames exact
+     - 10.4, 7.5 and 17.1 s
+   * - top_port_read_mesh_first
+     - top (seed 95)
+     - No mesh read of the window follows a texel read, apart from the read
+       that waited through the block. A known issue (Belfort-ATW, section 6)
+     - 14.7 s
+   * - top_port_counter_bounds
+     - top, top_p1, top_p4 (seed 96)
+     - 2,880 x 8 window with eye 0's texel reads held for 10 line periods
+       after the vsync of frame 0, and eye 1's mesh reads for 5 after that
+       of frame 1, COUNTER_CLEAR 200 cycles before the first vsync. Both
+       counters of each eye at most the cycles since the clear. WALK_IDLE of
+       eye 1 at least the cycles from the vsync to its first mesh beat, less
+       16. TAG_STALLS of eye 0 at least the hold, less one line period to the
+       slice 0 latch, the latency and the 4 line periods in which a band's
+       pairs must be offered. Neither counter changes over a disabled frame,
+       and both frames are exact
+     - 24.2, 27.0 and 28.4 s
+
+The holds of top_port_counter_bounds are kept in different frames, because
+eye 0's walker also idles while eye 1 waits for its mesh.
 
 7. Cover Points
 ===============
