@@ -1348,8 +1348,8 @@ high from the first cycle after reset release (section 4). Data of different
 IDs may interleave beat by beat. A returning beat never delays the issue of a
 read, so a read can be issued in every cycle while a tracker entry is free.
 
-Mesh reads take priority over texel reads, and the two eyes alternate among
-texel reads. The order of reads is otherwise free. A tile is read again only
+Mesh reads take priority over texel reads: no texel read is issued in a
+cycle in which a mesh read waits. The two eyes alternate among texel reads. The order of reads is otherwise free. A tile is read again only
 after it has left the cache. In a frame that starts with a cleared cache the
 texel bytes are therefore at least 64 bytes (128 for RGBA16F) times the
 unique tiles the frame touches.
