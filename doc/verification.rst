@@ -61,6 +61,10 @@ and the run ends with a FAIL line and a non-zero exit code.
   its line-start pulse. A line of a frame that a vsync has cut short may
   start after that vsync.
 * A stream beat changes or disappears before it is taken.
+* ``tuser`` or ``tlast`` is high in a cycle with ``tvalid`` low, or the
+  first beat of a line is offered before the cycle after its line-start
+  pulse.
+* A read burst is longer than 16 beats.
 * A burst crosses 4 KB, is not INCR of 64-byte beats or is misaligned, the AR
   payload changes while it waits, or ARCACHE, ARPROT, ARLOCK or ARQOS differ
   from their fixed values.
