@@ -219,6 +219,6 @@ anchoring.
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:377","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
    "M031","bat_filter","rtl/bat_filter.sv:180","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
-   "M032","bat_tag","rtl/bat_tag_bank.sv:450","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
+   "M032","bat_tag","rtl/bat_tag_bank.sv:449","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
    "M033","bat_tag","rtl/bat_tag.sv:96","control","change_pending_q <= 1'b0;","change_pending_q <= 1'b1;","tag_walk_s1",""
-   "M034","bat_tag","rtl/bat_tag_bank.sv:409","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""
+   "M034","bat_tag","rtl/bat_tag_bank.sv:408","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""

@@ -266,6 +266,9 @@ module bat_tag
   logic [TAG_BANKS-1:0] bank_miss_valid;
   logic [TAG_BANKS-1:0] bank_miss_ready;
   bat_tag_bank_miss_t [TAG_BANKS-1:0] bank_miss;
+  bat_tile_t [TAG_BANKS-1:0] bank_miss_tile;
+  logic [TAG_BANKS-1:0][LOCAL_W-1:0] bank_miss_slot;
+  logic [TAG_BANKS-1:0][MISS_W-1:0] bank_miss_seq;
   logic [TAG_BANKS-1:0] alloc;
   logic [TAG_BANKS-1:0][MISS_W-1:0] alloc_seq;
   logic window_open;
@@ -292,7 +295,6 @@ module bat_tag
 
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
     bat_tag_bank #(
-        .BANK      (bank),
         .SLOTS     (SLOTS),
         .PAIR_LANES(PAIR_LANES)
     ) u_bank (
@@ -306,7 +308,9 @@ module bat_tag
         .result       (results[bank]),
         .miss_valid   (bank_miss_valid[bank]),
         .miss_ready   (bank_miss_ready[bank]),
-        .miss         (bank_miss[bank]),
+        .miss_tile    (bank_miss_tile[bank]),
+        .miss_slot    (bank_miss_slot[bank]),
+        .miss_seq     (bank_miss_seq[bank]),
         .alloc        (alloc[bank]),
         .alloc_seq    (alloc_seq[bank]),
         .window_open  (window_open),
@@ -318,6 +322,11 @@ module bat_tag
         .clear_valid  (clear_valid),
         .idle         (bank_idle[bank])
     );
+
+    // Banks number their lines locally, and the bank goes on top here
+    assign bank_miss[bank].tile     = bank_miss_tile[bank];
+    assign bank_miss[bank].slot     = SLOT_W'({2'(bank), bank_miss_slot[bank]});
+    assign bank_miss[bank].miss_seq = bank_miss_seq[bank];
   end
 
   bat_tag_frontier #(

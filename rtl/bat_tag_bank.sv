@@ -6,7 +6,6 @@ module bat_tag_bank
   import bat_pkg::*;
   import bat_tag_pkg::*;
 #(
-    parameter  int BANK          = 0,
     parameter  int PAIR_LANES    = 1,
     parameter  int SLOTS         = 2048,
     parameter  int JOB_DEPTH     = 8,
@@ -15,27 +14,29 @@ module bat_tag_bank
     parameter  int RELEASE_DEPTH = 1 << $clog2(NUM_CHANNELS * PAIR_LANES + 1),
     localparam int LOCAL_W       = $clog2(SLOTS)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             job_valid,
-    output logic                             job_ready,
-    input  bat_tag_job_t                     job,
-    output logic                             result_valid,
-    input  logic                             result_ready,
-    output bat_tag_result_t                  result,
-    output logic                             miss_valid,
-    input  logic                             miss_ready,
-    output bat_tag_bank_miss_t               miss,
-    output logic                             alloc,
-    input  logic               [ MISS_W-1:0] alloc_seq,
-    input  logic                             window_open,
-    input  bat_tag_release_t                 release_lanes,
-    output logic                             release_ready,
-    input  logic                             fill_valid,
-    input  logic               [LOCAL_W-1:0] fill_slot,
-    input  logic                             fill_error,
-    input  logic                             clear_valid,
-    output logic                             idle
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           job_valid,
+    output logic                           job_ready,
+    input  bat_tag_job_t                   job,
+    output logic                           result_valid,
+    input  logic                           result_ready,
+    output bat_tag_result_t                result,
+    output logic                           miss_valid,
+    input  logic                           miss_ready,
+    output bat_tile_t                      miss_tile,
+    output logic             [LOCAL_W-1:0] miss_slot,
+    output logic             [ MISS_W-1:0] miss_seq,
+    output logic                           alloc,
+    input  logic             [ MISS_W-1:0] alloc_seq,
+    input  logic                           window_open,
+    input  bat_tag_release_t               release_lanes,
+    output logic                           release_ready,
+    input  logic                           fill_valid,
+    input  logic             [LOCAL_W-1:0] fill_slot,
+    input  logic                           fill_error,
+    input  logic                           clear_valid,
+    output logic                           idle
 );
 
   localparam int WAYS = TAG_WAYS;
@@ -46,7 +47,6 @@ module bat_tag_bank
   localparam int REFS_W = $clog2(LANE_REFS + 1);
   localparam int JOB_W = $bits(bat_tag_job_t);
   localparam int RESULT_W = $bits(bat_tag_result_t);
-  localparam int MISS_REC_W = $bits(bat_tag_bank_miss_t);
   localparam int TAG_ROW_W = WAYS * $bits(bat_tile_t);
   localparam int USE_ROW_W = WAYS * $bits(bat_tag_use_t);
   localparam int MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
@@ -399,7 +399,6 @@ module bat_tag_bank
   logic buffer_wait_s1;
   logic [WAY_W-1:0] way_s1;
   logic [LOCAL_W-1:0] local_slot_s1;
-  logic [SLOT_W-1:0] slot_s1;
 
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
@@ -483,7 +482,6 @@ module bat_tag_bank
   assign alloc_s1 = done_s1 && lookup_s1.valid && !hit;
   assign way_s1 = hit ? hit_way : victim_way;
   assign local_slot_s1 = {set_s1, way_s1};
-  assign slot_s1 = SLOT_W'(BANK * SLOTS) + SLOT_W'(local_slot_s1);
 
   // The row in stage 1 is current, so the whole row is written back
   always_comb begin
@@ -525,7 +523,7 @@ module bat_tag_bank
     result_next = partial_q;
     for (int index = 0; index < REFS; index++) begin
       if (lookup_s1.valid && lookup_s1.ref_mask[index]) begin
-        result_next.slot[index] = slot_s1;
+        result_next.slot[index] = SLOT_W'(local_slot_s1);
       end
     end
   end
@@ -556,9 +554,16 @@ module bat_tag_bank
   // ===========================================================================
   // An allocation is registered and pushed in the next cycle with the number
   // the frontier gives it, so the decision reaches no other bank.
+  typedef struct packed {
+    bat_tile_t          tile;
+    logic [LOCAL_W-1:0] slot;
+    logic [MISS_W-1:0]  miss_seq;
+  } miss_entry_t;
+
   bat_tile_t miss_tile_q;
-  logic [SLOT_W-1:0] miss_slot_q;
-  bat_tag_bank_miss_t miss_push;
+  logic [LOCAL_W-1:0] miss_slot_q;
+  miss_entry_t miss_push;
+  miss_entry_t miss_head;
   logic miss_fifo_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -576,7 +581,7 @@ module bat_tag_bank
   always_ff @(posedge clk) begin
     if (alloc_s1) begin
       miss_tile_q <= lookup_s1.tile;
-      miss_slot_q <= slot_s1;
+      miss_slot_q <= local_slot_s1;
     end
   end
 
@@ -586,7 +591,7 @@ module bat_tag_bank
   assign alloc              = miss_staged_q;
 
   bat_fifo #(
-      .WIDTH(MISS_REC_W),
+      .WIDTH($bits(miss_entry_t)),
       .DEPTH(MISS_DEPTH)
   ) u_miss_fifo (
       .clk       (clk),
@@ -596,11 +601,14 @@ module bat_tag_bank
       .push_data (miss_push),
       .pop_valid (miss_fifo_valid),
       .pop_ready (miss_ready),
-      .pop_data  (miss),
+      .pop_data  (miss_head),
       .count     (miss_count)
   );
 
   assign miss_valid = miss_fifo_valid;
+  assign miss_tile  = miss_head.tile;
+  assign miss_slot  = miss_head.slot;
+  assign miss_seq   = miss_head.miss_seq;
 
   // ===========================================================================
   // Line state update

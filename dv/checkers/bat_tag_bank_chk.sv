@@ -13,62 +13,65 @@ module bat_tag_bank_chk
     localparam int SET_W      = LOCAL_W - WAY_W,
     localparam int STEP_W     = $clog2(LANE_REFS + 1)
 ) (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic                                           job_valid,
-    input logic                                           job_ready,
-    input logic                                           result_valid,
-    input logic                                           result_ready,
-    input bat_tag_result_t                                result,
-    input logic                                           miss_valid,
-    input logic                                           miss_ready,
-    input bat_tag_bank_miss_t                             miss,
-    input logic                                           valid_s1,
-    input logic               [TAG_WAYS-1:0]              hit_vector,
-    input logic                                           hit,
-    input logic                                           alloc,
-    input logic                                           lookup_take,
-    input logic               [   WAY_W-1:0]              victim_way,
-    input logic                                           victim_found,
-    input logic                                           count_room,
-    input logic                                           result_room,
-    input logic                                           miss_room,
-    input logic               [ LOCAL_W-1:0]              local_slot_s1,
-    input logic               [   SET_W-1:0]              set_s1,
-    input logic               [         2:0]              refs,
-    input bat_tag_release_t                               release_lanes,
-    input logic                                           release_ready,
-    input logic                                           fill_valid,
-    input logic               [ LOCAL_W-1:0]              fill_slot,
-    input logic               [   SLOTS-1:0]              line_valid_q,
-    input logic               [   SLOTS-1:0]              line_pending_q,
-    input logic               [ STAMP_W-1:0]              stamp_s1,
-    input bat_tag_lookup_t                                lookup_s1,
-    input bat_tile_t          [TAG_WAYS-1:0]              tag_row_s1,
-    input bat_tag_use_t       [TAG_WAYS-1:0]              use_row_s1,
-    input logic               [TAG_WAYS-1:0][COUNT_W-1:0] view_row_s1,
-    input logic               [TAG_WAYS-1:0]              free_vector,
-    input logic                                           init_active_q,
-    input logic                                           idle,
-    input logic                                           issue,
-    input logic                                           job_head_valid,
-    input logic                                           row_write,
-    input logic                                           row_unwritten,
-    input logic                                           row_force_q,
-    input logic                                           buffer_wait_s1,
-    input logic                                           miss_staged_q,
-    input bat_tag_bank_miss_t                             miss_push,
-    input logic                                           miss_push_ready,
-    input logic                                           done_s1,
-    input logic               [   SET_W-1:0]              row_set_q,
-    input logic                                           release_push_valid,
-    input logic                                           release_push_ready,
-    input logic                                           release_head_valid,
-    input logic                                           release_head_pop,
-    input logic                                           release_apply_valid,
-    input logic               [   SET_W-1:0]              release_apply_set,
-    input logic               [TAG_WAYS-1:0][ STEP_W-1:0] release_apply_step,
-    input logic               [TAG_WAYS-1:0][COUNT_W-1:0] release_apply_row
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         job_valid,
+    input logic                                         job_ready,
+    input logic                                         result_valid,
+    input logic                                         result_ready,
+    input bat_tag_result_t                              result,
+    input logic                                         miss_valid,
+    input logic                                         miss_ready,
+    input bat_tile_t                                    miss_tile,
+    input logic             [ LOCAL_W-1:0]              miss_slot,
+    input logic             [  MISS_W-1:0]              miss_seq,
+    input logic                                         valid_s1,
+    input logic             [TAG_WAYS-1:0]              hit_vector,
+    input logic                                         hit,
+    input logic                                         alloc,
+    input logic                                         lookup_take,
+    input logic             [   WAY_W-1:0]              victim_way,
+    input logic                                         victim_found,
+    input logic                                         count_room,
+    input logic                                         result_room,
+    input logic                                         miss_room,
+    input logic             [ LOCAL_W-1:0]              local_slot_s1,
+    input logic             [   SET_W-1:0]              set_s1,
+    input logic             [         2:0]              refs,
+    input bat_tag_release_t                             release_lanes,
+    input logic                                         release_ready,
+    input logic                                         fill_valid,
+    input logic             [ LOCAL_W-1:0]              fill_slot,
+    input logic             [   SLOTS-1:0]              line_valid_q,
+    input logic             [   SLOTS-1:0]              line_pending_q,
+    input logic             [ STAMP_W-1:0]              stamp_s1,
+    input bat_tag_lookup_t                              lookup_s1,
+    input bat_tile_t        [TAG_WAYS-1:0]              tag_row_s1,
+    input bat_tag_use_t     [TAG_WAYS-1:0]              use_row_s1,
+    input logic             [TAG_WAYS-1:0][COUNT_W-1:0] view_row_s1,
+    input logic             [TAG_WAYS-1:0]              free_vector,
+    input logic                                         init_active_q,
+    input logic                                         idle,
+    input logic                                         issue,
+    input logic                                         job_head_valid,
+    input logic                                         row_write,
+    input logic                                         row_unwritten,
+    input logic                                         row_force_q,
+    input logic                                         buffer_wait_s1,
+    input logic                                         miss_staged_q,
+    input bat_tile_t                                    miss_tile_q,
+    input logic             [ LOCAL_W-1:0]              miss_slot_q,
+    input logic                                         miss_push_ready,
+    input logic                                         done_s1,
+    input logic             [   SET_W-1:0]              row_set_q,
+    input logic                                         release_push_valid,
+    input logic                                         release_push_ready,
+    input logic                                         release_head_valid,
+    input logic                                         release_head_pop,
+    input logic                                         release_apply_valid,
+    input logic             [   SET_W-1:0]              release_apply_set,
+    input logic             [TAG_WAYS-1:0][ STEP_W-1:0] release_apply_step,
+    input logic             [TAG_WAYS-1:0][COUNT_W-1:0] release_apply_row
 );
 
   localparam int SETS = SLOTS / TAG_WAYS;
@@ -180,7 +183,7 @@ module bat_tag_bank_chk
   a_miss_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     miss_valid && !miss_ready |=> miss_valid && $stable(
-      miss
+      {miss_tile, miss_slot, miss_seq}
   ));
 
   // ===========================================================================
@@ -405,9 +408,9 @@ module bat_tag_bank_chk
   // and the push always finds room
   a_miss_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc |=> miss_staged_q && miss_push.tile == $past(
+    alloc |=> miss_staged_q && miss_tile_q == $past(
       lookup_s1.tile
-  ) && miss_push.slot[LOCAL_W-1:0] == $past(
+  ) && miss_slot_q == $past(
       local_slot_s1
   ));
 
