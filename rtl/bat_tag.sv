@@ -262,7 +262,7 @@ module bat_tag
   // ===========================================================================
   logic [TAG_BANKS-1:0] result_valid;
   logic [TAG_BANKS-1:0] result_ready;
-  bat_tag_result_t [TAG_BANKS-1:0] results;
+  logic [TAG_BANKS-1:0][REFS-1:0][LOCAL_W-1:0] result_slot;
   logic [TAG_BANKS-1:0] bank_miss_valid;
   logic [TAG_BANKS-1:0] bank_miss_ready;
   bat_tag_bank_miss_t [TAG_BANKS-1:0] bank_miss;
@@ -305,7 +305,7 @@ module bat_tag
         .job          (jobs[bank]),
         .result_valid (result_valid[bank]),
         .result_ready (result_ready[bank]),
-        .result       (results[bank]),
+        .result_slot  (result_slot[bank]),
         .miss_valid   (bank_miss_valid[bank]),
         .miss_ready   (bank_miss_ready[bank]),
         .miss_tile    (bank_miss_tile[bank]),
@@ -398,7 +398,7 @@ module bat_tag
           int lane;
           lane = chan * TAG_BANKS + bank;
           lane_slot[pair_lane][lane] = pending_head.new_run[pair_lane][lane] ?
-              results[bank].slot[pair_lane*NUM_CHANNELS+chan][LOCAL_W-1:0]
+              result_slot[bank][pair_lane*NUM_CHANNELS+chan]
               : lane_slot_q[pair_lane][lane];
         end
       end

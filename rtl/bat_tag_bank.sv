@@ -12,41 +12,41 @@ module bat_tag_bank
     parameter  int RESULT_DEPTH  = 8,
     parameter  int MISS_DEPTH    = 4,
     parameter  int RELEASE_DEPTH = 1 << $clog2(NUM_CHANNELS * PAIR_LANES + 1),
-    localparam int LOCAL_W       = $clog2(SLOTS)
+    localparam int LOCAL_W       = $clog2(SLOTS),
+    localparam int REFS          = NUM_CHANNELS * PAIR_LANES
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           job_valid,
-    output logic                           job_ready,
-    input  bat_tag_job_t                   job,
-    output logic                           result_valid,
-    input  logic                           result_ready,
-    output bat_tag_result_t                result,
-    output logic                           miss_valid,
-    input  logic                           miss_ready,
-    output bat_tile_t                      miss_tile,
-    output logic             [LOCAL_W-1:0] miss_slot,
-    output logic             [ MISS_W-1:0] miss_seq,
-    output logic                           alloc,
-    input  logic             [ MISS_W-1:0] alloc_seq,
-    input  logic                           window_open,
-    input  bat_tag_release_t               release_lanes,
-    output logic                           release_ready,
-    input  logic                           fill_valid,
-    input  logic             [LOCAL_W-1:0] fill_slot,
-    input  logic                           fill_error,
-    input  logic                           clear_valid,
-    output logic                           idle
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        job_valid,
+    output logic                                        job_ready,
+    input  bat_tag_job_t                                job,
+    output logic                                        result_valid,
+    input  logic                                        result_ready,
+    output logic             [   REFS-1:0][LOCAL_W-1:0] result_slot,
+    output logic                                        miss_valid,
+    input  logic                                        miss_ready,
+    output bat_tile_t                                   miss_tile,
+    output logic             [LOCAL_W-1:0]              miss_slot,
+    output logic             [ MISS_W-1:0]              miss_seq,
+    output logic                                        alloc,
+    input  logic             [ MISS_W-1:0]              alloc_seq,
+    input  logic                                        window_open,
+    input  bat_tag_release_t                            release_lanes,
+    output logic                                        release_ready,
+    input  logic                                        fill_valid,
+    input  logic             [LOCAL_W-1:0]              fill_slot,
+    input  logic                                        fill_error,
+    input  logic                                        clear_valid,
+    output logic                                        idle
 );
 
   localparam int WAYS = TAG_WAYS;
   localparam int WAY_W = $clog2(WAYS);
   localparam int SETS = SLOTS / WAYS;
   localparam int SET_W = $clog2(SETS);
-  localparam int REFS = NUM_CHANNELS * PAIR_LANES;
   localparam int REFS_W = $clog2(LANE_REFS + 1);
   localparam int JOB_W = $bits(bat_tag_job_t);
-  localparam int RESULT_W = $bits(bat_tag_result_t);
+  localparam int RESULT_W = REFS * LOCAL_W;
   localparam int TAG_ROW_W = WAYS * $bits(bat_tile_t);
   localparam int USE_ROW_W = WAYS * $bits(bat_tag_use_t);
   localparam int MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
@@ -511,8 +511,8 @@ module bat_tag_bank
   // ===========================================================================
   // Results
   // ===========================================================================
-  bat_tag_result_t partial_q;
-  bat_tag_result_t result_next;
+  logic [REFS-1:0][LOCAL_W-1:0] partial_q;
+  logic [REFS-1:0][LOCAL_W-1:0] result_next;
 
   // The result queue is sized for flow and its occupancy has no use here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -523,7 +523,7 @@ module bat_tag_bank
     result_next = partial_q;
     for (int index = 0; index < REFS; index++) begin
       if (lookup_s1.valid && lookup_s1.ref_mask[index]) begin
-        result_next.slot[index] = SLOT_W'(local_slot_s1);
+        result_next[index] = local_slot_s1;
       end
     end
   end
@@ -545,7 +545,7 @@ module bat_tag_bank
       .push_data (result_next),
       .pop_valid (result_valid),
       .pop_ready (result_ready),
-      .pop_data  (result),
+      .pop_data  (result_slot),
       .count     (result_count)
   );
 

@@ -54,8 +54,6 @@ package bat_tag_pkg;
     bat_tag_lookup_t [JOB_LOOKUPS-1:0] lookup;
   } bat_tag_job_t;
 
-  typedef struct packed {logic [LANE_REFS-1:0][SLOT_W-1:0] slot;} bat_tag_result_t;
-
   typedef struct packed {
     bat_tile_t         tile;
     logic [SLOT_W-1:0] slot;
