@@ -45,7 +45,6 @@ module bat_tag_bank
   localparam int SETS = SLOTS / WAYS;
   localparam int SET_W = $clog2(SETS);
   localparam int REFS_W = $clog2(LANE_REFS + 1);
-  localparam int JOB_W = $bits(bat_tag_job_t);
   localparam int RESULT_W = REFS * LOCAL_W;
   localparam int TAG_ROW_W = WAYS * $bits(bat_tile_t);
   localparam int USE_ROW_W = WAYS * $bits(bat_tag_use_t);
@@ -86,21 +85,44 @@ module bat_tag_bank
   // ===========================================================================
   // Job queue
   // ===========================================================================
+  // A job has room for the lookups of every build, and the queue keeps only
+  // those of this bank's pair lanes
+  typedef struct packed {
+    logic            valid;
+    bat_tile_t       tile;
+    logic [REFS-1:0] ref_mask;
+  } job_lookup_t;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0]     stamp;
+    job_lookup_t [REFS-1:0] lookup;
+  } job_entry_t;
+
   logic job_head_valid;
   logic job_head_pop;
   logic job_push_ready;
-  bat_tag_job_t job_head;
+  job_entry_t job_push;
+  job_entry_t job_head;
   logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
+  always_comb begin
+    job_push.stamp = job.stamp;
+    for (int index = 0; index < REFS; index++) begin
+      job_push.lookup[index].valid    = job.lookup[index].valid;
+      job_push.lookup[index].tile     = job.lookup[index].tile;
+      job_push.lookup[index].ref_mask = job.lookup[index].ref_mask[REFS-1:0];
+    end
+  end
+
   bat_fifo #(
-      .WIDTH(JOB_W),
+      .WIDTH($bits(job_entry_t)),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(job_valid),
       .push_ready(job_push_ready),
-      .push_data (job),
+      .push_data (job_push),
       .pop_valid (job_head_valid),
       .pop_ready (job_head_pop),
       .pop_data  (job_head),
@@ -112,10 +134,10 @@ module bat_tag_bank
   // ===========================================================================
   // Stage 0: lookup issue
   // ===========================================================================
-  logic [JOB_LOOKUPS-1:0] issued_q;
-  logic [JOB_LOOKUPS-1:0] remaining;
-  logic [JOB_LOOKUPS-1:0] pick;
-  logic [JOB_LOOKUPS-1:0] later;
+  logic [REFS-1:0] issued_q;
+  logic [REFS-1:0] remaining;
+  logic [REFS-1:0] pick;
+  logic [REFS-1:0] later;
   logic issue;
   logic row_write;
   logic issue_last;
@@ -124,15 +146,17 @@ module bat_tag_bank
   logic accept_s1;
 
   always_comb begin
-    for (int index = 0; index < JOB_LOOKUPS; index++) begin
+    for (int index = 0; index < REFS; index++) begin
       remaining[index] = job_head.lookup[index].valid && !issued_q[index];
     end
-    pick = remaining & ~(remaining - JOB_LOOKUPS'(1));
+    pick = remaining & ~(remaining - REFS'(1));
     later = remaining & ~pick;
     issue_lookup = '0;
-    for (int index = 0; index < JOB_LOOKUPS; index++) begin
+    for (int index = 0; index < REFS; index++) begin
       if (pick[index]) begin
-        issue_lookup = job_head.lookup[index];
+        issue_lookup.valid = 1'b1;
+        issue_lookup.tile = job_head.lookup[index].tile;
+        issue_lookup.ref_mask[REFS-1:0] = job_head.lookup[index].ref_mask;
       end
     end
   end

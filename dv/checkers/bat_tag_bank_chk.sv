@@ -17,6 +17,7 @@ module bat_tag_bank_chk
     input logic                                                        rst_n,
     input logic                                                        job_valid,
     input logic                                                        job_ready,
+    input bat_tag_job_t                                                job,
     input logic                                                        result_valid,
     input logic                                                        result_ready,
     input logic             [NUM_CHANNELS*PAIR_LANES-1:0][LOCAL_W-1:0] result_slot,
@@ -173,6 +174,27 @@ module bat_tag_bank_chk
   // ===========================================================================
   a_job_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready);
+
+  // The job queue keeps the lookups and references of the bank's pair lanes
+  // only, so a job must have none beyond them
+  logic job_lanes_ok  /* verilator public_flat_rd */;
+
+  always_comb begin
+    job_lanes_ok = 1'b1;
+    for (int index = 0; index < LANE_REFS; index++) begin
+      if (index >= NUM_CHANNELS * PAIR_LANES && job.lookup[index].valid) begin
+        job_lanes_ok = 1'b0;
+      end
+      for (int ref_index = NUM_CHANNELS * PAIR_LANES; ref_index < LANE_REFS; ref_index++) begin
+        if (job.lookup[index].ref_mask[ref_index]) begin
+          job_lanes_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_job_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_lanes_ok);
 
   a_result_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
