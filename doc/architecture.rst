@@ -394,22 +394,18 @@ row buffer, which always holds the newest word of its set, and stage 1 takes
 the buffer's word instead of the RAM's when the sets match.
 
 The port use of a cycle is chosen from registers, so the stage 1 decision
-reaches no pin of the RAM. The buffer is written to the RAM when it is
-unwritten and either the job queue is empty or a write is forced. In every
-other cycle with a job the RAM is read at the set of the head's next lookup,
-whether or not that lookup issues, and a lookup issues only in a cycle that
-reads. Stage 1 does not allocate in another set while the buffer is
-unwritten, except in a cycle that writes it, in which the RAM takes the
-earlier word and the buffer the new one. A lookup held back by that rule
-forces the write in the next cycle, and it can allocate in that cycle. An
-allocation to the buffered set merges into the buffer, and it leaves the
-buffer marked unwritten even in a cycle that writes the earlier word. Two
-allocations to different sets with no cycle free for the write between them
-therefore cost the issue two cycles.
+reaches no pin of the RAM. The buffer is written to the RAM in the cycle
+after every allocation. In a cycle after stage 1 waited, the RAM is read
+again at the set of stage 1, and in every other cycle with a job it is read
+at the set of the head's next lookup, whether or not that lookup issues. A
+lookup issues only in a cycle that reads its set. An allocation in the cycle
+of a buffer write leaves the earlier word to the RAM and the new one to the
+buffer, so two allocations in a row cost the issue two cycles.
 
-The RAM output is valid in the cycle after the read only, so stage 1 keeps a
-copy while its lookup waits. No lookup is issued while another waits in
-stage 1.
+The RAM output is valid in the cycle after the read only, and stage 1 keeps
+no copy of it. A lookup that waits in stage 1 has its set read again in
+every following cycle (section 4.4). The wrapper is built without its read
+hold register (READ_HOLD 0).
 
 4.3 Line State RAMs
 -------------------
@@ -504,41 +500,39 @@ one reference that completes stage 1, whether it hits or allocates.
      - Action
    * - Issue
      - Picks the first lookup of the job queue head not yet issued, and
-       issues it when stage 1 is empty or completes in this cycle and the
-       tag RAM is read in this cycle (section 4.2). The job is popped with
-       its last lookup.
+       issues it when stage 1 is empty or completes in this cycle, the RAMs
+       are read at its set in this cycle (section 4.2) and, for the job's
+       last lookup, the result queue holds fewer than its depth counting a
+       last lookup in stage 1. The job is popped with its last lookup.
    * - Issue
      - Reads the use RAM, the release view RAM and, unless the row buffer is
-       written, the tag RAM at the set of the head's next lookup, whether or
-       not the lookup issues.
+       written, the tag RAM. The read set is that of stage 1 in a cycle
+       after stage 1 waited (a re-read), else that of the head's next
+       lookup, whether or not the lookup issues.
    * - Issue
      - Registers into stage 1 the lookup, its set, the request's stamp and
        the job's last-lookup flag. Sets the use forward flag when stage 1
-       takes references in this cycle on the issued set, with the word it
-       writes, and the release forward flag when R1 writes the issued set in
+       takes references in this cycle on the read set, with the word it
+       writes, and the release forward flag when R1 writes the read set in
        this cycle, with the word R1 writes.
-   * - Stage 1, first cycle
+   * - Stage 1
      - Takes the tag row from the row buffer when its set matches, else from
        the tag RAM. Takes the use word from the use forward register when its
        flag is set, else from the use RAM. Takes the release word from the
        release forward register when its flag is set, else from the release
-       view RAM.
-   * - Stage 1, later cycles
-     - Takes the tag row from the row buffer when its set matches, else from
-       the copy held since the first cycle. Takes the use word held since the
-       first cycle. Takes the release word held from the previous cycle, which
-       is replaced by R1's word whenever R1 writes the set of stage 1.
+       view RAM. The words are current only in a cycle after an issue or a
+       re-read, and stage 1 decides only in such a cycle.
    * - Stage 1
      - For each way forms count = (acquire - release) mod 64, free = (acquire
        = release) and not pending, hit = valid and tag equal, and the age
        (request stamp - line stamp) mod 32. Chooses the hit way or the
        victim by the order of section 4.1.
    * - Stage 1
-     - Completes when the result queue has room at the job's last lookup and
-       the lookup is empty, or it hits within the count limit, or it
-       misses with a victim found, room in the miss queue for it and for the
-       miss waiting for its number, the window register set, and no
-       unwritten row buffer of another set that is not written in this cycle.
+     - Completes in a cycle after an issue or a re-read when the lookup is
+       empty, or it hits within the count limit, or it misses with a victim
+       found, room in the miss queue for it and for the miss waiting for its
+       number, and the window register set. The result queue always has room
+       for it.
    * - Stage 1
      - On completion with references writes the whole use word at its set,
        with acquire + references and the request's stamp in the chosen way.
@@ -558,22 +552,27 @@ The conditions under which a stage waits are given below.
      - The job queue is full, or the bank is clearing its RAMs (section 4.6)
    * - Issue
      - The job queue is empty, stage 1 holds a lookup that does not complete,
-       or the row buffer is written in this cycle
+       the row buffer is written, stage 1 waited in the previous cycle, or
+       the head's next lookup is the job's last and the result queue has no
+       place kept for it
    * - Stage 1, any lookup
-     - It is the job's last lookup and the result queue is full
+     - The cycle follows a cycle in which stage 1 waited and the RAMs were
+       read at another set
    * - Stage 1, hit
      - Count plus references exceeds 63
    * - Stage 1, miss
      - No free way, the miss queue has no room for it and the miss waiting
-       for its number, the window register is clear, or the row buffer holds
-       an unwritten row of another set and is not written in this cycle
+       for its number, or the window register is clear
 
-While stage 1 waits nothing issues. Its use word cannot change, because
-stage 1 is the use RAM's only writer, and a release that R1 writes to its set
-in cycle t is in its release word in cycle t + 1. The forward and bypass
-paths are listed below. Every word that a RAM returns for a set written in
-the same clock is replaced by a forward, so the bank does not depend on what
-``bat_ram_1r1w`` returns in that case.
+While stage 1 waits nothing issues, and from the next cycle on its set is
+read again in every cycle. The first cycle after a wait therefore decides
+nothing, and the cycle in which the lookup completes issues nothing, so a
+wait of n cycles delays the next issue by n + 2 cycles, or n + 3 when it
+ends in an allocation. A release that R1 writes to the set of stage 1 in
+cycle t is in its release word in cycle t + 1 if the set was read in cycle
+t. The forward and bypass paths are listed below. Every word that a RAM
+returns for a set written in the same clock is replaced by a forward, so the
+bank does not depend on what ``bat_ram_1r1w`` returns in that case.
 
 .. list-table::
    :header-rows: 1
@@ -585,14 +584,12 @@ the same clock is replaced by a forward, so the bank does not depend on what
      - Stage 1 tag row
      - The buffered set equals the set of stage 1 (section 4.2)
    * - Use word written by stage 1 in cycle t
-     - Stage 1 of the lookup issued in cycle t
-     - Same set. Any later read finds the word in the RAM.
+     - Stage 1 in cycle t + 1
+     - The set read in cycle t. Any later read finds the word in the RAM.
    * - Release word written by R1 in cycle t
-     - Stage 1 of the lookup issued in cycle t
-     - Same set. Any later read finds the word in the RAM.
-   * - Release word written by R1 in cycle t
-     - Stage 1 in cycle t + 1, for a lookup in stage 1 in cycle t
-     - Same set
+     - Stage 1 in cycle t + 1
+     - The set read in cycle t, by an issue or a re-read. Any later read
+       finds the word in the RAM.
    * - Release word written by R1 in cycle t
      - R1 in cycle t + 1
      - Same set, since R0 read the RAM in cycle t
@@ -607,11 +604,19 @@ tag unit and top-level run. The assertions are listed below.
    * - Assertion
      - Rule
    * - ``a_use_row_exact``
-     - Stage 1's acquire counts and stamps equal every take so far
-   * - ``a_use_row_held``
-     - The use word does not change while its lookup waits
+     - Stage 1's acquire counts and stamps, in a cycle after a read of its
+       set, equal every take so far
    * - ``a_view_row_exact``
-     - Stage 1's release counts equal every release written by R1 so far
+     - Stage 1's release counts, in a cycle after a read of its set, equal
+       every release written by R1 so far
+   * - ``a_stale_no_done``, ``a_wait_rereads``, ``a_reread_fresh``
+     - Stage 1 decides only in a cycle after a read of its set, and a
+       lookup that waits has its set read again from the next cycle on
+   * - ``a_reread_addressed``, ``a_fresh_read``
+     - A re-read reads all three RAMs at the set of stage 1, and the words
+       of a deciding stage 1 come from a read of its set in the cycle before
+   * - ``a_result_room``
+     - A job's last lookup in stage 1 always has a place in the result queue
    * - ``a_view_not_early``
      - No line has more releases applied than have reached the bank, and
        acquire minus applied releases is at most 63
@@ -625,10 +630,12 @@ tag unit and top-level run. The assertions are listed below.
    * - ``a_victim_order``
      - The victim follows the order of section 4.1, ties included, with the
        checker's own record of the way after the last allocation
-   * - ``a_issue_waits_for_write``
-     - A lookup that stage 1 could take waits only for a tag RAM write
-   * - ``a_force_one_cycle``
-     - An allocation waits at most one cycle for the row buffer
+   * - ``a_issue_waits_for_reason``
+     - A lookup that stage 1 could take waits only for a tag RAM write, a
+       re-read or a result place
+   * - ``a_buffer_written_next``, ``a_no_write_in_reread``
+     - The row buffer is written in the cycle after every allocation, never
+       in a re-read cycle
    * - ``a_miss_staged``, ``a_miss_push_room``
      - A miss enters the miss queue in the cycle after its allocation, with
        its tile and slot, and always finds room

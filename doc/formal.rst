@@ -200,21 +200,18 @@ forward all move between sets. The properties are listed below.
        other time
      - ``a_pending_update``
    * - ``a_view_acquire``, ``a_view_release``
-     - Stage 1 sees the line's acquire count and applied release count
-       exactly
+     - Stage 1, in a cycle after a read of its set, sees the line's acquire
+       count and applied release count exactly
      - ``a_use_row_exact``, ``a_view_row_exact``
    * - ``a_hit_progress``
-     - Stage 1 completes a hit on the line, its only hit way, whenever the
-       result queue has room and the count allows it
+     - Stage 1, in a cycle after a read of its set, completes a hit on the
+       line, its only hit way, whenever the count allows it
      - ``a_no_needless_wait``
    * - ``a_miss_progress``
-     - Stage 1 completes a miss in the line's set whenever the result and
-       miss queues have room, the line is free with nothing queued and no
-       unwritten row buffer of another set holds it back
+     - Stage 1, in a cycle after a read of its set, completes a miss in the
+       line's set whenever the miss queue has room and the line is free with
+       nothing queued
      - ``a_no_needless_wait``
-   * - ``a_force_one_cycle``
-     - A miss is held back by the row buffer for one cycle at most
-     - ``a_force_one_cycle``
    * - ``a_release_head_progress``
      - The release queue head leaves within 3 x PAIR_LANES cycles
      - ``a_release_head_progress``
@@ -227,8 +224,9 @@ forward all move between sets. The properties are listed below.
        the bank has been applied
      - ``a_idle_applied``
    * - ``a_watch_tag``
-     - A lookup in stage 1 sees the valid line's tag as last allocated,
-       through the one-port tag RAM and the row buffer (tag task only)
+     - A lookup in stage 1, in a cycle after a read of its set, sees the
+       valid line's tag as last allocated, through the one-port tag RAM and
+       the row buffer (tag task only)
      - ``a_stage_tags``
    * - ``a_watch_valid_known``
      - A valid line has been allocated since reset (tag task only)
@@ -267,6 +265,28 @@ the bank takes it. The checker asserts these as ``a_release_no_underflow``,
 ``a_release_push_room``, ``a_init_quiet``, ``a_fill_pending`` and
 ``a_job_push_ready``, so the tag unit tests check that the rest of
 ``bat_tag`` keeps them.
+
+Copies of the bank with one planted fault each in the re-read of a waiting
+lookup's set make the ``lanes`` task fail and the ``prove`` task end without
+a proof, its base case passing. These are deliberate test faults in copies outside the repository.
+The faults and the first assertion reported by each task are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - ``bat_tag_bank_lanes``
+     - ``bat_tag_bank_prove``
+   * - A waiting lookup's set re-read at the head's set
+     - ``a_miss_progress`` fails
+     - Induction step fails on ``a_view_acquire``
+   * - Stage 1 decides without a read of its set in the cycle before
+     - ``a_alloc_free_line`` fails
+     - Induction step fails on ``a_alloc_free_line``
+   * - Use and release forwards compared with the head's set, not the read
+       set
+     - ``a_miss_progress`` fails
+     - Induction step fails on ``a_view_release``
 
 4.2 Miss frontier
 -----------------

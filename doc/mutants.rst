@@ -192,7 +192,7 @@ anchoring.
    :header: "Id", "Unit", "Location", "Kind", "Old text", "New text", "Test run", "Anchor"
    :widths: 6, 12, 22, 8, 40, 40, 16, 10
 
-   "M003","bat_tag","rtl/bat_tag_bank.sv:181","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
+   "M003","bat_tag","rtl/bat_tag_bank.sv:183","control","if (!rst_n) begin","if (rst_n) begin","tag_walk_s1","1:41a20079"
    "M005","bat_tag","rtl/bat_tag_map.sv:293","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
    "M006","bat_tag","rtl/bat_tag_map.sv:195","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
@@ -219,6 +219,6 @@ anchoring.
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:377","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
    "M031","bat_filter","rtl/bat_filter.sv:180","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
-   "M032","bat_tag","rtl/bat_tag_bank.sv:473","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
+   "M032","bat_tag","rtl/bat_tag_bank.sv:444","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
    "M033","bat_tag","rtl/bat_tag.sv:96","control","change_pending_q <= 1'b0;","change_pending_q <= 1'b1;","tag_walk_s1",""
-   "M034","bat_tag","rtl/bat_tag_bank.sv:432","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""
+   "M034","bat_tag","rtl/bat_tag_bank.sv:403","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""

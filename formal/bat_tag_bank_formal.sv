@@ -22,7 +22,7 @@ module bat_tag_bank_formal
     input logic                                         done_s1,
     input logic                                         hit,
     input logic             [TAG_WAYS-1:0]              hit_vector,
-    input logic                                         result_room,
+    input logic                                         fresh_q,
     input logic                                         miss_room,
     input logic             [   WAY_W-1:0]              victim_way,
     input logic             [ LOCAL_W-1:0]              local_slot_s1,
@@ -40,9 +40,6 @@ module bat_tag_bank_formal
     input bat_tag_use_t     [TAG_WAYS-1:0]              use_row_s1,
     input logic             [TAG_WAYS-1:0][COUNT_W-1:0] view_row_s1,
     input logic                                         init_active_q,
-    input logic                                         row_unwritten,
-    input logic                                         row_write,
-    input logic             [   SET_W-1:0]              row_set_q,
     input logic                                         job_valid,
     input logic                                         job_ready,
     input logic                                         release_head_valid,
@@ -224,10 +221,11 @@ module bat_tag_bank_formal
     a_watch_pending : assert (!checks_on || line_pending_q[watch_slot] == watch_pending_q);
   end
 
-  // Stage 1 sees the watched line's acquire and applied release counts
+  // Stage 1 sees the watched line's acquire and applied release counts in
+  // every cycle after a read of its set
   logic watch_in_s1;
 
-  assign watch_in_s1 = checks_on && valid_s1 && set_s1 == watch_set;
+  assign watch_in_s1 = checks_on && valid_s1 && fresh_q && set_s1 == watch_set;
 
   always_comb begin
     a_view_acquire : assert (!watch_in_s1 || use_row_s1[watch_way].acquire == watch_acquire);
@@ -253,34 +251,14 @@ module bat_tag_bank_formal
 
   always_comb begin
     a_hit_progress :
-    assert (!watch_in_s1 || !lookup_s1.valid || !watch_hit || !result_room
+    assert (!watch_in_s1 || !lookup_s1.valid || !watch_hit
             || watch_held_q + watch_queued_q + WIDE_W'(refs) > WIDE_W'(COUNT_MAX) || done_s1);
-  end
-
-  // A miss may also wait for the row buffer of another set, for one cycle
-  logic buffer_wait;
-  logic buffer_wait_last_q;
-
-  assign buffer_wait = valid_s1 && lookup_s1.valid && !hit && row_unwritten && !row_write
-      && row_set_q != set_s1;
-
-  always_ff @(posedge clk) begin
-    if (!checks_on) begin
-      buffer_wait_last_q <= 1'b0;
-    end else begin
-      buffer_wait_last_q <= buffer_wait;
-    end
   end
 
   always_comb begin
     a_miss_progress :
-    assert (!watch_in_s1 || !lookup_s1.valid || hit || !result_room || !miss_room || buffer_wait
-            || watch_held_q != '0 || watch_queued_q != '0 || line_pending_q[watch_slot]
-            || done_s1);
-  end
-
-  always_comb begin
-    a_force_one_cycle : assert (!checks_on || !buffer_wait_last_q || !buffer_wait);
+    assert (!watch_in_s1 || !lookup_s1.valid || hit || !miss_room || watch_held_q != '0
+            || watch_queued_q != '0 || line_pending_q[watch_slot] || done_s1);
   end
 
   logic [$clog2(HEAD_CYCLES+1)-1:0] head_cycles_q;

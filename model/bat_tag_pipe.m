@@ -20,8 +20,9 @@ const
   -- 1 no use word forward from stage 1 to the lookup issued beside it
   -- 2 no release word forward from R1 to the next R1 of the set
   -- 3 the filter's pop ignores the release queue's room
-  -- 4 a waiting lookup does not take R1's word of its set
+  -- 4 a re-read of a waiting lookup's set does not take R1's word
   -- 5 no release word forward from R1 to the lookup issued beside it
+  -- 6 a waiting lookup decides in the cycle before its set is read again
   VARIANT  : 0;
 
   -- Release entries by the sets of their lanes
@@ -94,11 +95,16 @@ var
   job_count    : 0..JOBS;
   valid_s1     : boolean;
   lookup_s1    : job_t;
-  -- Stage 1's use and release words. In the first cycle they are the
-  -- forward registers or the RAM words read at issue, later the copies held
-  -- since then, and R1's word replaces the release word whenever R1 writes.
+  -- Stage 1's use and release words, the RAM words or their forwards read
+  -- in the previous cycle (fresh_s1) at issue or as a re-read of the set of
+  -- a lookup that waited (wait_s1). A waiting lookup has no words in the
+  -- first cycle after it waited, because the RAMs were read for the head.
   use_s1       : use_row_t;
   release_s1   : count_row_t;
+  fresh_s1     : boolean;
+  wait_s1      : boolean;
+  -- The tag RAM port writes the row of an allocation in the next cycle
+  row_write    : boolean;
 
   -- Requests and their releases
   requests     : array[0..REQS-1] of request_t;
@@ -192,7 +198,7 @@ begin
       endif;
       if !line_valid[w] then
         use_ram[w].stamp := 0;
-        if valid_s1 then
+        if valid_s1 & fresh_s1 then
           use_s1[w].stamp := 0;
         endif;
       endif;
@@ -201,7 +207,7 @@ begin
       use_ram[w].acquire := shifted(use_ram[w].acquire, offset);
       release_ram[w] := 0;
       view_ram[w] := shifted(view_ram[w], offset);
-      if valid_s1 then
+      if valid_s1 & fresh_s1 then
         use_s1[w].acquire := shifted(use_s1[w].acquire, offset);
         release_s1[w] := shifted(release_s1[w], offset);
       endif;
@@ -220,7 +226,7 @@ procedure shift_stamps();
 begin
   for w : way_t do
     use_ram[w].stamp := (use_ram[w].stamp + STAMP_M - 1) % STAMP_M;
-    if valid_s1 then
+    if valid_s1 & fresh_s1 then
       use_s1[w].stamp := (use_s1[w].stamp + STAMP_M - 1) % STAMP_M;
     endif;
   endfor;
@@ -238,8 +244,8 @@ end;
 -- One clock
 -- =============================================================================
 -- Inputs of a cycle: the filter's pop (pop), room in the result and request
--- queues (result_open) and room in the miss queue with the miss window open
--- (miss_open). Jobs, fills and band ends come from rules of their own
+-- queues at issue (result_open) and room in the miss queue with the miss
+-- window open (miss_open). Jobs, fills and band ends come from rules of their own
 -- between two clocks, which is the same as at the clock edge before.
 procedure clock(pop : pop_t; result_open : boolean; miss_open : boolean);
 var held        : array[way_t] of held_t;
@@ -283,7 +289,10 @@ begin
   take := false;
   hit := false;
   found := false;
-  if valid_s1 then
+  if valid_s1 & (fresh_s1 | VARIANT = 6) then
+    if !fresh_s1 then
+      error "stage 1 decided on words not read in the cycle before";
+    endif;
     for w : way_t do
       if use_s1[w].acquire != use_ram[w].acquire | use_s1[w].stamp != use_ram[w].stamp then
         error "stage 1 sees an acquire count or stamp that is not the use RAM's";
@@ -343,14 +352,12 @@ begin
 
     if hit then
       chosen := hit_way;
-      done := result_open & request_count < REQS
-              & count_s1[hit_way] + lookup_s1.refs <= LIMIT;
-      if result_open & request_count < REQS & !done & !settle_armed[hit_way]
-          & held[hit_way] + lookup_s1.refs <= LIMIT then
+      done := count_s1[hit_way] + lookup_s1.refs <= LIMIT;
+      if !done & !settle_armed[hit_way] & held[hit_way] + lookup_s1.refs <= LIMIT then
         error "a hit waited with room in its count";
       endif;
     else
-      done := result_open & request_count < REQS & miss_open & found;
+      done := miss_open & found;
       if found then
         chosen := victim;
       endif;
@@ -363,6 +370,10 @@ begin
       endif;
     endif;
     take := done;
+
+    if take & request_count = REQS then
+      error "a lookup found no result place";
+    endif;
 
     if take then
       if !hit & (held[chosen] != 0 | line_pending[chosen]) then
@@ -380,9 +391,12 @@ begin
   -- ===========================================================================
   -- Issue and RAM reads, which return the words before this cycle's writes
   -- ===========================================================================
-  -- The RAMs are read at the head's set whether or not it issues, and only
-  -- an issued lookup keeps the words
-  issue := job_count > 0 & (!valid_s1 | done);
+  -- The RAMs are read at the head's set whether or not it issues, unless the
+  -- tag RAM port writes a row or re-reads the set of a waiting lookup. A
+  -- lookup issues only with a result place kept for it, counting the one in
+  -- stage 1.
+  issue := job_count > 0 & (!valid_s1 | done) & !row_write & !wait_s1 & result_open
+           & request_count + (valid_s1 ? 1 : 0) < REQS;
 
   -- R0 takes one set of the queue head and pops the head with its last set
   r0_go := queue_count > 0;
@@ -436,12 +450,13 @@ begin
     else
       next_release_s1 := view_ram;
     endif;
-  elsif valid_s1 & !done then
-    next_use := use_s1;
+  elsif valid_s1 & !done & wait_s1 then
+    -- Only stage 1 writes the use RAM, and it did not this cycle
+    next_use := use_ram;
     if r1_set & VARIANT != 4 then
       next_release_s1 := applied;
     else
-      next_release_s1 := release_s1;
+      next_release_s1 := view_ram;
     endif;
   endif;
 
@@ -592,13 +607,16 @@ begin
   -- ===========================================================================
   -- Stage 1 registers
   -- ===========================================================================
-  if issue | (valid_s1 & !done) then
+  if issue | (valid_s1 & !done & wait_s1) then
     use_s1 := next_use;
     release_s1 := next_release_s1;
   else
     undefine use_s1;
     undefine release_s1;
   endif;
+  fresh_s1 := issue | (valid_s1 & !done & wait_s1);
+  wait_s1 := valid_s1 & !done;
+  row_write := take & !hit;
 
   if issue then
     lookup_s1 := jobs[0];
@@ -702,6 +720,9 @@ begin
   undefine lookup_s1;
   undefine use_s1;
   undefine release_s1;
+  fresh_s1 := false;
+  wait_s1 := false;
+  row_write := false;
   undefine requests;
   request_count := 0;
   arrive_valid := false;

@@ -140,6 +140,8 @@ module bat_tag_bank
   logic [REFS-1:0] later;
   logic issue;
   logic row_write;
+  logic wait_q;
+  logic result_credit;
   logic issue_last;
   bat_tag_lookup_t issue_lookup;
   logic [SET_W-1:0] issue_set;
@@ -172,8 +174,8 @@ module bat_tag_bank
     return tile.tx[2+:SET_W] ^ row_spread;
   endfunction
 
-  assign issue        = job_head_valid && accept_s1 && !row_write;
-  assign issue_last   = (later == '0);
+  assign issue = job_head_valid && accept_s1 && !row_write && !wait_q && result_credit;
+  assign issue_last = (later == '0);
   assign job_head_pop = issue && issue_last;
   assign issue_set    = set_of(issue_lookup.tile);
 
@@ -219,36 +221,51 @@ module bat_tag_bank
   end
 
   // ===========================================================================
+  // RAM reads
+  // ===========================================================================
+  // Every RAM read is chosen from registers, so the stage 1 decision stays
+  // off the RAM pins. Stage 1 keeps no copy of what it read. A lookup that
+  // waits has its set read again in every following cycle, and it decides
+  // only on words read in the cycle before.
+  logic fresh_q;
+  logic [SET_W-1:0] read_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q  <= 1'b0;
+      fresh_q <= 1'b0;
+    end else begin
+      wait_q  <= valid_s1 && !done_s1;
+      fresh_q <= issue || wait_q;
+    end
+  end
+
+  assign read_set = wait_q ? set_s1 : issue_set;
+
+  // ===========================================================================
   // Tag RAM and row buffer
   // ===========================================================================
-  // The tag RAM has one port, and its use in a cycle is chosen from registers
-  // so that the stage 1 decision stays off the macro pins. The buffer is
-  // written when no job waits or when a lookup was held back for it in the
-  // previous cycle; the RAM is read at the head's set in every other cycle
-  // with a job.
+  // The tag RAM has one port. An allocation's row goes to the buffer and is
+  // written in the next cycle, which takes the port from a read.
   logic row_valid_q;
   logic row_written_q;
   logic [SET_W-1:0] row_set_q;
   bat_tile_t [WAYS-1:0] row_tags_q;
   logic row_unwritten;
-  logic row_force_q;
-  logic row_blocks_s1;
-  logic ram_fresh_q;
-  bat_tile_t [WAYS-1:0] ram_hold_q;
-  bat_tile_t [WAYS-1:0] ram_row_s1;
 
   assign row_unwritten = row_valid_q && !row_written_q;
-  assign row_write     = row_unwritten && (!job_head_valid || row_force_q);
-  assign row_blocks_s1 = row_unwritten && !row_write && (row_set_q != set_s1);
+  assign row_write     = row_unwritten;
 
+  // Only the cycle after a read is used, so the wrapper needs no hold register
   bat_ram_1rw #(
-      .DEPTH(SETS),
-      .WIDTH(TAG_ROW_W)
+      .DEPTH    (SETS),
+      .WIDTH    (TAG_ROW_W),
+      .READ_HOLD(1'b0)
   ) u_tag_ram (
       .clk    (clk),
-      .en     (job_head_valid || row_write),
+      .en     (job_head_valid || wait_q || row_write),
       .wr_en  (row_write),
-      .addr   (row_write ? row_set_q : issue_set),
+      .addr   (row_write ? row_set_q : read_set),
       .wr_data(row_tags_q),
       .rd_data(tag_ram_row)
   );
@@ -272,47 +289,23 @@ module bat_tag_bank
     end
   end
 
-  // The RAM output is good in the cycle after the read only, so a lookup
-  // waiting in stage 1 keeps its own copy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_fresh_q <= 1'b0;
-    end else begin
-      ram_fresh_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ram_fresh_q) begin
-      ram_hold_q <= tag_ram_row;
-    end
-  end
-
-  always_comb begin
-    ram_row_s1 = ram_fresh_q ? tag_ram_row : ram_hold_q;
-    tag_row_s1 = (row_valid_q && row_set_q == set_s1) ? row_tags_q : ram_row_s1;
-  end
+  // The buffer holds the newest row of its set
+  assign tag_row_s1 = (row_valid_q && row_set_q == set_s1) ? row_tags_q : tag_ram_row;
 
   // ===========================================================================
   // Use RAM and release counts
   // ===========================================================================
-  // Both RAMs are read at issue only, so their address never waits for the
-  // stage 1 decision. Stage 1 then keeps its own copy of both words. Only
-  // stage 1 writes the use RAM, so its copy stays exact, and every release
-  // write to its set is copied in as it is made. A write in the issue cycle
-  // to the issued set is forwarded, so no read relies on what a RAM returns
-  // for a word written in the same clock.
+  // A write in the read cycle to the set read is forwarded, so no read
+  // relies on what a RAM returns for a word written in the same clock.
   logic use_write;
   logic use_forward_q;
   logic view_forward_q;
   bat_tag_use_t [WAYS-1:0] use_ram_row;
   bat_tag_use_t [WAYS-1:0] use_forward_row_q;
-  bat_tag_use_t [WAYS-1:0] use_hold_q;
   bat_tag_use_t [WAYS-1:0] use_row_s1;
   bat_tag_use_t [WAYS-1:0] use_write_row;
   count_t [WAYS-1:0] view_ram_row;
   count_t [WAYS-1:0] view_forward_row_q;
-  count_t [WAYS-1:0] view_hold_q;
   count_t [WAYS-1:0] view_row_s1;
   logic release_write;
   logic [SET_W-1:0] release_write_set;
@@ -328,8 +321,8 @@ module bat_tag_bank
       .wr_addr(init_active_q ? init_set_q : set_s1),
       .wr_mask(1'b1),
       .wr_data(init_active_q ? '0 : use_write_row),
-      .rd_en  (job_head_valid),
-      .rd_addr(issue_set),
+      .rd_en  (job_head_valid || wait_q),
+      .rd_addr(read_set),
       .rd_data(use_ram_row)
   );
 
@@ -344,8 +337,8 @@ module bat_tag_bank
       .release_ready(release_ready),
       .init_valid   (init_active_q),
       .init_set     (init_set_q),
-      .view_read    (job_head_valid),
-      .view_set     (issue_set),
+      .view_read    (job_head_valid || wait_q),
+      .view_set     (read_set),
       .view_row     (view_ram_row),
       .write_valid  (release_write),
       .write_set    (release_write_set),
@@ -357,8 +350,8 @@ module bat_tag_bank
       use_forward_q  <= 1'b0;
       view_forward_q <= 1'b0;
     end else begin
-      use_forward_q  <= issue && use_write && (set_s1 == issue_set);
-      view_forward_q <= issue && release_write && (release_write_set == issue_set);
+      use_forward_q  <= use_write && (set_s1 == read_set);
+      view_forward_q <= release_write && (release_write_set == read_set);
     end
   end
 
@@ -374,28 +367,8 @@ module bat_tag_bank
     end
   end
 
-  always_comb begin
-    if (!ram_fresh_q) begin
-      use_row_s1  = use_hold_q;
-      view_row_s1 = view_hold_q;
-    end else begin
-      use_row_s1  = use_forward_q ? use_forward_row_q : use_ram_row;
-      view_row_s1 = view_forward_q ? view_forward_row_q : view_ram_row;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      use_hold_q <= use_row_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      view_hold_q <= (release_write && release_write_set == set_s1) ? release_write_row
-          : view_row_s1;
-    end
-  end
+  assign use_row_s1  = use_forward_q ? use_forward_row_q : use_ram_row;
+  assign view_row_s1 = view_forward_q ? view_forward_row_q : view_ram_row;
 
   // ===========================================================================
   // Stage 1: hit, victim and wait
@@ -418,9 +391,7 @@ module bat_tag_bank
   logic hit;
   logic [REFS_W-1:0] refs;
   logic count_room;
-  logic result_room;
   logic miss_room;
-  logic buffer_wait_s1;
   logic [WAY_W-1:0] way_s1;
   logic [LOCAL_W-1:0] local_slot_s1;
 
@@ -484,22 +455,20 @@ module bat_tag_bank
   assign count_room = !hit || (({1'b0, set_count[hit_way]} + (COUNT_W + 1)'(refs))
       <= (COUNT_W + 1)'(COUNT_MAX));
 
-  logic result_push_ready;
   logic miss_staged_q;
   logic [MISS_COUNT_W-1:0] miss_count;
 
   // The miss waiting for its number takes a queue place ahead of its push
-  assign result_room = !last_s1 || result_push_ready;
-  assign miss_room   = (miss_count + MISS_COUNT_W'(miss_staged_q) < MISS_COUNT_W'(MISS_DEPTH))
+  assign miss_room = (miss_count + MISS_COUNT_W'(miss_staged_q) < MISS_COUNT_W'(MISS_DEPTH))
       && window_open;
 
   always_comb begin
     if (!lookup_s1.valid) begin
-      done_s1 = valid_s1 && result_room;
+      done_s1 = valid_s1 && fresh_q;
     end else if (hit) begin
-      done_s1 = valid_s1 && result_room && count_room;
+      done_s1 = valid_s1 && fresh_q && count_room;
     end else begin
-      done_s1 = valid_s1 && result_room && miss_room && victim_found && !row_blocks_s1;
+      done_s1 = valid_s1 && fresh_q && miss_room && victim_found;
     end
   end
 
@@ -521,27 +490,26 @@ module bat_tag_bank
     end
   end
 
-  // A miss held back only by the unwritten buffer forces the write next cycle
-  assign buffer_wait_s1 = valid_s1 && lookup_s1.valid && !hit && row_blocks_s1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_force_q <= 1'b0;
-    end else begin
-      row_force_q <= buffer_wait_s1;
-    end
-  end
-
   // ===========================================================================
   // Results
   // ===========================================================================
   logic [REFS-1:0][LOCAL_W-1:0] partial_q;
   logic [REFS-1:0][LOCAL_W-1:0] result_next;
 
-  // The result queue is sized for flow and its occupancy has no use here
+  localparam int RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
+
+  logic [RESULT_COUNT_W-1:0] result_count;
+
+  // Room is kept at issue, and the bound checker reads push_ready
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(RESULT_DEPTH+1)-1:0] result_count;
+  logic result_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A lookup that ends its job issues only with a result place kept for it,
+  // counting the one in stage 1, so stage 1 never waits for room
+  assign result_credit = !issue_last
+      || (({1'b0, result_count} + (RESULT_COUNT_W + 1)'(valid_s1 && last_s1))
+      < (RESULT_COUNT_W + 1)'(RESULT_DEPTH));
 
   always_comb begin
     result_next = partial_q;

@@ -74,6 +74,8 @@ run_model tag_pipe_v4 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 4;/'
   "stage 1 misses a release after the stated time"
 run_model tag_pipe_v5 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 5;/' \
   "stage 1 took a view RAM word read while it was written"
+run_model tag_pipe_v6 model/bat_tag_pipe.m 's/^  VARIANT  : 0;/  VARIANT  : 6;/' \
+  "stage 1 decided on words not read in the cycle before"
 
 echo "model: $failures failed"
 [ $failures -eq 0 ]

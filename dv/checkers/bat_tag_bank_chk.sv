@@ -34,7 +34,6 @@ module bat_tag_bank_chk
     input logic             [                  WAY_W-1:0]              victim_way,
     input logic                                                        victim_found,
     input logic                                                        count_room,
-    input logic                                                        result_room,
     input logic                                                        miss_room,
     input logic             [                LOCAL_W-1:0]              local_slot_s1,
     input logic             [                  SET_W-1:0]              set_s1,
@@ -57,8 +56,18 @@ module bat_tag_bank_chk
     input logic                                                        job_head_valid,
     input logic                                                        row_write,
     input logic                                                        row_unwritten,
-    input logic                                                        row_force_q,
-    input logic                                                        buffer_wait_s1,
+    input logic                                                        wait_q,
+    input logic                                                        tag_ram_en,
+    input logic                                                        tag_ram_wr_en,
+    input logic             [                  SET_W-1:0]              tag_ram_addr,
+    input logic                                                        use_ram_rd_en,
+    input logic             [                  SET_W-1:0]              use_ram_rd_addr,
+    input logic                                                        view_read,
+    input logic             [                  SET_W-1:0]              view_set,
+    input logic                                                        fresh_q,
+    input logic                                                        last_s1,
+    input logic                                                        result_credit,
+    input logic                                                        result_push_ready,
     input logic                                                        miss_staged_q,
     input bat_tile_t                                                   miss_tile_q,
     input logic             [                LOCAL_W-1:0]              miss_slot_q,
@@ -235,7 +244,9 @@ module bat_tag_bank_chk
   // Lookups
   // ===========================================================================
   a_one_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> $onehot0(hit_vector));
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && fresh_q |-> $onehot0(
+      hit_vector
+  ));
 
   a_alloc_is_miss :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> lookup_take && !hit);
@@ -302,16 +313,16 @@ module bat_tag_bank_chk
   end
 
   a_use_row_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> use_row_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && fresh_q |-> use_row_ok);
 
   a_view_row_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> view_row_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && fresh_q |-> view_row_ok);
 
   a_view_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> view_order_ok);
 
   a_free_nothing_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> free_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && fresh_q |-> free_ok);
 
   // Progress: stage 1 waits only for a reason of its own, never for a count
   // that it has already been told about
@@ -336,16 +347,41 @@ module bat_tag_bank_chk
 
   a_no_needless_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    valid_s1 && lookup_s1.valid && result_room
-      && (hit ? hit_fits : (miss_fits && miss_room
-      && !(row_unwritten && !row_write && row_set_q != set_s1)))
+    valid_s1 && fresh_q && lookup_s1.valid && (hit ? hit_fits : (miss_fits && miss_room))
       |-> done_s1);
 
-  // The use word does not change while its lookup waits
-  a_use_row_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !done_s1 |=> $stable(
-      use_row_s1
-  ));
+  // A lookup decides only on words read in the cycle before, and one that
+  // waits has its set read again from the next cycle on
+  a_stale_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !fresh_q |-> !done_s1);
+
+  a_wait_rereads :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !done_s1 |=> wait_q);
+
+  a_reread_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q |=> fresh_q);
+
+  // A re-read reads all three RAMs at the set of the waiting lookup, and the
+  // words of a fresh stage 1 come from a read of its set in the cycle before
+  a_reread_addressed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wait_q |-> tag_ram_en && !tag_ram_wr_en && tag_ram_addr == set_s1 && use_ram_rd_en
+      && use_ram_rd_addr == set_s1 && view_read && view_set == set_s1);
+
+  a_fresh_read :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && fresh_q |-> $past(
+      tag_ram_en && !tag_ram_wr_en && use_ram_rd_en && view_read
+  ) && $past(
+      tag_ram_addr
+  ) == set_s1 && $past(
+      use_ram_rd_addr
+  ) == set_s1 && $past(
+      view_set
+  ) == set_s1);
+
+  // A lookup that ends its job has a result place in stage 1
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && last_s1 |-> result_push_ready);
 
   // Victim order: an invalid free way first, else a free way used longest
   // ago, and among equals the first from the way after the last allocation.
@@ -401,27 +437,28 @@ module bat_tag_bank_chk
   // ===========================================================================
   // Tag RAM port
   // ===========================================================================
-  // The RAM is read or written in a cycle, never both. A row left in the
-  // buffer is written in the cycle an allocation to another set replaces it.
+  // The RAM is read or written in a cycle, never both. An allocation's row
+  // is written in the next cycle, which is never one of a re-read.
   a_tag_port_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(issue && row_write));
+
+  a_no_write_in_reread :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wait_q && row_write));
 
   a_no_issue_in_stall :
   assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && !done_s1 |-> !issue);
 
-  a_buffer_written_on_replace :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc && row_unwritten && row_set_q != set_s1 |-> row_write);
+  a_no_issue_in_reread :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q |-> !issue);
 
-  // A lookup that stage 1 could take waits only for a write of the row buffer
-  a_issue_waits_for_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_head_valid && (!valid_s1 || done_s1) && !issue |-> row_write);
+  a_buffer_written_next :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> row_write);
 
-  // A miss held back by the buffer has the write in the next cycle
-  a_force_one_cycle :
+  // A lookup that stage 1 could take waits only for the tag RAM port or for
+  // a result place
+  a_issue_waits_for_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_wait_s1 |=> row_write && !buffer_wait_s1);
+    job_head_valid && (!valid_s1 || done_s1) && !issue |-> row_write || wait_q || !result_credit);
 
   // ===========================================================================
   // Miss push
@@ -457,7 +494,7 @@ module bat_tag_bank_chk
   end
 
   a_stage_tags :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |-> stage_tags_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 && fresh_q |-> stage_tags_ok);
 
   // ===========================================================================
   // Releases
@@ -638,7 +675,7 @@ module bat_tag_bank_chk
 
   always_comb begin
     lag_wait = 1'b0;
-    if (valid_s1 && !done_s1 && lookup_s1.valid) begin
+    if (valid_s1 && fresh_q && !done_s1 && lookup_s1.valid) begin
       if (hit && !count_room) begin
         for (int way = 0; way < TAG_WAYS; way++) begin
           if (hit_vector[way] && shadow_held_q[line_of(
@@ -663,7 +700,7 @@ module bat_tag_bank_chk
 
   int unsigned take_with_release;
   int unsigned allocs_back_to_back;
-  int unsigned row_forces;
+  int unsigned rereads;
   int unsigned write_with_merge;
   int unsigned release_full_cycles;
   int unsigned release_sets;
@@ -677,7 +714,7 @@ module bat_tag_bank_chk
       alloc_last <= 1'b0;
       take_with_release <= 0;
       allocs_back_to_back <= 0;
-      row_forces <= 0;
+      rereads <= 0;
       write_with_merge <= 0;
     end else begin
       if (lookup_take && drops_on(release_lanes, local_slot_s1) != '0) begin
@@ -686,8 +723,8 @@ module bat_tag_bank_chk
       if (alloc && alloc_last && alloc_set_last == set_s1) begin
         allocs_back_to_back <= allocs_back_to_back + 1;
       end
-      if (row_write && row_force_q) begin
-        row_forces <= row_forces + 1;
+      if (wait_q) begin
+        rereads <= rereads + 1;
       end
       if (row_write && alloc && row_set_q == set_s1) begin
         write_with_merge <= write_with_merge + 1;
@@ -722,8 +759,8 @@ module bat_tag_bank_chk
   final begin
     $display("%m: lookup and release on one line %0d times, allocations in one set %0d times",
              take_with_release, allocs_back_to_back);
-    $display("%m: row buffer write forced %0d times, written and merged %0d times", row_forces,
-             write_with_merge);
+    $display("%m: %0d cycles re-read a waiting lookup's set, row written and merged %0d times",
+             rereads, write_with_merge);
     $display("%m: %0d release pushes in %0d set writes, release queue full %0d cycles",
              release_pushes, release_sets, release_full_cycles);
     $display("%m: stage 1 waited %0d cycles for a release not yet seen", lag_waits);
@@ -745,6 +782,13 @@ bind bat_tag_bank bat_tag_bank_chk #(
     .release_apply_set  (u_release.apply_set_q),
     .release_apply_step (u_release.apply_step_q),
     .release_apply_row  (u_release.apply_row),
+    .tag_ram_en         (u_tag_ram.en),
+    .tag_ram_wr_en      (u_tag_ram.wr_en),
+    .tag_ram_addr       (u_tag_ram.addr),
+    .use_ram_rd_en      (u_use_ram.rd_en),
+    .use_ram_rd_addr    (u_use_ram.rd_addr),
+    .view_read          (u_release.view_read),
+    .view_set           (u_release.view_set),
     .alloc              (alloc_s1),
     .*
 );

@@ -17,13 +17,21 @@ module bat_tag_bank_cov
     input logic                           done_s1,
     input bat_tag_lookup_t                lookup_s1,
     input logic             [  SET_W-1:0] set_s1,
+    input logic             [  SET_W-1:0] read_set,
+    input logic             [  SET_W-1:0] issue_set,
+    input logic             [  SET_W-1:0] row_set_q,
     input logic                           hit,
     input logic                           alloc,
     input logic                           lookup_take,
     input logic             [LOCAL_W-1:0] local_slot_s1,
     input logic                           use_forward_q,
     input logic                           view_forward_q,
-    input logic                           ram_fresh_q,
+    input logic                           fresh_q,
+    input logic                           wait_q,
+    input logic                           issue,
+    input logic                           job_head_valid,
+    input logic                           row_write,
+    input logic                           result_credit,
     input logic                           release_write,
     input logic             [  SET_W-1:0] release_write_set,
     input bat_tag_release_t               release_lanes,
@@ -91,18 +99,54 @@ module bat_tag_bank_cov
   c_use_forward_take :
   cover property (@(posedge clk) disable iff (!rst_n) use_forward_q && lookup_take);
 
-  // The release word reaches stage 1 by the issue forward, in its first cycle
-  // or while it waits
+  // The release word reaches stage 1 by the read forward, after an issue or
+  // after a re-read of a waiting lookup's set
   c_view_forward_issue :
-  cover property (@(posedge clk) disable iff (!rst_n) ram_fresh_q && view_forward_q);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    issue && release_write && release_write_set == read_set ##1 valid_s1 && view_forward_q);
+
+  c_view_forward_reread :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wait_q && release_write && release_write_set == set_s1 ##1 valid_s1 && view_forward_q);
 
   c_view_write_first_cycle :
   cover property (@(posedge clk) disable iff (!rst_n)
-    ram_fresh_q && valid_s1 && release_write && release_write_set == set_s1);
+    fresh_q && !wait_q && valid_s1 && release_write && release_write_set == set_s1);
 
   c_view_write_waiting :
   cover property (@(posedge clk) disable iff (!rst_n)
-    !ram_fresh_q && valid_s1 && release_write && release_write_set == set_s1);
+    wait_q && valid_s1 && release_write && release_write_set == set_s1);
+
+  // Waits: a lookup taken on a re-read, and with the next lookup of its set
+  // at the head, a release applied in the clock a lookup first waits, a
+  // re-read forward feeding an allocation, a wait beside the write of an
+  // allocation of its set, a re-read with no job, and an issue held for a
+  // result place
+  c_reread_take :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_q && lookup_take);
+
+  c_reread_take_same_set_head :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_s1 && wait_q && job_head_valid && issue_set == set_s1);
+
+  c_release_in_wait_clock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    valid_s1 && fresh_q && !done_s1 && release_write && release_write_set == set_s1 ##2 lookup_take);
+
+  c_reread_forward_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wait_q && release_write && release_write_set == set_s1 ##1 alloc);
+
+  c_wait_beside_row_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    row_write && valid_s1 && !done_s1 && set_s1 == row_set_q);
+
+  c_reread_no_job :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_q && !job_head_valid);
+
+  c_result_credit_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_head_valid && (!valid_s1 || done_s1) && !row_write && !wait_q && !result_credit);
 
   c_alloc_after_view_write :
   cover property (@(posedge clk) disable iff (!rst_n)
