@@ -52,6 +52,16 @@ changes alone gave the tag bank 499.6 ps of slack (Synthesis Timing, section
 3), so rows G1, G2, G4, G8, G9 and G10 concern the split only and have no
 test.
 
+Rows W1 to W17 come from a review of the removal of the tag bank's stage 1
+copies of its RAM words, made from a short plan and the bank's RTL before
+the change was written, with a timing emulation of the plan on a copy of the
+bank. The plan reads a waiting lookup's set again in every cycle, writes the
+row buffer in the cycle after every allocation and keeps a result place at
+issue (Belfort-ATW Microarchitecture, sections 4.2 and 4.4). Rows with
+severity none are cases worked through without a fault. The cover counts
+in these rows were measured by ``make test COVERAGE=1`` of every tag unit
+run of ``dv/tests.list``.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 27 20
@@ -803,10 +813,13 @@ test.
        force register in every cycle, fills included, and the write follows
        in the next cycle. The wait stays at one cycle rather than none,
        because stage 1 learns of the miss only in its decision cycle, whose
-       port use is already chosen from registers.
-     - ``a_force_one_cycle`` in ``bat_tag_bank_chk`` and in the tag bank
-       proof, where fill errors are free; tag_error, tag_small_error,
-       tag_p1_error, tag_p4_error, tag_small_count_max
+       port use is already chosen from registers. Since the change of rows
+       W1 to W17 the buffer is written in the cycle after every allocation,
+       so no miss waits for it (row W7).
+     - Before that change ``a_force_one_cycle`` in ``bat_tag_bank_chk`` and
+       in the tag bank proof, where fill errors are free. Now
+       ``a_buffer_written_next`` and ``a_miss_progress``; tag_error,
+       tag_small_error, tag_p1_error, tag_p4_error, tag_small_count_max
    * - G4
      - The corrections of the decide stage were to apply whenever the lookup
        ahead completes, which includes an empty lookup with no set, way or
@@ -839,7 +852,8 @@ test.
      - The reset values of the new registers were not stated.
      - minor
      - ``window_open_q`` resets open, ``row_force_q`` and ``miss_staged_q``
-       reset to 0.
+       reset to 0. ``row_force_q`` was removed with the change of rows W1 to
+       W17, whose ``wait_q`` and ``fresh_q`` reset to 0.
      - tag_reset, tag_small_reset, tag_p1_reset, tag_p4_reset
    * - G8
      - The microarchitecture text of the split gave a wrong reason for the
@@ -881,3 +895,153 @@ test.
      - The count selects one of the compares of the base's distance to the
        frontier, as in the earlier window test.
      - bat_tag_frontier_equiv_prove and bat_tag_frontier_equiv_wide
+   * - W1
+     - Two lookups of one set in consecutive cycles without a wait. The
+       second reads the set while the first writes its use word or
+       allocates.
+     - none
+     - The use forward compares the read set, and the row buffer gives the
+       new tag row.
+     - tag_small_same_set; ``a_use_row_exact``, ``a_stage_tags``,
+       ``c_use_forward_take``
+   * - W2
+     - Two lookups of one set with a wait between. The cycle in which the
+       first completes is a re-read, so the second issues two cycles later
+       than with the copies, three when the wait ends in an allocation.
+     - none
+     - The cost is stated with the wait conditions of the microarchitecture.
+     - tag_small_same_set, which hits ``c_reread_take_same_set_head`` 2,131
+       times
+   * - W3
+     - A hit whose count is full waits for a release still queued. A release
+       applied in the cycle the hit first waits is seen one cycle later than
+       with the copy, after the stale cycle.
+     - none
+     - Every re-read takes R1's word of that cycle through the release
+       forward, so a later count is never smaller and never early.
+     - tag_small_release_hit, tag_small_count_max, tag_p4_count_max;
+       ``a_view_row_exact``, ``a_view_not_early``. tag_small_count_max hits
+       ``c_lag_wait_then_done`` 2,663 times and ``c_release_in_wait_clock``
+       103 times
+   * - W4
+     - A miss allocates in the cycle after a release empties a count. The
+       release written in cycle p + 2 reaches a read of p + 2, by issue or
+       re-read, so the line is free at p + 3 as before, or at p + 4 after a
+       first wait at p + 2.
+     - none
+     - None needed. The earliest reuse stays three cycles after the release
+       reaches the bank.
+     - tag_small_release_alloc, with ``a_release_reuse_gap`` and a
+       shortest reuse of 3 cycles. It hits ``c_release_then_alloc_one_line``
+       2,503 times and ``c_reread_forward_alloc`` 2,410 times
+   * - W5
+     - A miss waits for a full miss window. The hits behind it issue two
+       cycles later when the window opens. Allocations in consecutive cycles
+       may now fall in different sets.
+     - none
+     - The window limit counts allocations per cycle and bank, so it holds.
+     - tag_window, tag_p1_window, tag_p4_window;
+       bat_tag_frontier_prove
+   * - W6
+     - R1 writes the set of a waiting lookup. A write in a re-read cycle is
+       lost if the forward compares the head's set.
+     - none
+     - The use and release forwards compare the read set.
+     - tag_miss_stall, tag_small_count_max; on a copy with the forwards on
+       the head's set, a deliberate test fault, both fail on
+       ``a_view_row_exact`` and bat_tag_bank_lanes fails
+   * - W7
+     - A fill or an error fill reaches the set of a waiting lookup, which
+       turns a waiting hit into a miss.
+     - none
+     - The line flags are flops read in every cycle. Without the buffer wait
+       the hazard of row G3 cannot arise.
+     - tag_error, tag_small_error, tag_p1_error, tag_p4_error;
+       ``c_error_fill_hit_one_line``
+   * - W8
+     - A lookup waits while the allocation of its set by the lookup ahead is
+       written to the tag RAM.
+     - none
+     - The row buffer gives that row, and the re-read comes after the write.
+     - ``a_no_write_in_reread``, ``a_stage_tags``;
+       ``c_wait_beside_row_write``, hit 484 times in tag_small_same_set
+   * - W9
+     - The plan left the tag RAM enable as before, so a waiting lookup with
+       no job at the head would decide on a lost macro output, with a wrong
+       hit, a wrong victim or a lost tile.
+     - major
+     - The tag RAM is enabled for a re-read as well.
+     - ``a_reread_addressed`` and ``a_fresh_read`` in every tag run.
+       ``c_reread_no_job`` is hit on macro models in tag_band_reuse (3,008
+       times) and tag_miss_stall (2,756)
+   * - W10
+     - The tag RAM wrapper without its read hold register.
+     - none
+     - None needed, given row W9. Stage 1 reads a RAM only in the cycle
+       after the read.
+     - ``a_fresh_read``; tag and tag_p4 runs, whose macro models return X
+       after a cycle without a read
+   * - W11
+     - In the stale cycle the stage 1 words belong to another set or are
+       lost, so every check that reads them with ``valid_s1`` alone fires
+       falsely. ``a_one_hit`` could see two hits in another set's row.
+     - major
+     - Each such check, cover and proof property is gated by ``fresh_q``.
+       ``a_stale_no_done`` checks that stage 1 decides only after a read of
+       its set.
+     - Every tag run and the tag bank proof tasks. On a copy that decides
+       without ``fresh_q``, a deliberate test fault, tag_miss_stall,
+       tag_small_count_max and tag_small_release_alloc fail on
+       ``a_stale_no_done`` and bat_tag_bank_lanes fails on
+       ``a_alloc_free_line``
+   * - W12
+     - The pipeline model has one set, so the re-read address cannot be
+       wrong in it.
+     - minor
+     - The model's stage 1 words are undefined in the stale cycle, and fault
+       6 lets stage 1 decide in it. The address is left to the proof and to
+       simulation.
+     - ``make model`` (tag_pipe_v6). On a copy that re-reads the head's set,
+       a deliberate test fault, tag_miss_stall and tag_small_count_max fail
+       on ``a_reread_addressed`` and bat_tag_bank_lanes fails on
+       ``a_miss_progress``
+   * - W13
+     - The row write after every allocation costs an issue cycle for each
+       allocation with a job waiting, about 1,800 per bank in
+       tag_p4_throughput against about 400 buffer waits before. The plan
+       understated this.
+     - minor
+     - None in the RTL. The cost is stated in the microarchitecture and
+       measured.
+     - tag_p4_throughput, 63,880 cycles against 63,857 before.
+       perf_p4_throughput and perf_p4_throughput_s12 give TAG_STALLS 388,
+       410, 1,639 and 1,641 against 387, 410, 1,639 and 1,641 on the RTL
+       before the change
+   * - W14
+     - The result place kept at issue must cover a last lookup in stage 1.
+     - none
+     - The credit counts the queue and a last lookup in stage 1, and the
+       queue refuses a push when full even with a pop.
+     - ``a_result_room`` in every tag run; tag_miss_stall and
+       tag_p4_miss_stall. tag_miss_stall hits ``c_result_credit_hold``
+       8,247 times
+   * - W15
+     - Releases must keep up with references.
+     - none
+     - None needed. R0 and R1 are unchanged, and only the view RAM's read
+       is re-addressed.
+     - ``a_release_head_progress`` in every tag run
+   * - W16
+     - The plan gave a wait of n cycles a cost of n + 2, which is n + 3 when
+       it ends in an allocation with a job waiting.
+     - minor
+     - The microarchitecture gives both.
+     - None, text only
+   * - W17
+     - The tag RAM address becomes a three-way select and the use and view
+       read addresses a two-way one, on the macro pins.
+     - minor
+     - All selects are registers. Checked by synthesis.
+     - ``make synth-unit UNIT=bat_tag_bank`` at PAIR_LANES 1 and 2, 541.1 ps
+       and 437.7 ps, each worst path from a use RAM word to the use word
+       written back (Synthesis Timing, section 6.8)

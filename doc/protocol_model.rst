@@ -29,11 +29,13 @@ The pipeline model (``model/bat_tag_pipe.m``) follows one tag bank clock by
 clock through the lookup and release pipelines of the Belfort-ATW
 Microarchitecture, sections 4.3 to 4.6. The issue stage reads the use RAM
 (acquire counts and stamps) and the release view RAM at the set of the next
-lookup. Stage 1 takes the use word and the release word from the forward
-registers when stage 1 or R1 wrote the set in the issue cycle, else from the
-RAM words, and while it waits it keeps both and takes R1's word whenever R1
-writes its set. A RAM word read in a clock that writes its set is never
-used, and the model reports it if it is. Stage 1 forms each way's count as
+lookup, or at the set of stage 1 in a clock after stage 1 waited. Stage 1
+takes the use word and the release word from the forward registers when
+stage 1 or R1 wrote the set in the read clock, else from the RAM words. In
+the first clock after it waited its words are undefined and it decides
+nothing, and a lookup does not issue in a clock that re-reads or that
+writes the row of an allocation. A RAM word read in a clock that writes its
+set is never used, and the model reports it if it is. Stage 1 forms each way's count as
 (acquire - release) modulo the counter range, chooses the hit or the victim
 in the order of section 4.1 and writes the whole use word back. The filter pops the oldest request once its
 line is filled and every bank has room for its releases, counting the push
@@ -43,9 +45,9 @@ word of the previous R1 forwarded. After reset the bank clears its RAMs
 before it takes a job. Jobs, fills with or without an error, band ends and
 the valid clear of a frame that takes a new buffer occur between two clocks,
 which is the same as at the clock edge before. The only stalls are the ones
-the microarchitecture states: a lookup waits for room in the result queue, for
-room in its count on a hit, and for a free way, room in the miss queue and
-an open miss window on a miss.
+the microarchitecture states: a lookup issues only with a result place kept
+for it, and in stage 1 waits for room in its count on a hit, and for a free
+way, room in the miss queue and an open miss window on a miss.
 
 2. Sizes
 ========
@@ -157,8 +159,9 @@ models.
 9. The constant VARIANT applies one deliberate fault at a time, only to show
    that the checks fire: 1 drops the use word forward, 2 drops the R1
    forward to the next R1, 3 lets the filter pop without release queue
-   room, 4 keeps a waiting lookup from R1's word, and 5 drops the release
-   word forward to the lookup issued beside R1's write.
+   room, 4 keeps a re-read of a waiting lookup's set from R1's word, 5 drops
+   the release word forward to the lookup issued beside R1's write, and 6
+   lets stage 1 decide in the first clock after it waited.
 
 4. Not Modelled
 ===============
@@ -177,7 +180,8 @@ The models leave out the parts below.
   of the same job, the result queue's partial result and a lookup without
   references are not modelled, and the request queue holds two requests.
 * Lookups in a second set, so the set compare of the use word forward and
-  of the row buffer always matches, and the tag RAM's row buffer.
+  of the row buffer always matches, a re-read always reads the right set,
+  and the tag RAM's row buffer.
 * The RAM clearing after reset takes one cycle for the one set.
 * The tag RAM's row buffer. With one set the buffer always matches the
   lookup's set, so the model would not reach its write-back. The buffer is
@@ -290,44 +294,49 @@ finish within 300 seconds fails.
    * - tag_pipe
      - Pipeline model, 1 or 2 references per lookup
      - no error
-     - 189,231
-     - 13 s
+     - 109,679
+     - 6 s
    * - tag_pipe_ages
      - Pipeline model, 1-bit band sequence
      - no error
-     - 191,369
-     - 12 s
+     - 129,649
+     - 7 s
    * - tag_pipe_sets
      - Pipeline model, release lanes in a second set
      - no error
-     - 142,845
-     - 21 s
+     - 109,501
+     - 14 s
    * - tag_pipe_v1
      - Fault 1, no use word forward
      - counterexample: stage 1 took a use RAM word read while it was written
-     - 23
+     - 31
      - below 1 s
    * - tag_pipe_v2
      - Fault 2, no R1 forward to the next R1
      - counterexample: R1 took a release RAM word read while it was written
-     - 8,727
+     - 5,077
      - below 1 s
    * - tag_pipe_v3
      - Fault 3, pop without release queue room, lanes in a second set
      - counterexample: a release arrived at a full release queue
-     - 10,348
+     - 9,006
      - 1 s
    * - tag_pipe_v4
-     - Fault 4, a waiting lookup does not take R1's word
+     - Fault 4, a re-read of a waiting lookup's set does not take R1's word
      - counterexample: stage 1 misses a release after the stated time
-     - 6,761
-     - 1 s
+     - 4,270
+     - below 1 s
    * - tag_pipe_v5
      - Fault 5, no release word forward at issue
      - counterexample: stage 1 took a view RAM word read while it was
        written
-     - 3,684
-     - 1 s
+     - 2,411
+     - below 1 s
+   * - tag_pipe_v6
+     - Fault 6, stage 1 decides in the first clock after it waited
+     - counterexample: stage 1 decided on words not read in the cycle before
+     - 18
+     - below 1 s
 
 ``make model`` passes when the two message runs and the three pipeline runs
 find no error and each fault run ends on the counterexample listed.
@@ -343,9 +352,13 @@ set applied ahead of it. The faults show what each forward path and the
 pop's room check prevent. Without the use word forward, or the release word
 forward at issue, a lookup issued beside a write to its set would take the
 RAM's word of that clock. Without the R1 forward, R1 would take such a word
-for two releases of one set in consecutive cycles. A lookup that waits
-without taking R1's word sees a release later than stated, and a pop without
-room overflows the release queue once an entry takes two R0 cycles.
+for two releases of one set in consecutive cycles. A re-read of a waiting
+lookup's set without R1's word sees a release later than stated, a pop
+without room overflows the release queue once an entry takes two R0 cycles,
+and a lookup that decides in the first clock after it waited reads words
+that no RAM gave it in the clock before. With one set the model cannot
+re-read a wrong set. That case is left to the tag bank proof at two sets and
+to the checker's ``a_reread_addressed`` (design review, row W12).
 
 An earlier form of the model checked the bank with per-line count flops and
 one count write per cycle. It found the counterexamples of rows P1 and P2 of

@@ -2009,6 +2009,229 @@ give about 152,600 to 182,200 instances and 41 to 49 GB, so the unit still
 does not fit 12 GB at this size. The ``bat_tag`` row of section 3, at the
 default size, predates 1994a95 and was not run again.
 
+The four tag banks were then made one module with one set of parameters, as
+a layout with the bank as a block requires (section 6.1). A bank numbers its
+lines within the bank, and ``bat_tag`` puts the bank number on a miss as it
+leaves the unit (commit 187a312). The bank's result queue holds only the
+slot within the bank of its own pair lanes (a85a389), its job queue holds
+only the lookups of its own pair lanes (1944e23), and stage 1 keeps no copy
+of the RAM words it read but reads a waiting lookup's set again (072cbe0,
+Belfort-ATW Microarchitecture, sections 4.2 and 4.4). The table below gives
+the kept netlist of ``bat_tag`` before these changes, at commit 33767e2, and
+after them, at 072cbe0, by the command above with a work folder of its own
+for each run. The bank's result queue is now below the SYNTH_KEEP size and
+is counted with the stage logic in both columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells, 33767e2
+     - Flops, 33767e2
+     - Cells, 072cbe0
+     - Flops, 072cbe0
+   * - Bank stage logic, line state and result queues, 4 banks
+     - 62,129
+     - 9,936
+     - 45,522
+     - 6,672
+   * - Bank job queues (``u_job_fifo``), 4
+     - 28,308
+     - 5,768
+     - 13,312
+     - 2,696
+   * - Bank tag RAMs in flops (``u_tag_ram``), 4
+     - 26,846
+     - 6,336
+     - 27,201
+     - 6,336
+   * - Bank release pipelines (``u_release``), 4
+     - 16,521
+     - 2,616
+     - 16,402
+     - 2,616
+   * - Pending queue (``u_pending_fifo``)
+     - 5,940
+     - 1,133
+     - 5,940
+     - 1,133
+   * - Request queue FIFOs, without macros
+     - 9,201
+     - 885
+     - 9,950
+     - 885
+   * - Miss address pipeline (``u_miss``)
+     - 6,511
+     - 999
+     - 6,511
+     - 999
+   * - Mapper (``u_map``)
+     - 5,445
+     - 927
+     - 5,716
+     - 927
+   * - Run logic, assembly and release registers
+     - 1,788
+     - 338
+     - 1,788
+     - 338
+   * - Frontier (``u_frontier``)
+     - 2,691
+     - 289
+     - 2,691
+     - 289
+   * - RAM macros
+     - 36
+     - None
+     - 36
+     - None
+   * - Total
+     - 165,416
+     - 29,227
+     - 135,069
+     - 22,891
+
+The kept netlist loses 30,347 cells (18.3%) and 6,336 flops. The job queues
+drop 96 of their 179 bits per entry, the result queues 60 of their 78, and
+each bank's stage 1 drops 312 flops of copies (176 of the tag row, 88 of the
+use word and 48 of the release word). The request queue FIFOs and the
+mapper, whose RTL did not change, differ by 749 and 271 cells between the
+two runs. The worst setup slack of the kept netlist went from 447.2 ps to
+445.3 ps. The flat netlist, by the same command without ``SYNTH_KEEP``, went
+from 138,540 cells, 23,668 flops and 31,769 square micrometres to 133,223
+cells, 22,420 flops and 30,906 square micrometres, and its worst slack from
+424.0 ps to 556.0 ps. It loses less, because it already removed the
+constant bits of the job and result queues, so its gain is the stage 1
+copies. On the line of this section 133,223 cells give about 146,000 to
+174,300 instances and 39 to 47 GB, so the unit still does not fit 12 GB as
+one layout.
+
+The bank alone at the same size was measured by ``make synth-unit
+UNIT=bat_tag_bank BAT_PARAMS="SLOTS 64 PAIR_LANES 1" SYNTH_KEEP=1000
+PNR_WORK=<folder> NUM_CORES=2`` and by the same command without
+``SYNTH_KEEP``, before and after the changes, as given below. Its job port
+keeps the width of every build, so its unused lookups are inputs that no
+cell reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of ``bat_tag_bank``
+     - Cells, 33767e2
+     - Flops, 33767e2
+     - Cells, 072cbe0
+     - Flops, 072cbe0
+   * - Stage logic, line state and result queue
+     - 15,116
+     - 2,484
+     - 11,499
+     - 1,668
+   * - Job queue (``u_job_fifo``)
+     - 7,076
+     - 1,442
+     - 3,328
+     - 674
+   * - Tag RAM in flops (``u_tag_ram``)
+     - 7,052
+     - 1,584
+     - 7,222
+     - 1,584
+   * - Release pipeline (``u_release``)
+     - 4,089
+     - 654
+     - 4,199
+     - 654
+   * - Total, kept
+     - 33,333
+     - 6,164
+     - 26,248
+     - 4,580
+   * - Total, flat
+     - 31,325
+     - 5,660
+     - 25,421
+     - 4,532
+
+The worst slack of the bank alone went from 518.6 ps to 564.8 ps kept and
+from 614.4 ps to 652.9 ps flat.
+
+The setup margin was checked on the same RTL by ``make synth-unit
+UNIT=bat_tag_bank NUM_CORES=2``, with and without ``BAT_PARAMS="PAIR_LANES
+2"``, and by ``make synth-unit UNIT=bat_tag BAT_PARAMS="PIX_PER_CLK 1
+CACHE_LINES 1024" NUM_CORES=2``, each in a work folder of its own. The
+results are given below against those of section 3, which were measured
+before these changes, the bank rows on commit 5fa76d7 and the ``bat_tag``
+row on the RTL with the sample queue described there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells, before
+     - Worst slack (ps), before
+     - Cells, 072cbe0
+     - Worst slack (ps), 072cbe0
+   * - ``bat_tag_bank``, 2,048 slots, PAIR_LANES 1
+     - 44,558
+     - 499.6
+     - 38,728
+     - 541.1
+   * - ``bat_tag_bank``, 2,048 slots, PAIR_LANES 2
+     - 49,904
+     - 524.5
+     - 47,551
+     - 437.7
+   * - ``bat_tag``, PIX_PER_CLK 1, CACHE_LINES 1,024
+     - 208,566
+     - 392.8
+     - 201,079
+     - 403.7
+
+Every run keeps the 250 ps margin. Both bank paths run from a use RAM
+macro output through the stage 1 decision to the use word written back,
+through 27 and 29 cells, as before the change. No path to a tag RAM pin is
+worse, so the wider address select of the re-read stays off the critical
+path. The bank at PAIR_LANES 2 lost 86.8 ps on that path although the copy
+select ahead of the decision is gone, which was not traced further. The
+bank's area went from 10,240 to 9,437 square micrometres at PAIR_LANES 1
+and from 10,986 to 10,591 at PAIR_LANES 2, and the tag RAM wrapper lost
+its unused 176-bit read hold register at this size. In ``bat_tag`` at
+1,024 lines the worst path is again the one from the frontier register to
+``tag_filter_req_valid``, and the worst path between registers, from
+``use_forward_q`` of bank 3 to a use RAM word, has 494.9 ps.
+
+The registered allocation and the window test one cycle ahead of commit
+5fa76d7 came with one more TAG_STALLS cycle per eye in perf_p4_throughput
+and perf_p4_throughput_s12 (Belfort-ATW Measured Results, section 2.2). The
+two were told apart on copies of the RTL of 072cbe0, deliberate test
+variants outside the repository, by ``make test TESTS="perf_p4_throughput
+perf_p4_throughput_s12"``, as given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - TAG_STALLS, scale 1.0, eyes 0 and 1
+     - TAG_STALLS, scale 1.2, eyes 0 and 1
+   * - 33767e2, before the changes of this section
+     - 387, 410
+     - 1,639, 1,641
+   * - 072cbe0
+     - 388, 410
+     - 1,639, 1,641
+   * - 072cbe0 with the window tested in the cycle of the decision, limit
+       WINDOW - 4
+     - 388, 410
+     - 1,639, 1,641
+   * - 072cbe0 with an allocation pushed in the cycle of the decision, the
+       window test left one cycle ahead
+     - 387, 409
+     - 1,638, 1,641
+
+The added cycle comes from the registered allocation, which pushes a miss
+and numbers it one cycle after the decision, and not from the window test.
+Every other figure of these runs was the same in all four rows.
+
 The walker's cells were split over its submodules by ``make synth-unit
 UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH 1280" SYNTH_KEEP=1000``,
 which keeps every submodule above 1,000 NAND2 equivalents as a module of its

@@ -1199,13 +1199,32 @@ and runs, and fails on a point that was never hit unless
        before it in the same set
    * - ``bat_tag_bank_cov.c_release_forward``
      - Two release pipeline writes to one set in consecutive cycles
-   * - ``bat_tag_bank_cov.c_view_forward_issue``
-     - Stage 1 takes the release word that R1 wrote in the issue cycle
+   * - ``bat_tag_bank_cov.c_view_forward_issue``,
+       ``c_view_forward_reread``
+     - Stage 1 takes the release word that R1 wrote in the issue cycle or in
+       a cycle that read its set again
    * - ``bat_tag_bank_cov.c_view_write_first_cycle``,
        ``c_view_write_waiting``
-     - R1 writes the set of stage 1 in its first cycle or while it waits
+     - R1 writes the set of stage 1 in the cycle after its issue or in a
+       cycle that reads its set again
    * - ``bat_tag_bank_cov.c_alloc_after_view_write``
      - A waiting miss allocates in the cycle after R1 wrote its set
+   * - ``bat_tag_bank_cov.c_reread_take``,
+       ``c_reread_take_same_set_head``
+     - A waiting lookup completes on a re-read of its set, and does so with
+       the next lookup of its set at the job queue head
+   * - ``bat_tag_bank_cov.c_release_in_wait_clock``
+     - R1 writes the set of a lookup in the cycle it first waits, and the
+       lookup completes two cycles later
+   * - ``bat_tag_bank_cov.c_reread_forward_alloc``
+     - A release word forwarded to a re-read frees the way that a waiting
+       miss allocates
+   * - ``bat_tag_bank_cov.c_wait_beside_row_write``
+     - A lookup waits while the row of its set is written to the tag RAM
+   * - ``bat_tag_bank_cov.c_reread_no_job``
+     - A waiting lookup's set is read again with the job queue empty
+   * - ``bat_tag_bank_cov.c_result_credit_hold``
+     - A lookup that stage 1 could take is held for a result place
    * - ``bat_tag_bank_cov.c_release_head_two_sets``
      - A request's releases to one bank span two or more sets
    * - ``bat_tag_bank_cov.c_release_queue_full``
