@@ -1137,8 +1137,8 @@ Every instance of a block is thus the one macro built at the parameters of
 elaborates the unit with its blocks as black boxes, beside one instance of
 each block at its given parameters, and fails if any instance differs from it
 in any parameter. A module whose instances differ, such as ``bat_mul`` in
-``bat_seq`` or the tag banks of ``bat_tag`` (parameter BANK), cannot be a
-block. The unit SDC creates the clock on the port ``clk`` and refers the port
+``bat_seq``, cannot be a block. The four tag banks of ``bat_tag`` have had
+one set of parameters since commit 187a312 (section 6.8). The unit SDC creates the clock on the port ``clk`` and refers the port
 delays to the clock pin of a flop, so a block must have both, and the
 combinational ``bat_recip_seed`` cannot be a block.
 
