@@ -262,10 +262,13 @@ module bat_tag
   // ===========================================================================
   logic [TAG_BANKS-1:0] result_valid;
   logic [TAG_BANKS-1:0] result_ready;
-  bat_tag_result_t [TAG_BANKS-1:0] results;
+  logic [TAG_BANKS-1:0][REFS-1:0][LOCAL_W-1:0] result_slot;
   logic [TAG_BANKS-1:0] bank_miss_valid;
   logic [TAG_BANKS-1:0] bank_miss_ready;
   bat_tag_bank_miss_t [TAG_BANKS-1:0] bank_miss;
+  bat_tile_t [TAG_BANKS-1:0] bank_miss_tile;
+  logic [TAG_BANKS-1:0][LOCAL_W-1:0] bank_miss_slot;
+  logic [TAG_BANKS-1:0][MISS_W-1:0] bank_miss_seq;
   logic [TAG_BANKS-1:0] alloc;
   logic [TAG_BANKS-1:0][MISS_W-1:0] alloc_seq;
   logic window_open;
@@ -292,7 +295,6 @@ module bat_tag
 
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
     bat_tag_bank #(
-        .BANK      (bank),
         .SLOTS     (SLOTS),
         .PAIR_LANES(PAIR_LANES)
     ) u_bank (
@@ -303,10 +305,12 @@ module bat_tag
         .job          (jobs[bank]),
         .result_valid (result_valid[bank]),
         .result_ready (result_ready[bank]),
-        .result       (results[bank]),
+        .result_slot  (result_slot[bank]),
         .miss_valid   (bank_miss_valid[bank]),
         .miss_ready   (bank_miss_ready[bank]),
-        .miss         (bank_miss[bank]),
+        .miss_tile    (bank_miss_tile[bank]),
+        .miss_slot    (bank_miss_slot[bank]),
+        .miss_seq     (bank_miss_seq[bank]),
         .alloc        (alloc[bank]),
         .alloc_seq    (alloc_seq[bank]),
         .window_open  (window_open),
@@ -318,6 +322,11 @@ module bat_tag
         .clear_valid  (clear_valid),
         .idle         (bank_idle[bank])
     );
+
+    // Banks number their lines locally, and the bank goes on top here
+    assign bank_miss[bank].tile     = bank_miss_tile[bank];
+    assign bank_miss[bank].slot     = SLOT_W'({2'(bank), bank_miss_slot[bank]});
+    assign bank_miss[bank].miss_seq = bank_miss_seq[bank];
   end
 
   bat_tag_frontier #(
@@ -389,7 +398,7 @@ module bat_tag
           int lane;
           lane = chan * TAG_BANKS + bank;
           lane_slot[pair_lane][lane] = pending_head.new_run[pair_lane][lane] ?
-              results[bank].slot[pair_lane*NUM_CHANNELS+chan][LOCAL_W-1:0]
+              result_slot[bank][pair_lane*NUM_CHANNELS+chan]
               : lane_slot_q[pair_lane][lane];
         end
       end
