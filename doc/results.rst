@@ -256,10 +256,10 @@ measurement. The results per eye are listed below.
      - 0
      - 0
    * - TAG_STALLS
-     - 379
-     - 403
+     - 388
+     - 410
      - 1,639
-     - 1,639
+     - 1,641
    * - WALK_IDLE
      - 7,748
      - 8,016
@@ -279,13 +279,14 @@ measurement. The results per eye are listed below.
 The scale 1.0 columns were measured by ``make test TESTS=perf_p4_throughput``
 and the scale 1.2 columns by ``make test TESTS=perf_p4_throughput_s12``. The
 second measurement ran on the RTL of commit 68cb224 and gave every figure of
-the table. The RTL after that commit differs only by a blank line. A third
-measurement on the RTL of commit 5fa76d7, in which the tag banks register
-their allocations and choose the tag RAM port from registers, gave the
-TAG_STALLS above, one cycle more per eye than the 378, 402, 1,638 and 1,638
-of the earlier two, and every other figure unchanged. That change delays a
-miss's push into the miss queue by one cycle and a forced row buffer write
-costs stage 1 a cycle, and which of the two adds the cycle was not traced.
+the table. The TAG_STALLS row was measured again on commit 072cbe0, in
+which the tag banks register their allocations, read a waiting lookup's set
+again and hold no stage-1 copies. The other rows are those of the second
+measurement. The registered allocation adds about one cycle per eye against
+the 378, 402, 1,638 and 1,638 of the first two measurements: with the
+allocation pushed in its decision cycle on a copy of that commit, the runs
+gave 387, 409, 1,638 and 1,641, while a window test in the decision cycle
+left them unchanged.
 The target is met, and every line of both eyes is exact at both scales. With
 three band buffers a band's buffer is freed when the last line of the band
 three before it has been sent (Interface Specification, section 8.5), which
