@@ -223,8 +223,12 @@ no other setting, unless noted below the table.
 
 ``bat_homography``, ``bat_recip`` and ``bat_vxform`` were synthesized
 before the RAM wrapper, texel store and tag bank changes were merged, and
-none of their sources changed in those merges. The other units were
-synthesized on the final RTL. The ``bat_regs`` row is of the register bank
+none of their sources changed in those merges. The ``bat_tag`` and
+``bat_tag_bank`` rows are from before the tag bank lost its stage-1 copies
+and its bank number, and section 6.8 gives their figures after that change.
+The ``bat_texstore`` rows are from before the lane copy of the queue head
+(section 5.6). The other units were synthesized on the final RTL. The
+``bat_regs`` row is of the register bank
 with one flop per writable register bit and a submission queue that keeps
 only its newest entry whole (section 6.8), measured at commit 0539af1 with
 ``NUM_CORES=2`` and ``PNR_WORK=/tmp/regscells_flat_after``.
