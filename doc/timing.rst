@@ -2250,6 +2250,141 @@ corrected RTL. ``bat_filter`` peaked at 10.46 GB for 36,041
 instances, on the line of section 6.8 (10.3 GB), which puts
 ``bat_homography`` at about 18 GB.
 
+6.10 Runs under the Final Constraints
+-------------------------------------
+
+The runs below were made at commit 8d17a99, which times the reset input like
+the data inputs (section 6.1). Each ran by ``make pnr UNIT=<unit>
+PNR_WORK=<folder> NUM_CORES=3`` on a clone of the repository outside the work
+tree, in a shell limited to 10 to 16 GB of virtual memory, with up to three
+layouts and the simulation and synthesis builds of other work on the machine
+at a load average of about 10 to 20. ``bat_filter`` ran with
+``BAT_PARAMS="PIX_PER_CLK 1"`` (section 6.8). The figures were then read by
+``make pnr-check`` with the check of section 6.1 on the run folders. The time
+and peak memory are those of the whole ``make pnr``, read by ``time -v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_seq``
+     - ``bat_recip``
+     - ``bat_mesh``
+     - ``bat_rob``
+     - ``bat_filter``, PIX_PER_CLK 1
+   * - Instances, macros
+     - 11,657, none
+     - 17,358, none
+     - 15,319, 56
+     - 25,624, 12
+     - 36,074, none
+   * - Area (um\ :sup:`2`)
+     - 1,395.9
+     - 2,124.5
+     - 6,385.5
+     - 41,969.3
+     - 4,135.7
+   * - Hold buffers
+     - 1,715
+     - 1,393
+     - 1,454
+     - 1,423
+     - 2,061
+   * - Setup slack WC, BC (ps)
+     - 86.1, 843.0
+     - 527.4, 1,167.4
+     - 541.5, 1,025.7
+     - 704.4, 1,097.4
+     - 148.6, 521.5
+   * - Hold slack WC, BC (ps)
+     - 53.9, 14.3
+     - 82.3, 15.0
+     - 66.6, 15.3
+     - 81.5, -3.7
+     - 29.4, 14.1
+   * - Recovery slack WC, BC (ps)
+     - 1,082.5, 1,283.2
+     - 1,397.8, 1,456.2
+     - 1,295.6, 1,379.6
+     - 1,078.1, 1,278.3
+     - 1,255.2, 1,387.1
+   * - Removal slack WC, BC (ps)
+     - 55.2, 61.1
+     - 42.6, 46.3
+     - 38.5, 43.6
+     - 48.1, 52.7
+     - 41.3, 43.8
+   * - DRC violations, unrouted nets
+     - 0, 0 of 11,375
+     - 0, 0 of 16,589
+     - 0, 0 of 16,044
+     - 0, 0 of 7,134
+     - 0, 0 of 36,305
+   * - Inputs without a load, outputs tied
+     - 113, 0
+     - 0, 0
+     - 358, 0
+     - 332, 1
+     - 374, 30
+   * - Run time, peak memory
+     - 26 min, 3.9 GB
+     - 33 min, 5.3 GB
+     - 46 min, 8.5 GB
+     - 66 min, 15.7 GB
+     - 62 min, 10.1 GB
+   * - Check
+     - Pass
+     - Pass
+     - Pass
+     - Fails on hold at BC
+     - Pass
+
+The runs took from a third to a half of the time of the earlier runs of the
+same units (sections 6.5, 6.7 and 6.9), and the peak memory of ``bat_rob``
+rose from 12.5 GB to 15.7 GB. ``bat_filter`` at 36,074 instances peaked at
+10.1 GB, close to the line of section 6.8.
+
+The worst hold path of ``bat_rob`` ends at the write-data pin ``wd_in[22]`` of
+a band-store macro, which needs 50 ps of hold. Hold repair after global
+routing left 20.1 ps on those pins, the margin of the configuration, and
+detailed routing took 23.8 ps of it, against 8.0 ps on ``bat_seq``, because
+the wires to the macros are long. The second attempt repairs ``bat_rob`` to a
+40 ps margin, set for that unit in the configuration. It ran by the same
+command on commit 8d17a99 with that setting added, and gave the figures
+below. The netlist is the same as that of the first attempt, apart from the
+source paths in its attributes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_rob``, attempt 2
+   * - Instances, macros
+     - 26,812, 12
+   * - Area (um\ :sup:`2`)
+     - 42,056.0
+   * - Hold buffers
+     - 2,611
+   * - Setup slack WC, BC (ps)
+     - 678.2, 1,088.9
+   * - Hold slack WC, BC (ps)
+     - 81.9, 11.8
+   * - Recovery slack WC, BC (ps)
+     - 1,073.9, 1,275.4
+   * - Removal slack WC, BC (ps)
+     - 48.5, 53.7
+   * - DRC violations, unrouted nets
+     - 0, 0 of 8,322
+   * - Inputs without a load, outputs tied
+     - 332, 1
+   * - Run time, peak memory
+     - 42 min, 15.8 GB
+   * - Check
+     - Pass
+
+The worst hold path at BC again ends at a write-data pin of a band-store
+macro, now with 11.8 ps.
+
 7. Netlist Checks
 =================
 
@@ -2700,141 +2835,6 @@ at a random value and cannot show this. Both flags are now held low while
 synthesis run as the passing check. The earlier layout named in section 6.3
 and the first netlist simulation above used the netlist from before the fix,
 and the layout runs of section 6.2 used the netlist after it.
-
-6.10 Runs under the Final Constraints
--------------------------------------
-
-The runs below were made at commit 8d17a99, which times the reset input like
-the data inputs (section 6.1). Each ran by ``make pnr UNIT=<unit>
-PNR_WORK=<folder> NUM_CORES=3`` on a clone of the repository outside the work
-tree, in a shell limited to 10 to 16 GB of virtual memory, with up to three
-layouts and the simulation and synthesis builds of other work on the machine
-at a load average of about 10 to 20. ``bat_filter`` ran with
-``BAT_PARAMS="PIX_PER_CLK 1"`` (section 6.8). The figures were then read by
-``make pnr-check`` with the check of section 6.1 on the run folders. The time
-and peak memory are those of the whole ``make pnr``, read by ``time -v``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``bat_seq``
-     - ``bat_recip``
-     - ``bat_mesh``
-     - ``bat_rob``
-     - ``bat_filter``, PIX_PER_CLK 1
-   * - Instances, macros
-     - 11,657, none
-     - 17,358, none
-     - 15,319, 56
-     - 25,624, 12
-     - 36,074, none
-   * - Area (um\ :sup:`2`)
-     - 1,395.9
-     - 2,124.5
-     - 6,385.5
-     - 41,969.3
-     - 4,135.7
-   * - Hold buffers
-     - 1,715
-     - 1,393
-     - 1,454
-     - 1,423
-     - 2,061
-   * - Setup slack WC, BC (ps)
-     - 86.1, 843.0
-     - 527.4, 1,167.4
-     - 541.5, 1,025.7
-     - 704.4, 1,097.4
-     - 148.6, 521.5
-   * - Hold slack WC, BC (ps)
-     - 53.9, 14.3
-     - 82.3, 15.0
-     - 66.6, 15.3
-     - 81.5, -3.7
-     - 29.4, 14.1
-   * - Recovery slack WC, BC (ps)
-     - 1,082.5, 1,283.2
-     - 1,397.8, 1,456.2
-     - 1,295.6, 1,379.6
-     - 1,078.1, 1,278.3
-     - 1,255.2, 1,387.1
-   * - Removal slack WC, BC (ps)
-     - 55.2, 61.1
-     - 42.6, 46.3
-     - 38.5, 43.6
-     - 48.1, 52.7
-     - 41.3, 43.8
-   * - DRC violations, unrouted nets
-     - 0, 0 of 11,375
-     - 0, 0 of 16,589
-     - 0, 0 of 16,044
-     - 0, 0 of 7,134
-     - 0, 0 of 36,305
-   * - Inputs without a load, outputs tied
-     - 113, 0
-     - 0, 0
-     - 358, 0
-     - 332, 1
-     - 374, 30
-   * - Run time, peak memory
-     - 26 min, 3.9 GB
-     - 33 min, 5.3 GB
-     - 46 min, 8.5 GB
-     - 66 min, 15.7 GB
-     - 62 min, 10.1 GB
-   * - Check
-     - Pass
-     - Pass
-     - Pass
-     - Fails on hold at BC
-     - Pass
-
-The runs took from a third to a half of the time of the earlier runs of the
-same units (sections 6.5, 6.7 and 6.9), and the peak memory of ``bat_rob``
-rose from 12.5 GB to 15.7 GB. ``bat_filter`` at 36,074 instances peaked at
-10.1 GB, close to the line of section 6.8.
-
-The worst hold path of ``bat_rob`` ends at the write-data pin ``wd_in[22]`` of
-a band-store macro, which needs 50 ps of hold. Hold repair after global
-routing left 20.1 ps on those pins, the margin of the configuration, and
-detailed routing took 23.8 ps of it, against 8.0 ps on ``bat_seq``, because
-the wires to the macros are long. The second attempt repairs ``bat_rob`` to a
-40 ps margin, set for that unit in the configuration. It ran by the same
-command on commit 8d17a99 with that setting added, and gave the figures
-below. The netlist is the same as that of the first attempt, apart from the
-source paths in its attributes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``bat_rob``, attempt 2
-   * - Instances, macros
-     - 26,812, 12
-   * - Area (um\ :sup:`2`)
-     - 42,056.0
-   * - Hold buffers
-     - 2,611
-   * - Setup slack WC, BC (ps)
-     - 678.2, 1,088.9
-   * - Hold slack WC, BC (ps)
-     - 81.9, 11.8
-   * - Recovery slack WC, BC (ps)
-     - 1,073.9, 1,275.4
-   * - Removal slack WC, BC (ps)
-     - 48.5, 53.7
-   * - DRC violations, unrouted nets
-     - 0, 0 of 8,322
-   * - Inputs without a load, outputs tied
-     - 332, 1
-   * - Run time, peak memory
-     - 42 min, 15.8 GB
-   * - Check
-     - Pass
-
-The worst hold path at BC again ends at a write-data pin of a band-store
-macro, now with 11.8 ps.
 
 The netlists of ``bat_axi_rd`` and ``bat_walk`` at their default sizes were
 checked last, on commit a95c33c, which holds the read tracker's free flags
