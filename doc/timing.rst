@@ -2411,7 +2411,10 @@ testbench is then built at those values, as the top-level builds at other
 sizes are, with each one also given to the C++ bench as a ``BAT_<name>``
 define. A netlist port whose width differs from the top's stops the check.
 PIX_PER_CLK 1 and 2 give the same port widths in several units, so a wrong
-PIX_PER_CLK can pass that test unseen. ``bat_filter`` and ``bat_walk`` take
+PIX_PER_CLK can pass that test unseen. CACHE_LINES changes no port width of
+``bat_texstore``, whose default of 4,096 lines differs from the top's 8,192.
+The check therefore stops when a parameter of the unit has a default other
+than the top's and ``BAT_PARAMS`` does not give it. ``bat_filter`` and ``bat_walk`` take
 their eye number as a parameter and select that eye's border colour or fade
 gain with it. Their netlist is synthesized for eye 0, so it replaces the unit
 in eye 0 only, and eye 1 keeps the RTL behind a wrapper of the same name.

@@ -19,6 +19,25 @@ read -r -a params <<< "${BAT_PARAMS:-}"
 [ $((${#params[@]} % 2)) -eq 0 ] || { echo "FAIL BAT_PARAMS needs name value pairs" >&2; exit 1; }
 mkdir -p "$out"
 
+# Unit defaults that differ from the top's
+# A parameter left out of BAT_PARAMS has the unit's default in the netlist
+# and the top's default in the testbench. bat_texstore defaults to 4,096
+# lines under a top of 8,192, and CACHE_LINES changes no port width, so the
+# width check below would not see it.
+int_defaults() {
+  sed -nE 's/^\s*parameter\s+int\s+(\w+)\s*=\s*([0-9]+)\s*,?\s*$/\1 \2/p' "$1"
+}
+declare -A given=() top_default=()
+for ((i = 0; i < ${#params[@]}; i += 2)); do given[${params[i]}]=1; done
+while read -r name value; do top_default[$name]=$value; done < <(int_defaults rtl/bat_top.sv)
+while read -r name value; do
+  top_value=${top_default[$name]:-}
+  if [ -z "${given[$name]:-}" ] && [ -n "$top_value" ] && [ "$top_value" != "$value" ]; then
+    echo "FAIL $unit defaults to $name $value and the top to $top_value, so BAT_PARAMS must give $name" >&2
+    exit 1
+  fi
+done < <(int_defaults "rtl/$unit.sv")
+
 # Units that select their eye's fields by parameter
 # The netlist was synthesized with the default EYE 0, so it replaces the unit
 # in eye 0 only and eye 1 keeps the RTL. In eye 1 the netlist would read eye
