@@ -2414,10 +2414,11 @@ PIX_PER_CLK 1 and 2 give the same port widths in several units, so a wrong
 PIX_PER_CLK can pass that test unseen. CACHE_LINES changes no port width of
 ``bat_texstore``, whose default of 4,096 lines differs from the top's 8,192.
 The check therefore stops when a parameter of the unit has a default other
-than the top's and ``BAT_PARAMS`` does not give it. ``bat_filter`` and ``bat_walk`` take
-their eye number as a parameter and select that eye's border colour or fade
-gain with it. Their netlist is synthesized for eye 0, so it replaces the unit
-in eye 0 only, and eye 1 keeps the RTL behind a wrapper of the same name.
+than the top's and ``BAT_PARAMS`` does not give it. ``bat_filter`` and
+``bat_walk`` take their eye number as a parameter and select that eye's
+border colour or fade gain with it. Their netlist is synthesized for eye 0,
+so it replaces the unit in eye 0 only, and eye 1 keeps the RTL behind a
+wrapper of the same name.
 
 ``make gate-reset UNIT=<unit>`` builds the netlist in Icarus with the ASAP7
 cell models (the ``RVT`` Verilog files of the platform and ``empty.v``) and
@@ -2861,6 +2862,66 @@ of a pass given above.
      - 100,186, 482.6 ps
      - Pass
      - Pass
+
+The netlists of ``bat_tag`` and of ``bat_texstore`` were checked on commit
+33767e2, which keeps a copy of the write queue head in every texel-store lane
+and holds the queue's sub-bank decoded. Each came from ``make synth-unit
+UNIT=<unit> BAT_PARAMS="<parameters>" NUM_CORES=2 PNR_WORK=<folder>``, run
+one at a time, and was then run by ``make gate-sim`` and ``make gate-reset``
+with the same ``BAT_PARAMS`` and folder. The ``bat_texstore`` netlist at its
+default size was synthesized with ``SYNTH_KEEP=1000`` and no ``BAT_PARAMS``,
+and was checked with ``BAT_PARAMS="CACHE_LINES 4096"``, so that the top
+holds the unit's own default of 4,096 lines. Each netlist replaces its unit
+in both eyes. The table below gives the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells, slack before placement
+     - ``make gate-sim``
+     - ``make gate-reset``
+   * - ``bat_tag``
+     - PIX_PER_CLK 1, CACHE_LINES 256
+     - 138,540, 424.0 ps
+     - Pass, 102,683 cycles and 3,500 bursts
+     - Pass
+   * - ``bat_tag``
+     - PIX_PER_CLK 2, CACHE_LINES 1,024
+     - 214,051, 321.4 ps
+     - Fail, not run. Verilator stopped out of memory (``std::bad_alloc``
+       at 8.0 GB) before the build was complete, also with
+       ``VERILATOR="verilator -fno-dfg"``
+     - Pass
+   * - ``bat_texstore``
+     - PIX_PER_CLK 1, CACHE_LINES 1,024
+     - 63,847, 869.7 ps
+     - Pass, 102,683 cycles and 1,475 bursts
+     - Pass
+   * - ``bat_texstore``, ``SYNTH_KEEP=1000``
+     - Default (PIX_PER_CLK 2, CACHE_LINES 4,096)
+     - 108,153, 872.0 ps
+     - Pass, 102,683 cycles and 1,475 bursts
+     - Pass
+
+The first ``make gate-sim`` of the default ``bat_texstore`` netlist was run
+without ``BAT_PARAMS``. The top was then built at 8,192 lines around a
+netlist of 4,096, in which slots 4,096 apart map to the same texels, and
+648 to 2,047 pixels of each frame and eye differed from the reference
+model. The unit bench of ``bat_texstore`` with the same netlist beside the
+RTL (Verilator, in a copy outside the repository) passed with seed 1 and no
+difference between the two, and the run with ``CACHE_LINES 4096`` passed as
+above.
+``syn/gate_sim.sh`` now refuses such a run (see the method above).
+
+At 256 lines ``first_proof`` makes 3,500 bursts in place of 1,475, because
+the smaller cache fetches tiles again. ``make gate-sim`` of ``bat_tag`` at
+PIX_PER_CLK 2 and CACHE_LINES 1,024 does not fit the 8 GB limit of a build
+on this machine (7.75 GB at 138,540 cells), so that netlist has been checked
+through reset only. The RTL of ``bat_homography``, ``bat_regs`` and
+``bat_vxform`` and of every module they instantiate has not changed since
+commit 8d17a99, so their rows above stand and they were not run again.
 
 8. Misses and Runs Not Made
 ===========================
