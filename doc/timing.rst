@@ -2869,9 +2869,10 @@ and holds the queue's sub-bank decoded. Each came from ``make synth-unit
 UNIT=<unit> BAT_PARAMS="<parameters>" NUM_CORES=2 PNR_WORK=<folder>``, run
 one at a time, and was then run by ``make gate-sim`` and ``make gate-reset``
 with the same ``BAT_PARAMS`` and folder. The ``bat_texstore`` netlist at its
-default size was synthesized with ``SYNTH_KEEP=1000`` and no ``BAT_PARAMS``,
-and was checked with ``BAT_PARAMS="CACHE_LINES 4096"``, so that the top
-holds the unit's own default of 4,096 lines. Each netlist replaces its unit
+default size was synthesized with no ``BAT_PARAMS``, once with
+``SYNTH_KEEP=1000`` and once flat, and was checked with
+``BAT_PARAMS="CACHE_LINES 4096"``, so that the top holds the unit's own
+default of 4,096 lines. Each netlist replaces its unit
 in both eyes. The table below gives the results.
 
 .. list-table::
@@ -2904,6 +2905,11 @@ in both eyes. The table below gives the results.
      - 108,153, 872.0 ps
      - Pass, 102,683 cycles and 1,475 bursts
      - Pass
+   * - ``bat_texstore``, flat
+     - Default (PIX_PER_CLK 2, CACHE_LINES 4,096)
+     - 99,361, 852.0 ps
+     - Pass, 102,683 cycles and 1,475 bursts
+     - Pass
 
 The first ``make gate-sim`` of the default ``bat_texstore`` netlist was run
 without ``BAT_PARAMS``. The top was then built at 8,192 lines around a
@@ -2913,7 +2919,8 @@ model. The unit bench of ``bat_texstore`` with the same netlist beside the
 RTL (Verilator, in a copy outside the repository) passed with seed 1 and no
 difference between the two, and the run with ``CACHE_LINES 4096`` passed as
 above.
-``syn/gate_sim.sh`` now refuses such a run (see the method above).
+``syn/gate_sim.sh`` now refuses such a run (see the method above), and
+stops the same command before its build.
 
 At 256 lines ``first_proof`` makes 3,500 bursts in place of 1,475, because
 the smaller cache fetches tiles again. ``make gate-sim`` of ``bat_tag`` at
