@@ -2872,8 +2872,8 @@ with the same ``BAT_PARAMS`` and folder. The ``bat_texstore`` netlist at its
 default size was synthesized with no ``BAT_PARAMS``, once with
 ``SYNTH_KEEP=1000`` and once flat, and was checked with
 ``BAT_PARAMS="CACHE_LINES 4096"``, so that the top holds the unit's own
-default of 4,096 lines. Each netlist replaces its unit
-in both eyes. The table below gives the results.
+default of 4,096 lines. Each netlist replaces its unit in both eyes. The
+table below gives the results.
 
 .. list-table::
    :header-rows: 1
