@@ -2870,6 +2870,47 @@ source paths in its attributes.
 The worst hold path at BC again ends at a write-data pin of a band-store
 macro, now with 11.8 ps.
 
+6.11 Register Block
+-------------------
+
+``bat_regs`` was laid out whole at its one size, on commit f02e45b, which
+holds the restructured register block of section 6.8 (46,086 cells, 8,654
+flops), with ``make pnr UNIT=bat_regs NUM_CORES=4``. Both attempts stopped
+in the repair after clock tree synthesis with the resizer's error RSZ-0060
+(maximum buffer count), before routing, so no routed figure exists.
+
+After the clock tree, 8,164 endpoints lay below the 20 ps hold margin at BC.
+They are the copies between registers: the frame-shadowed and
+slice-shadowed registers loaded from the programmed ones, the pose queue
+entries loaded from the staged pose, and the read data register. Such a path
+has one gate between two flops, 58.6 ps at BC on the worst of them, against
+a requirement of 74.8 ps made of the 50 ps clock uncertainty of
+``syn/constraint.sdc``, 9.8 ps of hold time and the clock skew (-16.2 ps of
+slack before repair, on ``u_pose_queue.entry_q[3][275]``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Attempt
+     - Change
+     - Hold buffers when it stopped
+     - Hold slack left
+     - Run time, peak memory
+   * - 1
+     - None
+     - 10,771, the flow's limit of 20 percent of the instances
+     - 19.7 ps at BC on one endpoint, 0.3 ps short of the margin
+     - 11 min, 1.1 GB
+   * - 2
+     - Limit raised to 30 percent for every repair call, in a hook of the
+       configuration that is not kept
+     - 16,156, the raised limit
+     - Every endpoint above the margin
+     - 2 min from the saved placement, 1.1 GB
+
+The hold buffers would add a third to the unit's cells. The unit is listed
+as a miss after its two attempts (Belfort-ATW, section 6).
+
 7. Netlist Checks
 =================
 
@@ -3417,47 +3458,6 @@ instantiate has not changed since commit 8d17a99, so their rows above stand.
 flat netlist passed ``make gate-reset`` at commit 0539af1 but has not been
 through ``make gate-sim``. The tag banks were changed after commit 33767e2
 (section 6.8), so the ``bat_tag`` rows above are of the earlier banks.
-
-6.11 Register Block
--------------------
-
-``bat_regs`` was laid out whole at its one size, on commit f02e45b, which
-holds the restructured register block of section 6.8 (46,086 cells, 8,654
-flops), with ``make pnr UNIT=bat_regs NUM_CORES=4``. Both attempts stopped
-in the repair after clock tree synthesis with the resizer's error RSZ-0060
-(maximum buffer count), before routing, so no routed figure exists.
-
-After the clock tree, 8,164 endpoints lay below the 20 ps hold margin at BC.
-They are the copies between registers: the frame-shadowed and
-slice-shadowed registers loaded from the programmed ones, the pose queue
-entries loaded from the staged pose, and the read data register. Such a path
-has one gate between two flops, 58.6 ps at BC on the worst of them, against
-a requirement of 74.8 ps made of the 50 ps clock uncertainty of
-``syn/constraint.sdc``, 9.8 ps of hold time and the clock skew (-16.2 ps of
-slack before repair, on ``u_pose_queue.entry_q[3][275]``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Attempt
-     - Change
-     - Hold buffers when it stopped
-     - Hold slack left
-     - Run time, peak memory
-   * - 1
-     - None
-     - 10,771, the flow's limit of 20 percent of the instances
-     - 19.7 ps at BC on one endpoint, 0.3 ps short of the margin
-     - 11 min, 1.1 GB
-   * - 2
-     - Limit raised to 30 percent for every repair call, in a hook of the
-       configuration that is not kept
-     - 16,156, the raised limit
-     - Every endpoint above the margin
-     - 2 min from the saved placement, 1.1 GB
-
-The hold buffers would add a third to the unit's cells. The unit is listed
-as a miss after its two attempts (Belfort-ATW, section 6).
 
 8. Misses and Runs Not Made
 ===========================
