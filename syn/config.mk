@@ -71,16 +71,22 @@ export SYNTH_BLACKBOXES       = $(BAT_BLOCKS)
 export SYNTH_CANONICALIZE_TCL = $(BAT_ROOT)/syn/synth_blocks.tcl
 endif
 
-# Power grids of the platform for a block (pins on M5 inside an M4 and M5
-# ring) and for a unit around blocks (M6 straps joined to each block's M5).
-# The unit grid joins every macro on M5 and M6, so a unit cannot yet hold
-# both blocks and RAM macros, whose power pins are on M4.
-BAT_PDN_DIR = $(FLOW_HOME)/platforms/$(PLATFORM)/openRoad/pdn
+# Power grid of a block (pins on M5 inside an M4 and M5 ring) or of a unit
+# around blocks (M6 straps joined to each block's M5), with the straps of the
+# platform's block and unit grids. The platform's own unit grid joins every
+# macro on M5 and M6, which leaves the M4 power pins of the RAM macros
+# unconnected, so syn/pdn_grid.tcl gives each macro master the grid of its
+# power pin layer. syn/check_pdn.tcl then fails the flow on any macro power
+# pin without a via and on any supply shape not connected to the grid.
 ifneq ($(BAT_NICKNAME),$(BAT_DESIGN))
-export PDN_TCL = $(BAT_PDN_DIR)/BLOCK_grid_strategy.tcl
+export BAT_GRID = block
 else ifneq ($(strip $(BAT_BLOCKS)),)
-export PDN_TCL = $(BAT_PDN_DIR)/BLOCKS_grid_strategy.tcl
+export BAT_GRID = unit
 endif
+ifneq ($(BAT_GRID),)
+export PDN_TCL = $(BAT_ROOT)/syn/pdn_grid.tcl
+endif
+export POST_PDN_TCL = $(BAT_ROOT)/syn/check_pdn.tcl
 
 # =============================================================================
 # Corners and libraries
