@@ -200,7 +200,21 @@ synth-unit:
 # checks first.
 BLOCKS ?=
 
+# PNR_STAGE=<flow target> stops the unit after that target of the flow, for
+# example floorplan, which ends with the power grid, and leaves out the check.
+# BLOCK_ABSTRACT=<stage> writes each block's abstract from that stage of the
+# block, for example 3_2_place_iop, the first with its pins placed. Such an
+# abstract is only good for floorplan trials of the unit, because its timing
+# model has no clock tree and no routed parasitics.
+PNR_STAGE      ?=
+BLOCK_ABSTRACT ?=
+
 BLOCK_FLOW   = $(call ORFS,$(UNIT),$(1)) BAT_NICKNAME=$(UNIT)_$(1) BAT_PARAMS="$($(1)_PARAMS)"
+BLOCK_STAGE  = $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)_$(1)/base/$(BLOCK_ABSTRACT).odb
+BLOCK_BUILD  = $(if $(BLOCK_ABSTRACT), \
+                 $(call BLOCK_FLOW,$(1)) $(call BLOCK_STAGE,$(1)) && \
+                 $(call BLOCK_FLOW,$(1)) do-generate_abstract ABSTRACT_SOURCE=$(BLOCK_ABSTRACT), \
+                 $(call BLOCK_FLOW,$(1)) generate_abstract)
 UNIT_FLOW    = $(call ORFS,$(UNIT),$(UNIT)) BAT_BLOCKS="$(BLOCKS)"
 CORNER_CHECK = $(2) run RUN_SCRIPT=$(CURDIR)/syn/sta_corners.tcl RUN_LOG_NAME_STEM=sta_corners || status=1; \
                python3 syn/check_pnr.py --work $(PNR_WORK)/$(UNIT) --design $(1) || status=1;
@@ -209,9 +223,9 @@ pnr:
 	mkdir -p $(PNR_WORK)/$(UNIT)
 	$(if $(strip $(BLOCKS)),python3 syn/block_params.py --unit $(UNIT) --params "$(BAT_PARAMS)" \
 	  $(foreach block,$(BLOCKS),--block $(block) "$($(block)_PARAMS)"))
-	$(foreach block,$(BLOCKS),$(call BLOCK_FLOW,$(block)) generate_abstract && ) true
-	$(UNIT_FLOW)
-	$(MAKE) pnr-check
+	$(foreach block,$(BLOCKS),$(call BLOCK_BUILD,$(block)) && ) true
+	$(UNIT_FLOW) $(PNR_STAGE)
+	$(if $(PNR_STAGE),,$(MAKE) pnr-check)
 
 # Every block is checked as well, and the check fails if any of them fails.
 # The timer's log is read even when its run fails, to show what is missing.
