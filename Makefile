@@ -167,9 +167,12 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_WORK  ?= /tmp/bat_pnr
 UNIT      ?= bat_filter
 NUM_CORES ?= 4
+# BLOCKS is cleared for the flow, because the flow would otherwise inherit it
+# from this command line and build the blocks by its own rules.
 ORFS      = $(MAKE) -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(CURDIR)/syn/config.mk FLOW_HOME=$(FLOW_HOME) \
-            BAT_ROOT=$(CURDIR) BAT_DESIGN=$(2) NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_WORK)/$(1)
+            BAT_ROOT=$(CURDIR) BAT_DESIGN=$(2) NUM_CORES=$(NUM_CORES) WORK_HOME=$(PNR_WORK)/$(1) \
+            BLOCKS=
 
 # Synthesis stops at the netlist, which is what syn/sta_unit.tcl times. The
 # database step of the flow takes longer than synthesis on the large units.
