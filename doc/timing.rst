@@ -1120,7 +1120,9 @@ Liberty timing model per corner. The unit is synthesized with each block as a
 black box and laid out around the block macros, with each block's WC and BC
 models read at the matching corner. ``make pnr-check`` checks every block and
 then the unit, and fails if any of them fails. The flow's own ``BLOCKS``
-option is not used, because it reads one typical Liberty file per block.
+option is not used, because it reads one typical Liberty file per block, and
+``make pnr`` clears it on the flow's command line, where it would otherwise
+be inherited from the ``BLOCKS`` of ``make pnr``.
 
 The slang frontend keeps the source name of a black-boxed module and puts the
 parameters of each instance on the black box, localparams included. The
@@ -1137,16 +1139,55 @@ Every instance of a block is thus the one macro built at the parameters of
 elaborates the unit with its blocks as black boxes, beside one instance of
 each block at its given parameters, and fails if any instance differs from it
 in any parameter. A module whose instances differ, such as ``bat_mul`` in
-``bat_seq`` or the tag banks of ``bat_tag`` (parameter BANK), cannot be a
-block. The unit SDC creates the clock on the port ``clk`` and refers the port
+``bat_seq``, cannot be a block. The tag banks of ``bat_tag`` number their
+lines within the bank, so the four banks have the same parameters and form
+one block. The unit SDC creates the clock on the port ``clk`` and refers the port
 delays to the clock pin of a flop, so a block must have both, and the
 combinational ``bat_recip_seed`` cannot be a block.
 
-A block is given the platform's block power grid, with its power pins on M5
-inside a ring on M4 and M5, and a unit around blocks is given the platform's
-grid that joins its M6 straps to each block's M5. That grid joins every macro
-on M5 and M6, so a unit cannot yet hold both blocks and RAM macros, whose
-power pins are on M4.
+The power grid of a block and that of a unit around blocks are built by
+``syn/pdn_grid.tcl``. A block has the straps of the platform's block grid,
+with its power pins on M5 inside a ring on M4 and M5. A unit around blocks
+has the straps of the platform's unit grid, M5 and M6 inside a ring on M5
+and M6. Each macro is then given a grid by the layer of its master's power
+pins. The M4 pins of a RAM macro are joined to the M5 straps that cross it,
+as in the platform's default grid, and the M5 pins of a block are joined to
+the M6 straps. The platform's own unit grid joins every macro on M5 and M6
+and leaves the RAM macros of such a unit unpowered. A master with power pins
+on any other layer, and a block that holds a block, stop the flow. A unit
+without blocks keeps the platform's default grid.
+
+After the grid is built, ``syn/check_pdn.tcl`` runs in every layout and
+stops the flow when a power or ground pin of a macro has no via of its net
+on the pin's layer, or when the connectivity check of the power grid
+analyser (``check_power_grid``) finds a supply shape that does not reach the
+grid. The script can also be run alone on a database, and the table below
+gives its results on the tap-cell floorplan of the ``bat_tag`` trial
+described below, with each of the two unit grids.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Grid
+     - Supply pins with a via
+     - Connectivity check
+     - Result
+   * - Platform unit grid
+     - 8 of 80 (the 4 blocks)
+     - Fails on VDD and VSS
+     - Fails
+   * - ``syn/pdn_grid.tcl``
+     - 80 of 80
+     - Passes on VDD and VSS
+     - Passes
+
+``PNR_STAGE=<target>`` stops the unit after that target of the flow and
+leaves out ``make pnr-check``. The target ``floorplan`` ends with the power
+grid and its check. ``BLOCK_ABSTRACT=<stage>`` writes each block's abstract
+from that stage of the block instead of its finished layout, for example
+``3_2_place_iop``, the first stage with the block's pins placed. Such an
+abstract serves floorplan trials of the unit only, because its timing model
+has no clock tree and no routed parasitics.
 
 The hierarchical flow was tried on ``bat_walk`` at PIX_PER_CLK 1 and
 MAX_WIDTH 1,280 with ``bat_walk_corner`` as its one block, by the flow steps
@@ -1159,6 +1200,55 @@ floorplan timed setup and hold on the block's pins at both corners. No block
 has been routed to the end, and the unit was not placed, routed or checked,
 because the machine did not have the memory free for it in the time
 available.
+
+``bat_tag`` at PIX_PER_CLK 1 and CACHE_LINES 256 is laid out around its four
+tag banks by the command below.
+
+.. code-block:: none
+
+   make pnr UNIT=bat_tag BAT_PARAMS="PIX_PER_CLK 1 CACHE_LINES 256" \
+     BLOCKS=bat_tag_bank bat_tag_bank_PARAMS="PAIR_LANES 1 SLOTS 64" NUM_CORES=2
+
+It was run at commit c9255b8 up to the unit's power grid, with
+``PNR_STAGE=floorplan`` and ``BLOCK_ABSTRACT=3_2_place_iop`` added, so the
+block was placed but not routed. The block's cells and slack are those of
+``make synth-unit UNIT=bat_tag_bank BAT_PARAMS="PAIR_LANES 1 SLOTS 64"``,
+which gives the same netlist as the block's own synthesis. The table below
+gives the figures of that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Block cells and flops
+     - 31,138 and 5,660, no RAM macro
+   * - Block cell area
+     - 4,411.7 um\ :sup:`2`
+   * - Block worst setup slack at WC before placement
+     - 635.0 ps
+   * - Block macro
+     - 152.52 um by 78.26 um
+   * - Unit cells around the blocks
+     - 31,758, with 16 fakeram7_128x64 and 20 fakeram7_256x32
+   * - Unit die
+     - 572.9 um by 288.4 um
+   * - Macro supply pins with a via
+     - 80 of 80, connectivity check passed on VDD and VSS
+   * - Largest memory of any step
+     - 1.2 GB (unit power grid and its check)
+   * - Run time
+     - 9.5 minutes, of which 3.8 minutes are unit macro placement
+
+The bank holds no RAM macro at this size, because each of its arrays is
+under 4,096 bits. The block grid has been built around RAM macros only on a
+``bat_rob`` floorplan, by ``syn/pdn_grid.tcl`` and ``syn/check_pdn.tcl`` run
+alone, where all 24 supply pins of its 12 macros had vias. The four blocks
+hold 124,552 cells and the unit 156,310 in all, against 139,276 in the flat
+netlist of section 6.8, because bits of the bank's ports that are constant or
+unread in the unit, such as the job lookups that one pair lane leaves unused,
+cannot be removed across the block boundary. No block has been laid out to
+the end, and the unit has not been placed, routed or checked.
 
 6.2 Runs
 --------
