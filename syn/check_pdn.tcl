@@ -1,11 +1,7 @@
 # =============================================================================
 # check_pdn.tcl: power pins of every macro joined to the grid
 # =============================================================================
-# Read by the flow after the power grid is built (POST_PDN_TCL), or alone on
-# a database: BAT_PDN_DB=<odb> openroad -no_init -exit syn/check_pdn.tcl
-# Every power and ground pin of every macro must carry at least one via of
-# its net on the pin's own layer, and the solver must find every shape of both
-# nets connected. Either failure stops the flow.
+# Alone on a database: BAT_PDN_DB=<odb> openroad -no_init -exit syn/check_pdn.tcl
 
 if { [info exists ::env(BAT_PDN_DB)] && $::env(BAT_PDN_DB) ne "" } {
   read_db $::env(BAT_PDN_DB)

@@ -1,11 +1,9 @@
 # =============================================================================
-# pdn_grid.tcl: power grid of a block or a unit around blocks
+# pdn_grid.tcl: power grid of blocks and units around blocks
 # =============================================================================
-# BAT_GRID is "block" for a block laid out on its own and "unit" for a unit
-# laid out around blocks. The straps are those of the platform's block and
-# unit grids. Macros get a grid by the layer of their power pins: a RAM
-# macro's pins on M4 are joined to the M5 straps above it, as in the
-# platform's default grid, and a block's pins on M5 to the unit's M6 straps.
+# The platform's unit grid joins every macro on M5 and M6, which misses the M4
+# power pins of the RAM macros, so each macro master is given the grid of its
+# own power pin layer.
 
 set grid_role $::env(BAT_GRID)
 if { $grid_role ni {block unit} } {
