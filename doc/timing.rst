@@ -1209,7 +1209,7 @@ tag banks by the command below.
    make pnr UNIT=bat_tag BAT_PARAMS="PIX_PER_CLK 1 CACHE_LINES 256" \
      BLOCKS=bat_tag_bank bat_tag_bank_PARAMS="PAIR_LANES 1 SLOTS 64" NUM_CORES=2
 
-It was run at commit c4c1deb up to the unit's power grid, with
+It was run at commit ee95a83 up to the unit's power grid, with
 ``PNR_STAGE=floorplan`` and ``BLOCK_ABSTRACT=3_2_place_iop`` added, so the
 block was placed but not routed. The block's cells and slack are those of
 ``make synth-unit UNIT=bat_tag_bank BAT_PARAMS="PAIR_LANES 1 SLOTS 64"``,
@@ -1222,34 +1222,34 @@ gives the figures of that run.
    * - Item
      - Value
    * - Block cells and flops
-     - 30,361 and 5,471, no RAM macro
+     - 25,421 and 4,532, no RAM macro
    * - Block cell area
-     - 4,320.5 um\ :sup:`2`
+     - 3,615.3 um\ :sup:`2`
    * - Block worst setup slack at WC before placement
-     - 668.1 ps
+     - 652.9 ps
    * - Block macro
-     - 151.0 um by 77.5 um
+     - 138.4 um by 71.2 um
    * - Unit cells around the blocks
      - 31,758, with 16 fakeram7_128x64 and 20 fakeram7_256x32
    * - Unit die
-     - 568.7 um by 286.4 um
+     - 535.2 um by 269.6 um
    * - Macro supply pins with a via
      - 80 of 80, connectivity check passed on VDD and VSS
    * - Largest memory of any step
-     - 1.2 GB (unit power grid and its check)
+     - 1.1 GB (unit power grid and its check)
    * - Run time
-     - 5.8 minutes
+     - 7.7 minutes
 
 The bank holds no RAM macro at this size, because each of its arrays is
 under 4,096 bits. The block grid has been built around RAM macros only on a
 ``bat_rob`` floorplan, by ``syn/pdn_grid.tcl`` and ``syn/check_pdn.tcl`` run
 alone, where all 24 supply pins of its 12 macros had vias. The four blocks
-hold 121,444 cells and the unit 153,202 in all. The flat netlist of section
-6.8 (139,276 cells) predates the present bank ports and was not synthesized
-again. A hierarchical netlist is the larger, because bits of the bank's
-ports that are constant or unread in the unit, such as the job lookups that
-one pair lane leaves unused, cannot be removed across the block boundary. No block has been laid out to
-the end, and the unit has not been placed, routed or checked.
+hold 101,684 cells and the unit 133,442 in all. The flat netlist of section
+6.8 (139,276 cells) predates the present banks and was not synthesized
+again, so the cost of the block boundary, across which bits that are
+constant or unread in the unit cannot be removed, is not known at this
+commit. No block has been laid out to the end, and the unit has not been
+placed, routed or checked.
 
 6.2 Runs
 --------
