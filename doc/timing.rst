@@ -1246,8 +1246,9 @@ under 4,096 bits. The block grid has been built around RAM macros only on a
 ``bat_rob`` floorplan, by ``syn/pdn_grid.tcl`` and ``syn/check_pdn.tcl`` run
 alone, where all 24 supply pins of its 12 macros had vias. The four blocks
 hold 101,684 cells and the unit 133,442 in all, against 133,223 cells in the
-flat netlist of the same RTL at commit 072cbe0 (section 6.8). No block has been laid out to the end, and the unit has not been
-placed, routed or checked.
+flat netlist of the same RTL at commit 072cbe0 (section 6.8). No block has
+been laid out to the end, and the unit has not been placed, routed or
+checked.
 
 6.2 Runs
 --------
