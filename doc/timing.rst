@@ -1052,6 +1052,8 @@ gives the figures.
      - 425.3, from ``apb_penable`` to a counter of ``bat_regs``
    * - Endpoints on data pins below 250 ps
      - None
+   * - Worst register to register, macros included (ps)
+     - 443.4, between two use RAM macros of a tag bank of eye 1
    * - Worst register to output (ps)
      - 1,113.3, from the output FIFO of eye 0 to ``vid0_tdata``
    * - Worst input to output (ps)
