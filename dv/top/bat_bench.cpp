@@ -577,6 +577,19 @@ void Bench::run_frames(uint32_t frames) {
 
 void Bench::stop_engine() { write_reg(BAT_CTRL_OFFSET, 0); }
 
+void Bench::run_to_vsyncs(uint32_t vsyncs) {
+  bool stopped = false;
+  while (display_.vsync_count() < vsyncs) {
+    service_poses();
+    if (!stopped && display_.vsync_count() + 1 >= vsyncs) {
+      stop_engine();
+      stopped = true;
+    }
+    step();
+  }
+  steps(64);
+}
+
 void Bench::swap_mesh(int eye, const std::string& mesh, uint64_t base) {
   auto found = mesh_set_.find(mesh);
   if (found == mesh_set_.end()) fail("unknown mesh " + mesh);

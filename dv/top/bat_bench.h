@@ -123,6 +123,9 @@ class Bench {
   }
   void run_frames(uint32_t frames);
   void stop_engine();
+  // Runs until the display has sent the given vsyncs, with the engine
+  // stopped at the last but one
+  void run_to_vsyncs(uint32_t vsyncs);
   // New mesh for one eye, requested now, in effect from the next frame start
   void swap_mesh(int eye, const std::string& mesh, uint64_t base);
   uint64_t time_base() const { return cycle_ - time_offset_; }

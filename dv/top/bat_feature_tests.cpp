@@ -74,21 +74,6 @@ void start(Bench& bench, const Scenario& sc, bool submit = true, uint32_t mesh_e
   bench.set_watchdog((sc.frames + 4) * bench.frame_cycles() + 20000);
 }
 
-// Frames until the display has sent the given vsyncs, with the engine
-// stopped at the last but one
-void run_to_vsyncs(Bench& bench, uint32_t vsyncs) {
-  bool stopped = false;
-  while (bench.display().vsync_count() < vsyncs) {
-    bench.service_poses();
-    if (!stopped && bench.display().vsync_count() + 1 >= vsyncs) {
-      bench.stop_engine();
-      stopped = true;
-    }
-    bench.step();
-  }
-  bench.steps(64);
-}
-
 uint32_t compare_frame(Bench& bench, const Frame& seen, const EyeResult& want,
                        const std::string& where) {
   uint32_t mismatches = 0;
@@ -188,7 +173,7 @@ void test_short_height(Bench& bench, Scenario sc, uint32_t height) {
   bench.display().configure(panel);
 
   // Frames 1 and 2 at the panel height
-  run_to_vsyncs(bench, 4);
+  bench.run_to_vsyncs(4);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     bench.check(bench.display().frames(eye).size() == 3,
                 eye_name(eye) + "received " + std::to_string(bench.display().frames(eye).size()) +
@@ -393,7 +378,7 @@ void test_pose_order(Bench& bench, Scenario sc) {
                                  std::to_string(left));
 
   bench.set_frame_poses({std::vector<bat_pose_t>(slices, queued[size_t(selected)].pose)});
-  run_to_vsyncs(bench, 2);
+  bench.run_to_vsyncs(2);
   FrameResult model = bench.model_frame(0);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     bench.check(bench.display().frames(eye).size() == 1, eye_name(eye) + "frame 0 not received");
@@ -1036,7 +1021,7 @@ void test_out_of_range(Bench& bench, Scenario sc, const std::string& name) {
   std::printf("frame 0: LATCHES %u\n", latches0);
   bench.display().configure(panel);
 
-  run_to_vsyncs(bench, 4);
+  bench.run_to_vsyncs(4);
   const size_t first = no_lines ? 0 : 1;
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     bench.check(bench.display().frames(eye).size() == first + 2,

@@ -88,21 +88,6 @@ void start(Bench& bench, const Scenario& sc, bool submit = true, uint32_t mesh_e
   bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
 }
 
-// Frames until the display has sent the given vsyncs, with the engine
-// stopped at the last but one
-void run_to_vsyncs(Bench& bench, uint32_t vsyncs) {
-  bool stopped = false;
-  while (bench.display().vsync_count() < vsyncs) {
-    bench.service_poses();
-    if (!stopped && bench.display().vsync_count() + 1 >= vsyncs) {
-      bench.stop_engine();
-      stopped = true;
-    }
-    bench.step();
-  }
-  bench.steps(64);
-}
-
 uint32_t compare_frame(Bench& bench, const Frame& seen, const EyeResult& want,
                        const std::string& where) {
   uint32_t mismatches = 0;
@@ -865,7 +850,7 @@ void test_no_height(Bench& bench, Scenario sc) {
   expect_eye_counts(bench, 0, 0);
 
   // Frame 1 arrives as the display's first frame
-  run_to_vsyncs(bench, 3);
+  bench.run_to_vsyncs(3);
   FrameResult model = bench.model_frame(1);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     bench.check(bench.display().frames(eye).size() == 1,
@@ -931,7 +916,7 @@ void test_latch_slots(Bench& bench, Scenario sc) {
                                           std::to_string(slice) + " is " + std::to_string(got) +
                                           ", expected " + std::to_string(expected_last));
   }
-  run_to_vsyncs(bench, 2);
+  bench.run_to_vsyncs(2);
   for (const auto& text : bench.mem().violations()) bench.check(false, text);
   for (const auto& text : bench.display().violations()) bench.check(false, text);
   bench.check(bench.mem().bursts() == 0, "a read was issued without a buffer in use");
@@ -1011,7 +996,7 @@ void test_vsync_homography(Bench& bench, Scenario sc, int offset) {
   poses[1] = new_poses[1];
   bench.schedule_poses(0);
   bench.set_frame_poses({poses});
-  run_to_vsyncs(bench, 3);
+  bench.run_to_vsyncs(3);
 
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     bench.check(bench.display().frames(eye).size() == 1,
