@@ -3003,6 +3003,48 @@ slack before repair, on ``u_pose_queue.entry_q[3][275]``).
 The hold buffers would add a third to the unit's cells. The unit is listed
 as a miss after its two attempts (Belfort-ATW, section 6).
 
+6.12 ``bat_homography``
+-----------------------
+
+``bat_homography`` was laid out whole at its one size on commit d6ce5d4,
+whose homography RTL is that of commit 8d17a99, with ``make pnr
+UNIT=bat_homography NUM_CORES=4``, alone on the machine apart from
+simulation builds, and checked with ``make pnr-check``. The estimate of
+section 6.8 gave 17.9 to 21.2 GB, and detailed routing peaked at 18.8 GB. The
+table below gives the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_homography``
+   * - Cells after synthesis, instances after layout
+     - 57,836, 68,685
+   * - Area (um\ :sup:`2`)
+     - 8,414.5
+   * - Hold buffers
+     - 7,892
+   * - Setup slack WC, BC (ps)
+     - 384.9, 989.7
+   * - Hold slack WC, BC (ps)
+     - 63.9, 6.8
+   * - Recovery slack WC, BC (ps)
+     - 1,029.1, 1,260.0
+   * - Removal slack WC, BC (ps)
+     - 57.6, 53.3
+   * - DRC violations, unrouted nets
+     - 0, 0 of 68,530
+   * - Inputs without a load, outputs tied
+     - 431, 0
+   * - Run time, peak memory
+     - 81 min, 18.8 GB
+   * - Check
+     - Pass
+
+The setup slack at WC lies 323.6 ps below the 708.5 ps of the unit's
+synthesis (section 3), inside a multiplier lane. Most of the hold buffers
+sit on short paths between registers, as in ``bat_regs`` (section 6.11).
+
 7. Netlist Checks
 =================
 
