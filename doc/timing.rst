@@ -3003,6 +3003,14 @@ slack before repair, on ``u_pose_queue.entry_q[3][275]``).
 The hold buffers would add a third to the unit's cells. The unit is listed
 as a miss after its two attempts (Belfort-ATW, section 6).
 
+The first hierarchical layout of ``bat_tag`` stopped the same way, in its
+block. ``make pnr UNIT=bat_tag BAT_PARAMS="PIX_PER_CLK 1 CACHE_LINES 256"
+BLOCKS=bat_tag_bank bat_tag_bank_PARAMS="PAIR_LANES 1 SLOTS 64"
+PNR_STAGE=floorplan NUM_CORES=3`` on commit 30b3867 found 4,469 endpoints of
+the bank block below the hold margin after its clock tree, and the repair
+stopped at its limit with 5,085 buffers, after 7 minutes and 0.8 GB. The
+unit around the blocks was not reached.
+
 6.12 ``bat_homography``
 -----------------------
 
