@@ -3599,7 +3599,12 @@ instantiate has not changed since commit 8d17a99, so their rows above stand.
 ``bat_regs`` was restructured after these runs (section 6.8), and its new
 flat netlist passed ``make gate-reset`` at commit 0539af1 but has not been
 through ``make gate-sim``. The tag banks were changed after commit 33767e2
-(section 6.8), so the ``bat_tag`` rows above are of the earlier banks.
+(section 6.8), so the ``bat_tag`` rows above are of the earlier banks. The
+flat ``bat_tag`` netlist of the changed banks (commit 694d172, PIX_PER_CLK 1
+and CACHE_LINES 256, 133,223 cells, 556.0 ps) passed ``make gate-sim``
+(102,683 cycles, 3,500 bursts) and ``make gate-reset`` with the same
+arguments. The netlist of the ``bat_homography`` layout of section 6.12
+passed both with the layout's folder as ``PNR_WORK``.
 
 8. Misses and Runs Not Made
 ===========================
