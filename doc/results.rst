@@ -187,9 +187,9 @@ below, for eye 0 and eye 1.
    * - ``perf_both_16f``
      - 15-degree roll, no spread, RGBA16F
      - 1
-     - 1, 1
-     - 3,526, 3,209
-     - missed
+     - 0, 0
+     - 2,820, 2,758
+     - met
    * - ``perf_throughput_16f_ramp``
      - Roll ramped from 13.5 to 15 degrees across the slices, no spread,
        RGBA16F, a new buffer before every frame
@@ -202,13 +202,16 @@ Each figure was measured by ``make test TESTS=<run>`` with the run named in its
 row. The yaw run splits 7,424 and 9,728 pixel pairs per eye (STEP_STALLS equal
 to the model's count), because the yaw magnifies the source on one side of the
 panel. The memory-stall run peaked at 337 reads outstanding, against 474 to
-495 in the runs without stalls. In ``perf_both_16f`` active line 0 of the
-cold frame is sent black on both eyes and every other line is exact. In
-``perf_throughput_16f_ramp``, where every frame starts with a cleared cache
+495 in the runs without stalls. ``perf_both_16f`` was measured again at
+commit e134b9d, after the tag banks lost their stage-1 copies and the register
+block and texel store changed, and every line of both eyes is now exact.
+Before those changes it sent active line 0 of the cold frame black on both
+eyes, with 3,526 and 3,209 TAG_STALLS. Which change removed the black line
+was not traced. In ``perf_throughput_16f_ramp``, where every frame starts with a cleared cache
 and the pose changes from one slice to the next as in ``perf_latch``, 15 and 16
 lines per eye are sent black over the two frames, and every other line is
-exact. Its overfetch is 1.015 to 1.016. Both runs stay in the test list as
-known issues. The throughput target is stated for the 32-bit formats
+exact. Its overfetch is 1.015 to 1.016. That run stays in the test list as
+a known issue. The throughput target is stated for the 32-bit formats
 (Interface Specification, section 8.8), and these runs hold RGBA16F to it.
 
 2.2 Four Pixels per Clock
