@@ -3053,6 +3053,47 @@ The setup slack at WC lies 323.6 ps below the 708.5 ps of the unit's
 synthesis (section 3), inside a multiplier lane. Most of the hold buffers
 sit on short paths between registers, as in ``bat_regs`` (section 6.11).
 
+6.13 ``bat_axi_rd``
+-------------------
+
+``bat_axi_rd`` was laid out whole at OUTSTANDING 64, its smallest swept size,
+by ``make pnr UNIT=bat_axi_rd BAT_PARAMS="OUTSTANDING 64" NUM_CORES=4`` on
+commit e2fdbce, and checked with ``make pnr-check``. The default size of 512
+reads does not fit this machine's memory in routing. The estimate of section
+6.8 gave 18.1 to 21.4 GB. The table below gives the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_axi_rd``, OUTSTANDING 64
+   * - Macros
+     - 6 fakeram7_64x28
+   * - Area (um\ :sup:`2`), utilisation
+     - 7,572, 42 percent
+   * - Hold buffers
+     - 4,269
+   * - Setup slack WC, BC (ps)
+     - 398.9, 645.8
+   * - Hold slack WC, BC (ps)
+     - 79.4, 6.8
+   * - Recovery slack WC, BC (ps)
+     - 975.4, 1,251.7
+   * - Removal slack WC, BC (ps)
+     - 66.2, 62.4
+   * - DRC violations, unrouted nets
+     - 0, 0 of 62,015
+   * - Inputs without a load, outputs tied
+     - 384, 19
+   * - Run time, peak memory
+     - 100 min, 19.0 GB
+   * - Check
+     - Pass
+
+The worst setup path ends at the output ``tag_axi_miss_ready[1]``, the
+endpoint of the unit's worst path before placement at this size (section
+6.8).
+
 7. Netlist Checks
 =================
 
@@ -3577,6 +3618,11 @@ table below gives the results.
      - Default (PIX_PER_CLK 2, CACHE_LINES 4,096)
      - 99,361, 852.0 ps
      - Pass, 102,683 cycles and 1,475 bursts
+     - Pass
+   * - ``bat_axi_rd``, layout of section 6.13 at commit e2fdbce
+     - OUTSTANDING 64
+     - Not recorded
+     - Pass, 102,683 cycles and 1,475 bursts, in 6 min with 2.5 GB
      - Pass
 
 The first ``make gate-sim`` of the default ``bat_texstore`` netlist was run
