@@ -1351,7 +1351,7 @@ SYNTH_KEEP=1000``, with ``BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH 1280"`` or
 before placement at the slow corner. The worst path runs from the ready mesh
 rows to ``walk_rob_band_start`` at every rate, and the worst path between
 registers from the fade gain register into the first stage of a fade
-multiplier. Synthesis Timing, section 6.8, gives the cells of each submodule.
+multiplier. Synthesis Timing, section 7.5, gives the cells of each submodule.
 
 .. list-table::
    :header-rows: 1

@@ -49,7 +49,7 @@ split stage 1 into a compare and a decide stage, registered the allocation
 ahead of the miss numbering, made the window test one cycle ahead and chose
 the tag RAM port from registers. The split was not built, because the other
 changes alone gave the tag bank 499.6 ps of slack (Synthesis Timing, section
-3), so rows G1, G2, G4, G8, G9 and G10 concern the split only and have no
+7.3), so rows G1, G2, G4, G8, G9 and G10 concern the split only and have no
 test.
 
 Rows W1 to W17 come from a review of the removal of the tag bank's stage 1
@@ -552,7 +552,7 @@ run of ``dv/tests.list``.
        and 14.1 ps after WALK_IDLE came to follow a band to its last group).
        The walker now tests the abandon pulse one clock later from
        registers, which gives 380.2 ps at PIX_PER_CLK 4 and 499.4 ps at the
-       default (Synthesis Timing, section 3)
+       default (Synthesis Timing, section 7.5)
    * - B9
      - Nothing checked that the walker runs on exactly when the reorder
        buffer keeps band b+2, and two of the new assertions could not fail.
@@ -1044,4 +1044,4 @@ run of ``dv/tests.list``.
      - All selects are registers. Checked by synthesis.
      - ``make synth-unit UNIT=bat_tag_bank`` at PAIR_LANES 1 and 2, 541.1 ps
        and 437.7 ps, each worst path from a use RAM word to the use word
-       written back (Synthesis Timing, section 6.8)
+       written back (Synthesis Timing, section 3.2)
