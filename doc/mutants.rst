@@ -208,7 +208,7 @@ anchoring.
    "M018","bat_rob","rtl/bat_rob.sv:268","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
    "M019","bat_rob","rtl/bat_rob.sv:264","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
    "M020","bat_rob","rtl/bat_rob.sv:146","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
-   "M021","bat_regs","rtl/bat_regs.sv:510","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
+   "M021","bat_regs","rtl/bat_regs_apb.sv:423","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:84","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
    "M023","bat_counters","rtl/bat_counters.sv:132","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
    "M024","bat_seq","rtl/bat_seq.sv:396","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed","1:91aa30f5"

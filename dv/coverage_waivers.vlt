@@ -13,6 +13,7 @@ coverage_off -file "dv/*"
 coverage_off -file "rtl/bat_pkg.sv"
 coverage_off -file "rtl/bat_tag_pkg.sv"
 coverage_off -file "rtl/bat_walk_pkg.sv"
+coverage_off -file "rtl/bat_regs_pkg.sv"
 
 // RAM macro selection
 // The package picks a macro by constant functions folded at elaboration, and

@@ -2,9 +2,11 @@
 rtl/bat_hom_seq_pkg.sv
 rtl/bat_tag_pkg.sv
 rtl/bat_walk_pkg.sv
+rtl/bat_regs_pkg.sv
 rtl/bat_counters.sv
 rtl/bat_pose_queue.sv
 rtl/bat_sub_queue.sv
+rtl/bat_regs_apb.sv
 rtl/bat_regs.sv
 rtl/bat_seq.sv
 rtl/bat_homography.sv

@@ -8,6 +8,7 @@ dv/checkers/bat_filter_chk.sv
 dv/checkers/bat_hom_chk.sv
 dv/checkers/bat_mesh_chk.sv
 dv/checkers/bat_regs_chk.sv
+dv/checkers/bat_regs_apb_chk.sv
 dv/checkers/bat_rob_chk.sv
 dv/checkers/bat_seq_chk.sv
 dv/checkers/bat_tag_bank_chk.sv
