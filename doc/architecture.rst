@@ -49,6 +49,33 @@ A fill's completion passes from the AXI read master through the texel store,
 which holds it back until every write of the fill has reached its sub-bank,
 and then on to the tag unit's frontier.
 
+The register bank is made of the modules listed below. ``bat_regs_apb`` holds
+every read-write word and passes the values as written to the shadow
+registers, the queues and the interrupt enable in ``bat_regs``. ``bat_regs``
+returns its read-only state (``bat_regs_readback_t``) and the counter words to
+the read data multiplexer of ``bat_regs_apb``, which registers the read data
+in the setup cycle of the access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bat_regs``
+     - Time base, frame-, slice- and mesh-shadowed configuration, interrupt
+       status and the modules below
+   * - ``bat_regs_apb``
+     - Address decode, APB transfer, read-write words under their field
+       masks, write commands, TIME_HI snapshot and read data
+   * - ``bat_pose_queue``
+     - Eight timestamped pose entries with their due flags, and the latched
+       pose
+   * - ``bat_sub_queue``
+     - Newest submission, IDs of the pending ones, buffer in use and the
+       retire FIFO
+   * - ``bat_counters``
+     - Saturating event counters and byte snapshots
+
 2. Unit Interfaces
 ==================
 
