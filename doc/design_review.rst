@@ -91,7 +91,9 @@ run of ``dv/tests.list``.
      - Tag, count and valid state kept in RAM survives reset, so stuck
        references hang a set and old data can hit.
      - critical
-     - Line state is held in reset flops.
+     - Line state is held in reset flops. The counts and stamps later moved
+       to RAM, which the bank clears after reset (row L6), and the valid and
+       pending flags stay in reset flops.
      - tag_reset, tag_small_reset, walk_reset, mesh_reset, top_reset
    * - R4
      - A pair step of 3 texels or more puts two tiles into one lane of one
@@ -126,7 +128,8 @@ run of ``dv/tests.list``.
      - major
      - Banks by tile class (tile x + 2 tile y) mod 4 and a larger default
        cache.
-     - Overfetch run at MAX_WIDTH 4,096, not yet run
+     - perf_w4096_overfetch (a 4,096-pixel window on a MAX_WIDTH 4,096
+       build)
    * - R9
      - A 15-degree pitch concentrates up to 1.6 times the average source area
        into the top or bottom bands, above what 256 reads carry at 450 to 600
@@ -154,7 +157,8 @@ run of ``dv/tests.list``.
      - critical
      - An early vsync finishes the current line, drains, frees both buffers
        and restarts band numbering.
-     - rob_s2, walk_early_vsync, top_early_vsync, top_early_vsync_midband
+     - rob_s2, walk_early_vsync, top_early_vsync,
+       top_early_vsync_midband_s13, top_early_vsync_midband_s16
    * - R13
      - With a short back porch slice 0 latches before vsync, and the mesh ring
        prefetches old rows across a swap.
@@ -201,7 +205,7 @@ run of ``dv/tests.list``.
      - major
      - CACHE_LINES defaults to 8,192, which holds the shared rows up to a
        spread of about 12 texels.
-     - perf_overfetch_s8 (fails, see the known issues)
+     - perf_overfetch_s8
    * - S4
      - A short generation number in the tag wraps, and lines of a buffer
        submitted 256 buffers earlier hit again.
@@ -217,7 +221,7 @@ run of ``dv/tests.list``.
      - critical
      - Every pixel pair carries the parity of its frame, and the reorder
        buffer drops writes of another parity.
-     - top_early_vsync_midband
+     - top_early_vsync_midband_s13, top_early_vsync_midband_s16
    * - P1
      - A lookup that hits a line in the same cycle as a release of that line
        writes back its own increment, and the release is lost.
@@ -251,7 +255,9 @@ run of ``dv/tests.list``.
      - minor
      - Both are named in the README's known issues, and the wrapper's message
        names the instance.
-     - make lint, make elab (the default top level stops with the message)
+     - None now. Since the tag and texel-store RAMs moved to one-port
+       macros, make lint and make elab of the default build pass, and no
+       build reaches the wrapper's message
    * - Q3
      - A tracker split into two banks by entry number stops issuing while the
        memory returns one bank's reads first, with up to 255 entries free.
@@ -751,7 +757,8 @@ run of ``dv/tests.list``.
    * - K5
      - Nothing checked that the issue waits only for a row buffer flush.
      - minor
-     - ``a_issue_waits_for_flush`` states that rule.
+     - ``a_issue_waits_for_reason`` states that rule. Since the change of
+       rows W1 to W17 it also allows a re-read and a missing result place.
      - Every tag run
    * - K6
      - The release forwards that fixed row L1 had no cover points.
