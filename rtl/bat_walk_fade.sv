@@ -66,8 +66,8 @@ module bat_walk_fade
   // ===========================================================================
   // Stages 2 to 4: distance to the buffer edge
   // ===========================================================================
-  dist_t edge_s2[NUM_CHANNELS][4];
-  dist_t edge_s3[NUM_CHANNELS][2];
+  dist_t edge_s2[NUM_CHANNELS] [4];
+  dist_t edge_s3[NUM_CHANNELS] [2];
   dist_t dist_s4[NUM_CHANNELS];
 
   always_ff @(posedge clk) begin
