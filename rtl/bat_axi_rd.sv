@@ -350,10 +350,14 @@ module bat_axi_rd
   );
 
   // Border color in 16 bits, c * 64 + c / 16
+  function automatic logic [LIN_W-1:0] expand_border(logic [COMP_W-1:0] component);
+    return {component, component[COMP_W-1-:LIN_W-COMP_W]};
+  endfunction
+
   assign border_code_s2  = regs_axi_frame_cfg.border_color[beat_entry_s2.eye];
-  assign border_s2.red   = {border_code_s2[20+:COMP_W], border_code_s2[24+:6]};
-  assign border_s2.green = {border_code_s2[10+:COMP_W], border_code_s2[14+:6]};
-  assign border_s2.blue  = {border_code_s2[0+:COMP_W], border_code_s2[4+:6]};
+  assign border_s2.red   = expand_border(border_code_s2[2*COMP_W+:COMP_W]);
+  assign border_s2.green = expand_border(border_code_s2[COMP_W+:COMP_W]);
+  assign border_s2.blue  = expand_border(border_code_s2[0+:COMP_W]);
 
   always_comb begin
     fill_s2.slot = beat_entry_s2.slot;
