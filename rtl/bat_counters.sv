@@ -34,13 +34,13 @@ module bat_counters
     input bat_eye_events_t [NUM_EYES-1:0] eye_regs_events,
 
     // Register views, one word per counter offset
-    output logic [GLOBAL_WORDS-1:0][         31:0]       counter_global_words,
-    output logic [    NUM_EYES-1:0][EYE_WORDS-1:0][31:0] counter_eye_words
+    output logic [GLOBAL_WORDS-1:0][APB_DATA_W-1:0] counter_global_words,
+    output logic [NUM_EYES-1:0][EYE_WORDS-1:0][APB_DATA_W-1:0] counter_eye_words
 );
 
   localparam int COUNT_W = 32;
-  localparam int BEAT_W = 58;
-  localparam int BEAT_BYTES_LOG2 = 6;
+  localparam int BEAT_BYTES_LOG2 = $clog2(AXI_BEAT_B);
+  localparam int BEAT_W = 2 * COUNT_W - BEAT_BYTES_LOG2;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BEAT_W-1:0] beat_count_t;
@@ -273,7 +273,7 @@ module bat_counters
     end
 
     // Register view
-    logic [63:0] frame_bytes;
+    logic [2*COUNT_W-1:0] frame_bytes;
 
     assign frame_bytes = {texel_beats_frame_q[eye], BEAT_BYTES_LOG2'(0)};
 
@@ -284,8 +284,8 @@ module bat_counters
       counter_eye_words[eye][WORD_STEP_STALLS]     = step_stalls_q[eye];
       counter_eye_words[eye][WORD_TAG_STALLS]      = tag_stalls_q[eye];
       counter_eye_words[eye][WORD_WALK_IDLE]       = walk_idle_q[eye];
-      counter_eye_words[eye][WORD_FRAME_BYTES_LO]  = frame_bytes[31:0];
-      counter_eye_words[eye][WORD_FRAME_BYTES_HI]  = frame_bytes[63:32];
+      counter_eye_words[eye][WORD_FRAME_BYTES_LO]  = frame_bytes[COUNT_W-1:0];
+      counter_eye_words[eye][WORD_FRAME_BYTES_HI]  = frame_bytes[2*COUNT_W-1:COUNT_W];
       counter_eye_words[eye][WORD_FILL_ERRORS]     = fill_errors_q[eye];
       counter_eye_words[eye][WORD_LINES_SENT]      = lines_sent_q[eye];
     end
@@ -294,7 +294,7 @@ module bat_counters
   // ===========================================================================
   // Global register view
   // ===========================================================================
-  logic [63:0] mesh_bytes;
+  logic [2*COUNT_W-1:0] mesh_bytes;
 
   assign mesh_bytes = {mesh_beats_frame_q, BEAT_BYTES_LOG2'(0)};
 
@@ -308,11 +308,11 @@ module bat_counters
     counter_global_words[WORD_FRAME_RESTARTS] = frame_restarts_q;
     counter_global_words[WORD_LATCH_LAST] = latch_last_q;
     counter_global_words[WORD_LATCH_MAX] = latch_max_q;
-    counter_global_words[WORD_MESH_BYTES_LO] = mesh_bytes[31:0];
-    counter_global_words[WORD_MESH_BYTES_HI] = mesh_bytes[63:32];
-    counter_global_words[WORD_FIRST_ERR_LO] = first_err_addr_q[31:0];
+    counter_global_words[WORD_MESH_BYTES_LO] = mesh_bytes[COUNT_W-1:0];
+    counter_global_words[WORD_MESH_BYTES_HI] = mesh_bytes[2*COUNT_W-1:COUNT_W];
+    counter_global_words[WORD_FIRST_ERR_LO] = first_err_addr_q[COUNT_W-1:0];
     counter_global_words[WORD_FIRST_ERR_HI] = {
-      first_err_valid_q, 23'd0, first_err_addr_q[AXI_ADDR_W-1:32]
+      first_err_valid_q, (2 * COUNT_W - 1 - AXI_ADDR_W)'(0), first_err_addr_q[AXI_ADDR_W-1:COUNT_W]
     };
     counter_global_words[WORD_MESH_ERRORS] = mesh_errors_q;
     counter_global_words[WORD_LATCHES] = latches_q;
