@@ -53,7 +53,7 @@ module bat_seq
   typedef logic [CYCLE_W-1:0] cycle_t;
 
   function automatic cycle_t saturate_increment(cycle_t value);
-    return (value == '1) ? value : value + 32'd1;
+    return (value == '1) ? value : value + CYCLE_W'(1);
   endfunction
 
   // ===========================================================================
@@ -89,7 +89,7 @@ module bat_seq
       line_period_q <= '0;
       line_seen_q   <= 1'b0;
     end else if (line_start_s1_q) begin
-      line_cycles_q <= 32'd1;
+      line_cycles_q <= CYCLE_W'(1);
       line_seen_q   <= 1'b1;
       if (line_seen_q) begin
         line_period_q <= line_cycles_q;
@@ -123,7 +123,7 @@ module bat_seq
       frame_cycle_q <= '0;
       frame_seen_q  <= 1'b0;
     end else if (frame_start) begin
-      frame_cycle_q <= 32'd1;
+      frame_cycle_q <= CYCLE_W'(1);
       frame_seen_q  <= 1'b1;
     end else begin
       frame_cycle_q <= saturate_increment(frame_cycle_q);
@@ -447,7 +447,7 @@ module bat_seq
       beat_line_q  <= '0;
       beat_stamp_q <= '0;
     end else begin
-      stamp_q <= stamp_q + 32'd1;
+      stamp_q <= stamp_q + CYCLE_W'(1);
       drain_q <= frame_start || (drain_q && (measure_count > 3'd1));
       if (frame_start) begin
         beat_valid_q <= 1'b0;

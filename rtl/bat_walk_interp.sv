@@ -356,7 +356,7 @@ module bat_walk_interp
   assign advance = run_valid_q && credit_ok;
   assign issue = advance && !stop;
   assign marker_issue = marker_pending_q && credit_ok && !issue;
-  assign column_end = (line_q == 2'd3);
+  assign column_end = (line_q == 2'(BAND_LINES - 1));
   assign block_end = column_end && (group_column_q == GROUP_COLUMN_W'(GROUP_COLUMNS - 1));
   assign bank_take = bank_valid_q && (!run_valid_q || (advance && block_end));
   assign bank_load = bank_take && !stop;
