@@ -253,8 +253,8 @@ run of ``dv/tests.list``.
        macros, so the default build stops at the tag unit as well as at the
        texel store until both move to one-port RAMs.
      - minor
-     - Both are named in the README's known issues, and the wrapper's message
-       names the instance.
+     - Both moved to one-port RAM macros. The wrapper's message still names
+       the instance of any array that needs more register-file macros.
      - None now. Since the tag and texel-store RAMs moved to one-port
        macros, make lint and make elab of the default build pass, and no
        build reaches the wrapper's message
