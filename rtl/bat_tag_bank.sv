@@ -558,6 +558,7 @@ module bat_tag_bank
   miss_entry_t miss_head;
   logic miss_fifo_valid;
 
+  // Room is kept by miss_room, so the push never waits
   /* verilator lint_off UNUSEDSIGNAL */
   logic miss_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -28,6 +28,7 @@ module bat_texstore
     // Filter reads, data one cycle after the enable
     input logic filter_texstore_rd_en,
     input logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0] filter_texstore_rd_lane,
+    // Slot bits above the cache size are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [PAIR_LANES-1:0][NUM_CHANNELS-1:0][TEXSTORE_BANKS-1:0][SLOT_W-1:0] filter_texstore_rd_slot,
     /* verilator lint_on UNUSEDSIGNAL */
