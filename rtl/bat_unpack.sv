@@ -36,7 +36,7 @@ module bat_unpack
   endfunction
 
   function automatic logic [LIN_W-1:0] unorm10_to_lin(logic [UNORM10_W-1:0] value);
-    return {value, value[UNORM10_W-1:UNORM10_W-6]};
+    return {value, value[UNORM10_W-1-:LIN_W-UNORM10_W]};
   endfunction
 
   // Exponents 0 and 1 share one scale, so a denormal is a right shift by 8 of
