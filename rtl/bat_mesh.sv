@@ -65,13 +65,7 @@ module bat_mesh
     MESH_FETCH
   } mesh_state_e;
 
-  typedef enum logic [1:0] {
-    ISSUE_CALC,
-    ISSUE_WAIT
-  } issue_state_e;
-
   mesh_state_e                                     state_q;
-  issue_state_e                                    issue_state_q;
 
   // Frame geometry
   logic          [               2:0]              cell_log2_q;
@@ -97,8 +91,6 @@ module bat_mesh
   logic                                            req_valid_q;
   bat_mesh_req_t                                   req_q;
   logic                                            req_fire;
-  logic                                            req_row_first;
-  logic                                            req_row_last;
   logic          [       BEATS_W-1:0]              req_beats;
 
   // ===========================================================================
@@ -185,10 +177,12 @@ module bat_mesh
   // ===========================================================================
   logic [ROW_CNT_W-1:0] base_row_ext;
   logic                 row_allowed;
-  logic                 issue_calc;
+  logic                 req_load;
   logic [  BEATS_W-1:0] beats_left;
   logic [  BEATS_W-1:0] beats_to_page;
   logic [  BEATS_W-1:0] burst_beats;
+  logic                 burst_row_first;
+  logic                 burst_row_last;
 
   assign base_row_ext = ROW_CNT_W'(walk_mesh_base_row);
 
@@ -198,8 +192,11 @@ module bat_mesh
                     && (fetch_row_q < base_row_ext + ROW_CNT_W'(MESH_RING_ROWS))
                     && (fetch_row_q < ready_rows_q + ROW_CNT_W'(MESH_RING_ROWS));
 
-  assign issue_calc = (state_q == MESH_FETCH) && (issue_state_q == ISSUE_CALC) && !req_valid_q
-                   && row_allowed && !walk_mesh_frame_start;
+  // The fetch position names the burst after the one in the request
+  // register, so the next burst is loaded in the cycle the current one is
+  // taken and requests can go out in consecutive cycles.
+  assign req_load = (state_q == MESH_FETCH) && row_allowed && !walk_mesh_frame_start
+                 && (!req_valid_q || axi_mesh_req_ready);
 
   assign beats_left = beats_per_row_q - fetch_beat_q;
   assign beats_to_page = BEATS_W'(PAGE_BEATS) - BEATS_W'(fetch_addr_q[11:6]);
@@ -214,10 +211,13 @@ module bat_mesh
     end
   end
 
+  assign burst_row_first = (fetch_beat_q == '0);
+  assign burst_row_last  = (burst_beats == beats_left);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
-    end else if (issue_calc) begin
+    end else if (req_load) begin
       req_valid_q <= 1'b1;
     end else if (req_fire) begin
       req_valid_q <= 1'b0;
@@ -225,7 +225,7 @@ module bat_mesh
   end
 
   always_ff @(posedge clk) begin
-    if (issue_calc) begin
+    if (req_load) begin
       req_q.addr       <= fetch_addr_q;
       req_q.len        <= burst_beats - BEATS_W'(1);
       req_q.ring_slot  <= fetch_row_q[1:0];
@@ -237,28 +237,10 @@ module bat_mesh
   assign mesh_axi_req = req_q;
   assign req_fire = req_valid_q && axi_mesh_req_ready;
   assign req_beats = req_q.len + BEATS_W'(1);
-  assign req_row_first = (fetch_beat_q == '0);
-  assign req_row_last = (fetch_beat_q + req_beats == beats_per_row_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_state_q <= ISSUE_CALC;
-    end else if (walk_mesh_frame_start) begin
-      issue_state_q <= ISSUE_CALC;
-    end else if (issue_calc) begin
-      issue_state_q <= ISSUE_WAIT;
-    end else if (req_fire) begin
-      issue_state_q <= ISSUE_CALC;
-    end
-  end
 
   // ===========================================================================
   // Fetch position
   // ===========================================================================
-  logic position_step;
-
-  assign position_step = req_fire && (state_q == MESH_FETCH) && (issue_state_q == ISSUE_WAIT);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_row_q  <= '0;
@@ -270,15 +252,15 @@ module bat_mesh
       fetch_beat_q <= '0;
       fetch_addr_q <= base_q;
       row_addr_q   <= base_q;
-    end else if (position_step) begin
-      if (req_row_last) begin
+    end else if (req_load) begin
+      if (burst_row_last) begin
         fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);
         fetch_beat_q <= '0;
         fetch_addr_q <= row_addr_q + AXI_ADDR_W'(stride_q);
         row_addr_q   <= row_addr_q + AXI_ADDR_W'(stride_q);
       end else begin
-        fetch_beat_q <= fetch_beat_q + req_beats;
-        fetch_addr_q <= fetch_addr_q + (AXI_ADDR_W'(req_beats) << 6);
+        fetch_beat_q <= fetch_beat_q + burst_beats;
+        fetch_addr_q <= fetch_addr_q + (AXI_ADDR_W'(burst_beats) << 6);
       end
     end
   end
@@ -299,11 +281,13 @@ module bat_mesh
   logic       ready_row_started;
   logic       ready_advance;
 
+  // A slot's count is cleared when the first burst of its next row is loaded,
+  // which row_allowed permits only once the slot's previous row is ready.
   for (genvar slot = 0; slot < MESH_RING_ROWS; slot++) begin : g_slot_beats
     logic slot_clear;
     logic slot_count;
 
-    assign slot_clear = position_step && req_row_first && (fetch_row_q[1:0] == 2'(slot));
+    assign slot_clear = req_load && burst_row_first && (fetch_row_q[1:0] == 2'(slot));
     assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)
                      && (axi_mesh_beat.ring_slot == 2'(slot));
 

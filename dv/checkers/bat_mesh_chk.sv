@@ -17,8 +17,10 @@ module bat_mesh_chk
     input bat_mesh_req_t                                   mesh_axi_req,
     input logic                                            axi_mesh_beat_valid,
     input logic                                            fetching,
-    input logic                                            issue_calc,
+    input logic                                            frame_start,
+    input logic                                            req_load,
     input logic          [     ROW_CNT_W-1:0]              fetch_row_q,
+    input logic          [     ROW_CNT_W-1:0]              rows_total_q,
     input logic          [     ROW_CNT_W-1:0]              ready_rows_q,
     input logic          [    MESH_ROW_W-1:0]              walk_mesh_base_row,
     input logic          [       BEATS_W-1:0]              beats_per_row_q,
@@ -56,8 +58,20 @@ module bat_mesh_chk
     mesh_axi_req_valid
     |-> 32'(mesh_axi_req.first_beat) + 32'(mesh_axi_req.len) < 32'(RING_ENTRIES));
 
-  a_issue_only_fetching :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_calc |-> fetching);
+  a_load_only_fetching :
+  assert property (@(posedge clk) disable iff (!rst_n) req_load |-> fetching);
+
+  // A burst whose row the ring takes follows the taken one in the next cycle
+  logic next_row_allowed;
+
+  assign next_row_allowed = (fetch_row_q < rows_total_q)
+      && (fetch_row_q < ROW_CNT_W'(walk_mesh_base_row) + ROW_CNT_W'(MESH_RING_ROWS))
+      && (fetch_row_q < ready_rows_q + ROW_CNT_W'(MESH_RING_ROWS));
+
+  a_req_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mesh_axi_req_valid && axi_mesh_req_ready && fetching && !frame_start && next_row_allowed
+    |=> mesh_axi_req_valid);
 
   // ===========================================================================
   // Data return
@@ -77,7 +91,7 @@ module bat_mesh_chk
 
   a_ring_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_calc |-> fetch_row_q < ROW_CNT_W'(walk_mesh_base_row) + ROW_CNT_W'(MESH_RING_ROWS));
+    req_load |-> fetch_row_q < ROW_CNT_W'(walk_mesh_base_row) + ROW_CNT_W'(MESH_RING_ROWS));
 
   // A started row never counts more beats than a row holds
   a_slot_beats :
@@ -135,8 +149,10 @@ bind bat_mesh bat_mesh_chk #(
     .mesh_axi_req       (mesh_axi_req),
     .axi_mesh_beat_valid(axi_mesh_beat_valid),
     .fetching           (state_q == MESH_FETCH),
-    .issue_calc         (issue_calc),
+    .frame_start        (walk_mesh_frame_start),
+    .req_load           (req_load),
     .fetch_row_q        (fetch_row_q),
+    .rows_total_q       (rows_total_q),
     .ready_rows_q       (ready_rows_q),
     .walk_mesh_base_row (walk_mesh_base_row),
     .beats_per_row_q    (beats_per_row_q),

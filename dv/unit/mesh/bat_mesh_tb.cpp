@@ -165,6 +165,10 @@ struct Bench {
   uint64_t rows_done = 0;
   uint64_t frames_done = 0;
   uint64_t restarts = 0;
+  // Cycle in which the next burst is due, after a taken one whose successor
+  // the ring rules allow
+  uint64_t request_due = ~uint64_t(0);
+  uint64_t requests_due = 0;
 
   void start(bool restart) {
     previous = frame;
@@ -179,6 +183,7 @@ struct Bench {
     top->frame_run = frame->run ? 1 : 0;
     base_row = 0;
     progress = cycle;
+    request_due = ~uint64_t(0);
     if (restart) ++restarts;
   }
 
@@ -276,6 +281,10 @@ struct Bench {
   }
 
   void observe() {
+    if (request_due == cycle && top->rst_n) {
+      ++requests_due;
+      if (!top->mesh_req_valid) fail("no burst offered in the cycle after a taken one");
+    }
     if (top->mesh_req_valid && request_frame == nullptr) {
       request_frame = started_cycle == cycle ? previous : frame;
     }
@@ -327,6 +336,16 @@ struct Bench {
       if (!owner->fetched.insert(beat_address).second) fail("beat fetched twice");
     }
     bursts.push_back({owner, address, beats_in, 0, slot, first});
+
+    // Next burst due in the next cycle
+    auto found = memory.find(address);
+    if (owner != frame || started_cycle == cycle || found == memory.end()) return;
+    int row = found->second.second / 1024;
+    int next_row = (first + beats_in < owner->beats_per_row) ? row : row + 1;
+    int ready = int(top->ready_rows);
+    if (next_row < owner->rows && next_row < base_row + 4 && next_row < ready + 4) {
+      request_due = cycle + 1;
+    }
   }
 
   void frame_end_check() {
@@ -421,12 +440,16 @@ int main(int argc, char** argv) {
   top->final();
   top.reset();
   std::printf("mesh: %llu cycles, %llu frames checked, %llu restarts, %llu rows consumed, %llu "
-              "beats (%llu errors), %llu ring reads (%llu invalid vertices)\n",
+              "beats (%llu errors), %llu ring reads (%llu invalid vertices), %llu bursts due "
+              "in the cycle after a taken one\n",
               (unsigned long long)cycle, (unsigned long long)bench.frames_done,
               (unsigned long long)bench.restarts, (unsigned long long)bench.rows_done,
               (unsigned long long)bench.beats, (unsigned long long)bench.error_beats,
-              (unsigned long long)bench.reads, (unsigned long long)bench.invalid_reads);
-  if (bench.reads == 0 || bench.frames_done == 0) fail("nothing checked");
+              (unsigned long long)bench.reads, (unsigned long long)bench.invalid_reads,
+              (unsigned long long)bench.requests_due);
+  if (bench.reads == 0 || bench.frames_done == 0 || bench.requests_due == 0) {
+    fail("nothing checked");
+  }
   if (error_rate > 0 && bench.invalid_reads == 0) fail("no invalid vertex read back");
   if (errors == 0) {
     std::printf("PASS mesh seed %llu\n", (unsigned long long)seed);
