@@ -1164,6 +1164,13 @@ a line that reads it.
 8.4 Mesh Vertex Ring
 --------------------
 
+The fetch position names the burst after the one in the request register,
+and that burst is loaded in the cycle in which the offered one is taken. A
+burst whose row the ring can take is therefore offered in the next cycle,
+which ``bat_mesh_chk`` asserts (``a_req_back_to_back``). A row's slot count is
+cleared when its first burst is loaded, which happens only after the slot's
+previous row has fully arrived and the walker has left it.
+
 A beat writes one entry of both parity RAMs of its row slot, and a walker
 read reads both parity RAMs of the slots of rows r and r + 1. Beats cannot
 wait, so a beat write keeps the port and a read of the same slot in that

@@ -1695,7 +1695,11 @@ reasons given.
      - 10
      - The ports do not show whether a mesh read waits. The priority at
        the read arbiter is asserted by a_mesh_first of the read port's
-       checker in every run. top_port_read_mesh_first fails
+       checker in every run, and a burst offered in the cycle after a taken
+       one by a_req_back_to_back of the mesh checker and by the mesh unit
+       runs. top_port_read_mesh_first fails, because its window begins with
+       two texel reads held in the read address queue and eye 0 starts the
+       mesh fetch of frame 1 only when its walker has flushed frame 0
        (Belfort-ATW, section 6)
    * - The eyes taking turns, and no delay of a read by a returning beat,
        outside the reads that wait at the end of a blocked read port
@@ -1734,8 +1738,9 @@ can reach the port at the rate the tag units find them, which the ports do
 not show, so only the reads up to the cycle after the last returning beat
 are compared. top_port_read_mesh_first holds ARREADY low from active line 48
 of frame 0 until 4 line periods after the vsync of frame 1, so both eyes
-hold misses of the last bands of frame 0 and the mesh reads of frame 1 are
-due. The table below gives the runs, with their times from ``make test
+hold misses of the last bands of frame 0. Eye 1's mesh reads of frame 1 wait
+through the block, and eye 0 offers its own only when its walker has
+flushed frame 0, after the block. The table below gives the runs, with their times from ``make test
 COVERAGE=0`` on the seven runs, two at a time.
 
 .. list-table::
