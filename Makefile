@@ -79,14 +79,15 @@ COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage_waivers.vlt \
 covered = $(and $(filter 1,$(COVERAGE)),$(if $(filter $(1),$(COVERAGE_LEFT_OUT)),,yes))
 split_cfuncs = --output-split-cfuncs $(if $(call covered,$(1)),1000,5000)
 
-# Top-level builds made without coverage, to keep compile time down
+# Builds made without coverage, the top-level ones to keep compile time down
 #   perf, perf4096,       same RTL as test top, they measure rates and bytes
 #   perf_w4096, perf_p4   (perf_w4096 at MAX_WIDTH 4,096, perf_p4 also at
 #                         PIX_PER_CLK 4)
 #   top_c256 to top_w4096 one parameter changed each, five of the values
 #                         are built with coverage by unit tests
+#   model_check           plain C++ without RTL, built by its own rule below
 COVERAGE_LEFT_OUT := perf perf4096 perf_w4096 perf_p4 top_c256 top_c1024 top_os64 top_os256 \
-                     top_p1 top_p4 top_w1280 top_w4096
+                     top_p1 top_p4 top_w1280 top_w4096 model_check
 
 build/%/Vtb: FORCE
 	+@testf=""; \
@@ -101,6 +102,18 @@ build/%/Vtb: FORCE
 	  $(if $(call covered,$*),$(COVERAGE_FLAGS) +define+BAT_COV_TOP=$$top) \
 	  -Mdir build/$* -f $$testf > build/$*/build.log 2>&1 \
 	  || { tail -n 40 build/$*/build.log >&2; echo "build of $* failed" >&2; exit 1; }
+
+# The model check holds no RTL. It is built with g++ under the binary name
+# that the test runner starts, and this rule takes precedence over the
+# Verilator pattern rule above.
+MODEL_CHECK_SOURCES := $(wildcard dv/model/check/*.cpp) dv/model/bat_model.cpp \
+                       dv/model/bat_frame_model.cpp dv/model/bat_band_model.cpp
+
+build/model_check/Vtb: $(MODEL_CHECK_SOURCES) $(wildcard dv/model/check/*.h) \
+                       $(wildcard dv/model/*.h)
+	@mkdir -p build/model_check
+	g++ -O2 -std=c++17 -Wall -Wextra -Werror -Idv/model -Idv/model/check \
+	  $(MODEL_CHECK_SOURCES) -o $@
 
 # Mutants are judged by pass or fail only, so their builds leave coverage out
 mutants: export COVERAGE = 0

@@ -1,0 +1,203 @@
+// =============================================================================
+// bat_check_band.cpp: lines sent per frame against the timing rules
+// =============================================================================
+
+#include <map>
+
+#include "bat_band_model.h"
+#include "bat_model_check.h"
+
+namespace check {
+
+namespace {
+
+// =============================================================================
+// Display
+// =============================================================================
+// The panel sends vsync pulses and line starts, and takes the last beat of
+// each line at a cycle the case gives, the same on both streams.
+struct Display {
+  uint32_t period = 100;        // cycles per display line
+  uint32_t lines = 50;          // display lines per frame, vsync line included
+  uint32_t first_active = 10;
+  uint32_t active_height = 32;
+  uint32_t beats = 32;          // beats per active line
+  std::map<uint64_t, bool> pulses;     // cycle, true for a vsync
+  std::map<uint64_t, int> line_ends;   // cycle, count of lines ending
+
+  // Pulses of one frame from a vsync, cut at an early vsync when given
+  void frame(uint64_t vsync, uint64_t stop = ~0ull) {
+    pulses[vsync] = true;
+    for (uint32_t line = 1; line < lines; line++)
+      if (vsync + uint64_t(line) * period < stop) pulses[vsync + uint64_t(line) * period] = false;
+  }
+
+  uint64_t active_pulse(uint64_t vsync, uint32_t line) const {
+    return vsync + uint64_t(first_active + line) * period;
+  }
+};
+
+struct Outcome {
+  std::vector<bat::SentLine> lines[2];
+  bat::BandEyeCounts counts[2];
+  uint32_t timing_errors = 0;
+  uint32_t frame_restarts = 0;
+};
+
+Outcome run(const Display& display, uint32_t buffers, uint32_t fill_cycles, uint64_t end) {
+  bat::BandModelConfig config;
+  config.active_height = display.active_height;
+  config.first_active_line = display.first_active;
+  config.line_beats = display.beats;
+  config.band_buffers = buffers;
+  config.slice_lines = 8;
+  config.frame_lead = display.first_active * display.period - 10;
+  config.latch_lead = 6 * display.period;
+  config.latch_lead0 = 6 * display.period;
+  config.homography_cycles = 104;
+  config.fill_cycles = fill_cycles;
+  bat::BandModel model(config);
+  for (uint64_t cycle = 0; cycle < end; cycle++) {
+    auto pulse = display.pulses.find(cycle);
+    bool vsync = pulse != display.pulses.end() && pulse->second;
+    bool line_start = pulse != display.pulses.end() && !pulse->second;
+    auto ending = display.line_ends.find(cycle);
+    bool line_end[2] = {ending != display.line_ends.end(), ending != display.line_ends.end()};
+    model.step(cycle, vsync, line_start, line_end);
+  }
+  Outcome outcome;
+  for (int eye = 0; eye < 2; eye++) {
+    outcome.lines[eye] = model.lines(eye);
+    outcome.counts[eye] = model.counts(eye);
+  }
+  outcome.timing_errors = model.timing_errors();
+  outcome.frame_restarts = model.frame_restarts();
+  return outcome;
+}
+
+std::string line_list(const std::vector<bat::SentLine>& lines) {
+  std::string text;
+  for (const bat::SentLine& line : lines)
+    text += format(" %u:%u%s", line.frame, line.line, line.black ? "b" : "");
+  return text.size() > 600 ? text.substr(0, 600) + " ..." : text;
+}
+
+void compare(Group& group, const std::string& label, const Outcome& outcome,
+             const std::vector<bat::SentLine>& expected, uint32_t timing_errors,
+             uint32_t frame_restarts) {
+  uint32_t black = 0;
+  for (const bat::SentLine& line : expected) black += line.black;
+  for (int eye = 0; eye < 2; eye++) {
+    const std::vector<bat::SentLine>& got = outcome.lines[eye];
+    bool same = got.size() == expected.size();
+    for (size_t i = 0; same && i < got.size(); i++)
+      same = got[i].frame == expected[i].frame && got[i].line == expected[i].line &&
+             got[i].black == expected[i].black;
+    group.expect(same, format("%s eye %d lines (frame:line):%s, expected:%s", label.c_str(), eye,
+                              line_list(got).c_str(), line_list(expected).c_str()));
+    const bat::BandEyeCounts& counts = outcome.counts[eye];
+    group.expect(counts.lines_sent == expected.size(),
+                 format("%s eye %d LINES_SENT %u, expected %zu", label.c_str(), eye,
+                        counts.lines_sent, expected.size()));
+    group.expect(counts.underflow_lines == black,
+                 format("%s eye %d UNDERFLOW_LINES %u, expected %u", label.c_str(), eye,
+                        counts.underflow_lines, black));
+    group.expect(counts.abandoned_bands == 0,
+                 format("%s eye %d ABANDONED_BANDS %u, expected 0", label.c_str(), eye,
+                        counts.abandoned_bands));
+  }
+  group.expect(outcome.timing_errors == timing_errors,
+               format("%s TIMING_ERRORS %u, expected %u", label.c_str(), outcome.timing_errors,
+                      timing_errors));
+  group.expect(outcome.frame_restarts == frame_restarts,
+               format("%s FRAME_RESTARTS %u, expected %u", label.c_str(), outcome.frame_restarts,
+                      frame_restarts));
+}
+
+}  // namespace
+
+// =============================================================================
+// Cases
+// =============================================================================
+void check_bands(Random& random, std::vector<Group>& groups) {
+  Group regular("lines of regular frames"), overrun("lines around a line overrun"),
+      early("lines around an early vsync");
+  const uint32_t fills[] = {50, 300};
+
+  for (int trial = 0; trial < 8; trial++) {
+    uint32_t buffers = trial % 2 ? 3 : 2;
+    uint32_t fill = fills[trial / 2 % 2];
+    uint64_t start = 1000 + uint64_t(pick(random, 0, 99));
+
+    // Three frames, every line after its start, one beat per cycle
+    {
+      Display display;
+      std::vector<bat::SentLine> expected;
+      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+      for (uint32_t frame = 0; frame < 3; frame++) {
+        uint64_t vsync = start + frame * frame_cycles;
+        display.frame(vsync);
+        for (uint32_t line = 0; line < display.active_height; line++) {
+          display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
+          expected.push_back({frame, line, false});
+        }
+      }
+      Outcome outcome = run(display, buffers, fill, start + 3 * frame_cycles + 10);
+      compare(regular, format("regular, %u buffers, fill %u", buffers, fill), outcome, expected,
+              0, 0);
+    }
+
+    // Interface Specification, section 8.6: line 4b+1 is still sent when
+    // line 4b+2 starts, and line 4b+3 starts while 4b+2 waits
+    {
+      Display display;
+      uint32_t band = uint32_t(pick(random, 1, display.active_height / 4 - 2));
+      std::vector<bat::SentLine> expected;
+      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+      for (uint32_t frame = 0; frame < 2; frame++) {
+        uint64_t vsync = start + frame * frame_cycles;
+        display.frame(vsync);
+        for (uint32_t line = 0; line < display.active_height; line++) {
+          uint64_t end = display.active_pulse(vsync, line) + 3 + display.beats;
+          if (frame == 1 && line == 4 * band + 1)
+            end = display.active_pulse(vsync, 4 * band + 3) + 3 + 10;
+          else if (frame == 1 && line == 4 * band + 2)
+            end = display.active_pulse(vsync, 4 * band + 3) + 3 + 10 + display.beats;
+          else if (frame == 1 && line == 4 * band + 3)
+            continue;
+          display.line_ends[end]++;
+          expected.push_back({frame, line, false});
+        }
+      }
+      Outcome outcome = run(display, buffers, fill, start + 2 * frame_cycles + 10);
+      compare(overrun, format("overrun in band %u, %u buffers, fill %u", band, buffers, fill),
+              outcome, expected, 2, 0);
+    }
+
+    // Interface Specification, section 8.7: a vsync after the start of active
+    // line a, before the last; line a is finished and the next frame is whole
+    {
+      Display display;
+      uint32_t cut = uint32_t(pick(random, 1, display.active_height - 2));
+      std::vector<bat::SentLine> expected;
+      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+      uint64_t early_vsync = display.active_pulse(start, cut) + display.period / 2;
+      display.frame(start, early_vsync);
+      for (uint32_t line = 0; line <= cut; line++) {
+        display.line_ends[display.active_pulse(start, line) + 3 + display.beats]++;
+        expected.push_back({0, line, false});
+      }
+      display.frame(early_vsync);
+      for (uint32_t line = 0; line < display.active_height; line++) {
+        display.line_ends[display.active_pulse(early_vsync, line) + 3 + display.beats]++;
+        expected.push_back({1, line, false});
+      }
+      Outcome outcome = run(display, buffers, fill, early_vsync + frame_cycles + 10);
+      compare(early, format("early vsync after line %u, %u buffers, fill %u", cut, buffers, fill),
+              outcome, expected, 1, 1);
+    }
+  }
+  for (auto* group : {&regular, &overrun, &early}) groups.push_back(*group);
+}
+
+}  // namespace check

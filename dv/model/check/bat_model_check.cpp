@@ -1,0 +1,52 @@
+// =============================================================================
+// bat_model_check.cpp: reference model against the specification's arithmetic
+// =============================================================================
+
+#include "bat_model_check.h"
+
+#include <cstdarg>
+#include <cstdlib>
+#include <cstring>
+
+namespace check {
+
+std::string format(const char* pattern, ...) {
+  char text[1024];
+  va_list arguments;
+  va_start(arguments, pattern);
+  std::vsnprintf(text, sizeof text, pattern, arguments);
+  va_end(arguments);
+  return text;
+}
+
+}  // namespace check
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++)
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
+  std::printf("model check, seed %llu\n", (unsigned long long)seed);
+
+  check::Random random(seed);
+  std::vector<check::Group> groups;
+  check::check_formats(random, groups);
+  check::check_filter(random, groups);
+  check::check_geometry(random, groups);
+  check::check_frames(random, groups);
+  check::check_bands(random, groups);
+
+  // Summary, then the first mismatches of each group
+  bool failed = false;
+  for (const check::Group& group : groups) {
+    std::printf("%-36s %10llu compared %8llu mismatched\n", group.name.c_str(),
+                (unsigned long long)group.compared, (unsigned long long)group.mismatched);
+    failed = failed || group.compared == 0 || group.mismatched != 0;
+  }
+  for (const check::Group& group : groups) {
+    if (group.compared == 0) std::printf("error: %s compared no values\n", group.name.c_str());
+    for (const std::string& item : group.cases)
+      std::printf("error: %s: %s\n", group.name.c_str(), item.c_str());
+  }
+  std::printf("%s\n", failed ? "FAIL" : "PASS");
+  return failed ? 1 : 0;
+}
