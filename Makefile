@@ -107,7 +107,8 @@ build/%/Vtb: FORCE
 # that the test runner starts, and this rule takes precedence over the
 # Verilator pattern rule above.
 MODEL_CHECK_SOURCES := $(wildcard dv/model/check/*.cpp) dv/model/bat_model.cpp \
-                       dv/model/bat_frame_model.cpp dv/model/bat_band_model.cpp
+                       dv/model/bat_frame_model.cpp dv/model/bat_band_model.cpp \
+                       dv/model/bat_geom_ref.cpp
 
 build/model_check/Vtb: $(MODEL_CHECK_SOURCES) $(wildcard dv/model/check/*.h) \
                        $(wildcard dv/model/*.h)

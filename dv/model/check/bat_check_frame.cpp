@@ -2,6 +2,7 @@
 // bat_check_frame.cpp: whole frames recomputed from memory and registers
 // =============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdlib>
 #include <cstring>
@@ -9,6 +10,7 @@
 #include <set>
 
 #include "bat_frame_model.h"
+#include "bat_geom_ref.h"
 #include "bat_model.h"
 #include "bat_model_check.h"
 #include "bat_spec_calc.h"
@@ -56,6 +58,8 @@ struct Memory {
 // Scenario
 // =============================================================================
 struct Scenario {
+  bool small_scale = false;
+  double output_focal = 0;
   bat::FrameConfig config;
   Memory memory;
   std::set<uint64_t> invalid_vertices;
@@ -121,11 +125,13 @@ Scenario make_scenario(Random& random, int index) {
 
   // Eyes: pinhole source, identity-like mesh matrix, mesh with chromatic spread
   double output_focal = double(pick(random, 40, 120));
+  scenario.output_focal = output_focal;
   for (int eye = 0; eye < 2; eye++) {
     bat::EyeConfig& eye_config = config.eye[eye];
     bat_eye_geom_t& geom = eye_config.geom;
     double source_focal = output_focal * double(pick(random, 80, 125)) / 100.0;
     if (index % 12 == 11) source_focal *= 600.0;
+    scenario.small_scale = index % 12 != 11 && index % 6 != 5;
     geom.src_fx = to_fixed(source_focal, 65536.0);
     geom.src_fy = geom.src_fx + int32_t(pick(random, -4096, 4096));
     geom.src_cx = to_fixed(buffer.width / 2.0, 65536.0) + int32_t(pick(random, -65536, 65536));
@@ -383,6 +389,41 @@ Expected expected_eye(const Scenario& scenario, int eye) {
   return out;
 }
 
+// Exact position of the Geometric Accuracy section, false when w is not positive
+bool exact_position(const Scenario& scenario, int eye, uint32_t x, uint32_t y, int channel,
+                    double& u, double& v) {
+  const bat::FrameConfig& config = scenario.config;
+  const bat::EyeConfig& eye_config = config.eye[eye];
+  uint32_t slice = y / config.slice_lines;
+  const bat_eye_geom_t& geom = config.slice_geom[eye].empty() ? eye_config.geom
+                                                              : config.slice_geom[eye][slice];
+  double h[9];
+  spec::homography_exact(from_model(config.buffer.render_pose),
+                         from_model(config.slice_pose[slice]), from_model(geom), h);
+  int k = int(eye_config.mesh_cell_log2);
+  double cell = double(1 << k);
+  uint32_t column = x >> k, row = y >> k;
+  double fx = (x & ((1u << k) - 1)) / cell, fy = (y & ((1u << k) - 1)) / cell;
+  double direction[2];
+  for (int axis = 0; axis < 2; axis++) {
+    auto vertex = [&](uint32_t c, uint32_t r) {
+      uint64_t address = eye_config.mesh_base + uint64_t(r) * eye_config.mesh_stride + 16 * c +
+                         4 * channel + 2 * axis;
+      const Memory& memory = scenario.memory;
+      return double(int16_t(uint16_t(memory.read(address) | memory.read(address + 1) << 8)));
+    };
+    direction[axis] = vertex(column, row) * (1 - fx) * (1 - fy) +
+                      vertex(column + 1, row) * fx * (1 - fy) +
+                      vertex(column, row + 1) * (1 - fx) * fy +
+                      vertex(column + 1, row + 1) * fx * fy;
+  }
+  double w = h[6] * direction[0] + h[7] * direction[1] + h[8];
+  if (!(w > 0)) return false;
+  u = (h[0] * direction[0] + h[1] * direction[1] + h[2]) / w;
+  v = (h[3] * direction[0] + h[4] * direction[1] + h[5]) / w;
+  return true;
+}
+
 std::string pixel_text(uint32_t pixel) {
   return format("(%u, %u, %u)", pixel >> 20 & 1023, pixel >> 10 & 1023, pixel & 1023);
 }
@@ -392,15 +433,19 @@ std::string pixel_text(uint32_t pixel) {
 // =============================================================================
 // Frames
 // =============================================================================
-void check_frames(Random& random, std::vector<Group>& groups) {
+void check_frames(Random& random, std::vector<Group>& groups, bool exact_slices,
+                  bool accuracy_limit) {
   Group pixels("frame pixels"), failed_fills("frame pixels with failed fills"),
-      samples("frame sample positions"), stalls("frame pair splits"),
+      samples("frame sample positions"), exact("exact sample positions"),
+      accuracy("accuracy limit, small panels"), stalls("frame pair splits"),
       tiles("frame tiles read"), reads("frame memory reads");
   Tally total;
+  double worst_accuracy = 0;
   for (int index = 0; index < 66; index++) {
     Scenario scenario = make_scenario(random, index);
     const Memory& memory = scenario.memory;
-    bat::FrameModel model([&memory](uint64_t address) { return memory.read(address); });
+    bat::ByteReader reader = [&memory](uint64_t address) { return memory.read(address); };
+    bat::FrameModel model(reader);
     model.set_invalid_vertices(scenario.invalid_vertices);
     model.set_error_tiles(scenario.error_tiles);
     bat::FrameResult result = model.render(scenario.config);
@@ -416,11 +461,12 @@ void check_frames(Random& random, std::vector<Group>& groups) {
       total.split += expected.tally.split;
       const bat::EyeResult& got = result.eye[eye];
       const bat::FrameConfig& config = scenario.config;
-      std::string label = format("frame %d eye %d (%ux%u, format %u, buffer %ux%u, cell %u, %u "
-                                 "per clock)", index, eye, config.active_width,
-                                 config.active_height, config.buffer.format, config.buffer.width,
-                                 config.buffer.height, 1u << config.eye[eye].mesh_cell_log2,
-                                 config.pix_per_clk);
+      std::string label =
+          format("frame %d eye %d (%ux%u, format %u, buffer %ux%u, cell %u, %u per clock, "
+                 "focal %.0f and %.1f)", index, eye, config.active_width, config.active_height,
+                 config.buffer.format, config.buffer.width, config.buffer.height,
+                 1u << config.eye[eye].mesh_cell_log2, config.pix_per_clk, scenario.output_focal,
+                 config.eye[eye].geom.src_fx / 65536.0);
       if (!pixels.expect(got.pixels.size() == expected.pixels.size(),
                          format("%s: %zu pixels, expected %zu", label.c_str(), got.pixels.size(),
                                 expected.pixels.size())))
@@ -455,6 +501,43 @@ void check_frames(Random& random, std::vector<Group>& groups) {
                                      s / 3 / config.active_width, s % 3, want.valid, want.u,
                                      want.v, have.valid, have.u, have.v));
       }
+
+      // Double-precision path of the model and the 0.25-texel limit
+      bool accuracy_case = accuracy_limit && scenario.small_scale &&
+                           config.buffer.width >= 16 && config.buffer.height >= 16;
+      for (size_t s = 0; s < expected.samples.size(); s++) {
+        uint32_t x = uint32_t(s / 3 % config.active_width);
+        uint32_t y = uint32_t(s / 3 / config.active_width);
+        int channel = int(s % 3);
+        double want_u = 0, want_v = 0, have_u = 0, have_v = 0;
+        bool want_ok = exact_position(scenario, eye, x, y, channel, want_u, want_v);
+        if (exact_slices || config.slice_geom[eye].empty()) {
+          bool have_ok = bat::exact_position(config, eye, x, y, channel, reader, have_u, have_v);
+          double distance = std::hypot(want_u - have_u, want_v - have_v);
+          double scale = std::max(1.0, std::fabs(want_u) + std::fabs(want_v));
+          exact.expect(want_ok == have_ok && (!want_ok || distance < 1e-9 * scale),
+                       format("%s pixel (%u, %u) channel %d: spec %d (%.6f, %.6f) model %d "
+                              "(%.6f, %.6f)", label.c_str(), x, y, channel, want_ok, want_u,
+                              want_v, have_ok, have_u, have_v));
+        }
+        const bat::ChannelSample& sample = expected.samples[s];
+        bool reads = sample.valid && spec::footprint(sample.u, sample.v, config.buffer.width,
+                                                     config.buffer.height, true).fetch != 0;
+        if (sample.valid)
+          exact.expect(bat::reads_buffer(sample.u, sample.v, config.buffer.width,
+                                         config.buffer.height) == reads,
+                       format("%s pixel (%u, %u) channel %d: (%d, %d) reads the buffer: spec %d",
+                              label.c_str(), x, y, channel, sample.u, sample.v, reads));
+        if (accuracy_case && reads && want_ok) {
+          double error = std::hypot(sample.u / 256.0 - want_u, sample.v / 256.0 - want_v);
+          worst_accuracy = std::max(worst_accuracy, error);
+          accuracy.expect(error <= 0.25,
+                          format("%s pixel (%u, %u) channel %d: sample (%.3f, %.3f), exact "
+                                 "(%.3f, %.3f), %.3f texel apart", label.c_str(), x, y, channel,
+                                 sample.u / 256.0, sample.v / 256.0, want_u, want_v, error));
+        }
+      }
+
       uint64_t want_stalls = config.pix_per_clk == 1 ? 0 : expected.split_pairs;
       stalls.expect(got.split_pairs == expected.split_pairs,
                     format("%s: split pairs spec %llu model %llu", label.c_str(),
@@ -474,8 +557,15 @@ void check_frames(Random& random, std::vector<Group>& groups) {
               (unsigned long long)total.reading, (unsigned long long)total.border_only,
               (unsigned long long)total.faded, (unsigned long long)total.clamped,
               (unsigned long long)total.split);
-  for (auto* group : {&pixels, &failed_fills, &samples, &stalls, &tiles, &reads})
+  if (!exact_slices)
+    std::printf("frames: the model's exact positions of frames whose slice-shadowed registers "
+                "change are compared by +exact_slices\n");
+  if (accuracy_limit)
+    std::printf("frames: worst sample of the small panels %.4f texel from its exact position\n",
+                worst_accuracy);
+  for (auto* group : {&pixels, &failed_fills, &samples, &exact, &stalls, &tiles, &reads})
     groups.push_back(*group);
+  if (accuracy_limit) groups.push_back(accuracy);
 }
 
 }  // namespace check

@@ -120,50 +120,6 @@ void compare_homography(Group& group, const char* label, const spec::Pose& rende
                           list(field.model_value, field.count).c_str()));
 }
 
-// Homography of the same registers in double precision, quaternions normalized
-void homography_double(const spec::Pose& render, const spec::Pose& latched, const spec::Geom& geom,
-                       double h[9]) {
-  auto rotation = [](const int32_t q[4], double a[9]) {
-    double w = q[0], x = q[1], y = q[2], z = q[3];
-    double length = std::sqrt(w * w + x * x + y * y + z * z);
-    w /= length, x /= length, y /= length, z /= length;
-    double m[9] = {1 - 2 * (y * y + z * z), 2 * (x * y - w * z), 2 * (x * z + w * y),
-                   2 * (x * y + w * z), 1 - 2 * (x * x + z * z), 2 * (y * z - w * x),
-                   2 * (x * z - w * y), 2 * (y * z + w * x), 1 - 2 * (x * x + y * y)};
-    std::memcpy(a, m, sizeof m);
-  };
-  double rr[9], rd[9];
-  rotation(render.q, rr);
-  rotation(latched.q, rd);
-
-  // R = Rr^T Rd, t = Rr^T (pr - pd) + e - R e
-  double r[9] = {}, t[3] = {}, m[9], n[9];
-  for (int i = 0; i < 3; i++)
-    for (int j = 0; j < 3; j++)
-      for (int k = 0; k < 3; k++) r[i * 3 + j] += rr[k * 3 + i] * rd[k * 3 + j];
-  for (int i = 0; i < 3; i++) {
-    double eye = geom.eye[i] / Q24, rotated_eye = 0, moved = 0;
-    for (int k = 0; k < 3; k++) {
-      moved += rr[k * 3 + i] * (render.t[k] - latched.t[k]) / Q24;
-      rotated_eye += r[i * 3 + k] * geom.eye[k] / Q24;
-    }
-    t[i] = moved + eye - rotated_eye;
-  }
-  for (int i = 0; i < 3; i++)
-    for (int j = 0; j < 3; j++) m[i * 3 + j] = r[i * 3 + j] - t[i] * geom.n[j] / Q30 * geom.g / Q24;
-  const double k_scale[3] = {std::ldexp(1.0, -40), std::ldexp(1.0, -40), std::ldexp(1.0, -28)};
-  for (int i = 0; i < 3; i++)
-    for (int j = 0; j < 3; j++) {
-      n[i * 3 + j] = 0;
-      for (int k = 0; k < 3; k++) n[i * 3 + j] += m[i * 3 + k] * geom.k[k * 3 + j] * k_scale[j];
-    }
-  for (int j = 0; j < 3; j++) {
-    h[0 * 3 + j] = geom.fx / 65536.0 * n[0 * 3 + j] + geom.cx / 65536.0 * n[2 * 3 + j];
-    h[1 * 3 + j] = geom.fy / 65536.0 * n[1 * 3 + j] + geom.cy / 65536.0 * n[2 * 3 + j];
-    h[2 * 3 + j] = n[2 * 3 + j];
-  }
-}
-
 }  // namespace
 
 // =============================================================================
@@ -212,7 +168,7 @@ void check_geometry(Random& random, std::vector<Group>& groups) {
     spec::Trace expected;
     spec::homography(item.render, item.latched, item.geom, expected);
     double exact[9];
-    homography_double(item.render, item.latched, item.geom, exact);
+    spec::homography_exact(item.render, item.latched, item.geom, exact);
     const double lsb[9] = {std::ldexp(1.0, -28), std::ldexp(1.0, -28), std::ldexp(1.0, -16),
                            std::ldexp(1.0, -28), std::ldexp(1.0, -28), std::ldexp(1.0, -16),
                            std::ldexp(1.0, -40), std::ldexp(1.0, -40), std::ldexp(1.0, -28)};

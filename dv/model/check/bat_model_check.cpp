@@ -23,17 +23,27 @@ std::string format(const char* pattern, ...) {
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
-  for (int i = 1; i < argc; i++)
+  bool exact_slices = false, accuracy_limit = false;
+  for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
-  std::printf("model check, seed %llu\n", (unsigned long long)seed);
+    if (std::strcmp(argv[i], "+exact_slices") == 0) exact_slices = true;
+    if (std::strcmp(argv[i], "+accuracy") == 0) accuracy_limit = true;
+  }
+  bool frames_only = exact_slices || accuracy_limit;
+  std::printf("model check, seed %llu%s%s%s\n", (unsigned long long)seed,
+              frames_only ? ", frames only" : "",
+              exact_slices ? ", exact positions of every slice" : "",
+              accuracy_limit ? ", 0.25-texel limit" : "");
 
   check::Random random(seed);
   std::vector<check::Group> groups;
-  check::check_formats(random, groups);
-  check::check_filter(random, groups);
-  check::check_geometry(random, groups);
-  check::check_frames(random, groups);
-  check::check_bands(random, groups);
+  if (!frames_only) {
+    check::check_formats(random, groups);
+    check::check_filter(random, groups);
+    check::check_geometry(random, groups);
+  }
+  check::check_frames(random, groups, exact_slices, accuracy_limit);
+  if (!frames_only) check::check_bands(random, groups);
 
   // Summary, then the first mismatches of each group
   bool failed = false;

@@ -45,7 +45,8 @@ inline int64_t pick(Random& random, int64_t low, int64_t high) {
 void check_formats(Random& random, std::vector<Group>& groups);
 void check_filter(Random& random, std::vector<Group>& groups);
 void check_geometry(Random& random, std::vector<Group>& groups);
-void check_frames(Random& random, std::vector<Group>& groups);
+void check_frames(Random& random, std::vector<Group>& groups, bool exact_slices,
+                  bool accuracy_limit);
 void check_bands(Random& random, std::vector<Group>& groups);
 
 }  // namespace check

@@ -6,6 +6,7 @@
 
 #include <cmath>
 #include <cstdint>
+#include <cstring>
 
 namespace spec {
 
@@ -167,6 +168,51 @@ inline void homography(const Pose& render, const Pose& latched, const Geom& geom
     out.h[1 * 3 + j] =
         sat32(rs(wide(geom.fy) * out.nmat[1 * 3 + j] + wide(geom.cy) * out.nmat[2 * 3 + j], 28));
     out.h[2 * 3 + j] = out.nmat[2 * 3 + j];
+  }
+}
+
+// Homography of the same registers in double precision, quaternions normalized
+inline void homography_exact(const Pose& render, const Pose& latched, const Geom& geom,
+                             double h[9]) {
+  const double q30 = std::ldexp(1.0, 30), q24 = std::ldexp(1.0, 24);
+  auto rotation = [](const int32_t q[4], double a[9]) {
+    double w = q[0], x = q[1], y = q[2], z = q[3];
+    double length = std::sqrt(w * w + x * x + y * y + z * z);
+    w /= length, x /= length, y /= length, z /= length;
+    double m[9] = {1 - 2 * (y * y + z * z), 2 * (x * y - w * z), 2 * (x * z + w * y),
+                   2 * (x * y + w * z), 1 - 2 * (x * x + z * z), 2 * (y * z - w * x),
+                   2 * (x * z - w * y), 2 * (y * z + w * x), 1 - 2 * (x * x + y * y)};
+    std::memcpy(a, m, sizeof m);
+  };
+  double rr[9], rd[9];
+  rotation(render.q, rr);
+  rotation(latched.q, rd);
+
+  // R = Rr^T Rd, t = Rr^T (pr - pd) + e - R e
+  double r[9] = {}, t[3] = {}, m[9], n[9];
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++)
+      for (int k = 0; k < 3; k++) r[i * 3 + j] += rr[k * 3 + i] * rd[k * 3 + j];
+  for (int i = 0; i < 3; i++) {
+    double eye = geom.eye[i] / q24, rotated_eye = 0, moved = 0;
+    for (int k = 0; k < 3; k++) {
+      moved += rr[k * 3 + i] * (render.t[k] - latched.t[k]) / q24;
+      rotated_eye += r[i * 3 + k] * geom.eye[k] / q24;
+    }
+    t[i] = moved + eye - rotated_eye;
+  }
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++) m[i * 3 + j] = r[i * 3 + j] - t[i] * geom.n[j] / q30 * geom.g / q24;
+  const double k_scale[3] = {std::ldexp(1.0, -40), std::ldexp(1.0, -40), std::ldexp(1.0, -28)};
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++) {
+      n[i * 3 + j] = 0;
+      for (int k = 0; k < 3; k++) n[i * 3 + j] += m[i * 3 + k] * geom.k[k * 3 + j] * k_scale[j];
+    }
+  for (int j = 0; j < 3; j++) {
+    h[0 * 3 + j] = geom.fx / 65536.0 * n[0 * 3 + j] + geom.cx / 65536.0 * n[2 * 3 + j];
+    h[1 * 3 + j] = geom.fy / 65536.0 * n[1 * 3 + j] + geom.cy / 65536.0 * n[2 * 3 + j];
+    h[2 * 3 + j] = n[2 * 3 + j];
   }
 }
 
