@@ -44,14 +44,15 @@ struct Outcome {
   uint32_t frame_restarts = 0;
 };
 
-Outcome run(const Display& display, uint32_t buffers, uint32_t fill_cycles, uint64_t end) {
+Outcome run(const Display& display, uint32_t buffers, uint32_t fill_cycles, uint64_t end,
+            uint32_t frame_lead) {
   bat::BandModelConfig config;
   config.active_height = display.active_height;
   config.first_active_line = display.first_active;
   config.line_beats = display.beats;
   config.band_buffers = buffers;
   config.slice_lines = 8;
-  config.frame_lead = display.first_active * display.period - 10;
+  config.frame_lead = frame_lead;
   config.latch_lead = 6 * display.period;
   config.latch_lead0 = 6 * display.period;
   config.homography_cycles = 104;
@@ -121,13 +122,14 @@ void compare(Group& group, const std::string& label, const Outcome& outcome,
 // =============================================================================
 void check_bands(Random& random, std::vector<Group>& groups) {
   Group regular("lines of regular frames"), overrun("lines around a line overrun"),
-      early("lines around an early vsync");
+      early("lines around an early vsync"), short_lead("lines at the frame lead");
   const uint32_t fills[] = {50, 300};
 
   for (int trial = 0; trial < 8; trial++) {
     uint32_t buffers = trial % 2 ? 3 : 2;
     uint32_t fill = fills[trial / 2 % 2];
     uint64_t start = 1000 + uint64_t(pick(random, 0, 99));
+    uint32_t lead = Display().first_active * Display().period - 10;
 
     // Three frames, every line after its start, one beat per cycle
     {
@@ -142,7 +144,7 @@ void check_bands(Random& random, std::vector<Group>& groups) {
           expected.push_back({frame, line, false});
         }
       }
-      Outcome outcome = run(display, buffers, fill, start + 3 * frame_cycles + 10);
+      Outcome outcome = run(display, buffers, fill, start + 3 * frame_cycles + 10, lead);
       compare(regular, format("regular, %u buffers, fill %u", buffers, fill), outcome, expected,
               0, 0);
     }
@@ -169,7 +171,7 @@ void check_bands(Random& random, std::vector<Group>& groups) {
           expected.push_back({frame, line, false});
         }
       }
-      Outcome outcome = run(display, buffers, fill, start + 2 * frame_cycles + 10);
+      Outcome outcome = run(display, buffers, fill, start + 2 * frame_cycles + 10, lead);
       compare(overrun, format("overrun in band %u, %u buffers, fill %u", band, buffers, fill),
               outcome, expected, 2, 0);
     }
@@ -192,12 +194,35 @@ void check_bands(Random& random, std::vector<Group>& groups) {
         display.line_ends[display.active_pulse(early_vsync, line) + 3 + display.beats]++;
         expected.push_back({1, line, false});
       }
-      Outcome outcome = run(display, buffers, fill, early_vsync + frame_cycles + 10);
+      Outcome outcome = run(display, buffers, fill, early_vsync + frame_cycles + 10, lead);
       compare(early, format("early vsync after line %u, %u buffers, fill %u", cut, buffers, fill),
               outcome, expected, 1, 1);
     }
   }
-  for (auto* group : {&regular, &overrun, &early}) groups.push_back(*group);
+  // Interface Specification, section 8.2: the first active line of each
+  // frame starts exactly FRAME_LEAD after its vsync, then one cycle short
+  for (int trial = 0; trial < 4; trial++) {
+    Display display;
+    uint32_t buffers = trial % 2 ? 3 : 2;
+    uint32_t fill = fills[trial / 2];
+    uint32_t short_by = trial / 2;
+    uint64_t start = 1000 + uint64_t(pick(random, 0, 99));
+    std::vector<bat::SentLine> expected;
+    uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+    for (uint32_t frame = 0; frame < 2; frame++) {
+      uint64_t vsync = start + frame * frame_cycles;
+      display.frame(vsync);
+      for (uint32_t line = 0; line < display.active_height; line++) {
+        display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
+        expected.push_back({frame, line, false});
+      }
+    }
+    Outcome outcome = run(display, buffers, fill, start + 2 * frame_cycles + 10,
+                          display.first_active * display.period + short_by);
+    compare(short_lead, format("lead short by %u, %u buffers, fill %u", short_by, buffers, fill),
+            outcome, expected, 2 * short_by, 0);
+  }
+  for (auto* group : {&regular, &overrun, &early, &short_lead}) groups.push_back(*group);
 }
 
 }  // namespace check

@@ -192,6 +192,7 @@ Scenario make_scenario(Random& random, int index) {
     }
   }
   if (index % 11 == 10) config.eye[1].mesh_valid = false;
+  if (index % 17 == 16) buffer.valid = false;
 
   // Tiles whose fill fails, for every third frame
   if (index % 3 == 0)
@@ -248,7 +249,7 @@ Expected expected_eye(const Scenario& scenario, int eye) {
   out.pixels.assign(size_t(width) * height, 0);
   out.pixels_alt.assign(size_t(width) * height, 0);
   out.samples.assign(size_t(width) * height * 3, bat::ChannelSample{});
-  if (!eye_config.mesh_valid) return out;
+  if (!eye_config.mesh_valid || !buffer.valid) return out;
 
   int k = int(eye_config.mesh_cell_log2);
   int64_t cell = int64_t(1) << k;
@@ -441,6 +442,7 @@ void check_frames(Random& random, std::vector<Group>& groups, bool exact_slices,
       tiles("frame tiles read"), reads("frame memory reads");
   Tally total;
   double worst_accuracy = 0;
+
   for (int index = 0; index < 66; index++) {
     Scenario scenario = make_scenario(random, index);
     const Memory& memory = scenario.memory;
@@ -487,7 +489,7 @@ void check_frames(Random& random, std::vector<Group>& groups, bool exact_slices,
                                      p % config.active_width, p / config.active_width,
                                      pixel_text(expected.pixels_alt[p]).c_str(),
                                      pixel_text(got.pixels_alt[p]).c_str()));
-      if (!config.eye[eye].mesh_valid) continue;
+      if (!config.eye[eye].mesh_valid || !config.buffer.valid) continue;
       if (!samples.expect(got.samples.size() == expected.samples.size(),
                           format("%s: %zu samples", label.c_str(), got.samples.size())))
         continue;

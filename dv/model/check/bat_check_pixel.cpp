@@ -4,6 +4,7 @@
 
 #include <cmath>
 
+#include "bat_frame_model.h"
 #include "bat_model.h"
 #include "bat_model_check.h"
 #include "bat_spec_calc.h"
@@ -106,7 +107,55 @@ void check_formats(Random& random, std::vector<Group>& groups) {
       }
   }
 
-  for (auto* group : {&unorm8, &srgb, &unorm10, &half, &texel, &tile}) groups.push_back(*group);
+  // Tile addresses of Memory Formats, section 6.1
+  Group addresses("tile addresses");
+  for (int trial = 0; trial < 100000; trial++) {
+    bat::EyeBuffer buffer;
+    buffer.format = uint32_t(pick(random, 0, 3));
+    uint64_t tile_bytes = buffer.format == BAT_FMT_RGBA16F ? 128 : 64;
+    buffer.width = uint32_t(pick(random, 1, 8191));
+    buffer.height = uint32_t(pick(random, 1, 8191));
+    buffer.pitch = uint32_t(tile_bytes * uint64_t(pick(random, 1, (1 << 24) / tile_bytes - 1)));
+    int eye = int(pick(random, 0, 1));
+    buffer.base[eye] = uint64_t(pick(random, 0, (int64_t(1) << 40) / int64_t(tile_bytes) - 1)) *
+                       tile_bytes;
+    uint32_t x = uint32_t(pick(random, 0, buffer.width - 1));
+    uint32_t y = uint32_t(pick(random, 0, buffer.height - 1));
+    uint64_t expected = buffer.base[eye] + uint64_t(y / 4) * buffer.pitch + (x / 4) * tile_bytes;
+    uint64_t model = bat::FrameModel::tile_address(buffer, eye, x, y);
+    addresses.expect(model == expected,
+                     format("format %u base %llx pitch %u texel (%u, %u): spec %llx model %llx",
+                            buffer.format, (unsigned long long)buffer.base[eye], buffer.pitch, x, y,
+                            (unsigned long long)expected, (unsigned long long)model));
+  }
+  groups.push_back(addresses);
+
+  // Rounding primitives and the packing of an output pixel
+  Group primitives("rounding primitives"), pack("output pixel packing");
+  for (int trial = 0; trial < 300000; trial++) {
+    int64_t value = pick(random, INT64_MIN / 4, INT64_MAX / 4);
+    if (trial % 3 == 0) value = pick(random, -100000, 100000);
+    int shift = int(pick(random, 1, 40));
+    int bits = int(pick(random, 2, 62));
+    primitives.expect(bat_rs(value, shift) == int64_t(spec::rs(value, shift)),
+                      format("rs(%lld, %d): spec %lld model %lld", (long long)value, shift,
+                             (long long)spec::rs(value, shift), (long long)bat_rs(value, shift)));
+    primitives.expect(bat_fl(value, shift) == int64_t(spec::fl(value, shift)),
+                      format("fl(%lld, %d): spec %lld model %lld", (long long)value, shift,
+                             (long long)spec::fl(value, shift), (long long)bat_fl(value, shift)));
+    primitives.expect(bat_sat(value, bits) == spec::sat(value, bits),
+                      format("sat(%lld, %d): spec %lld model %lld", (long long)value, bits,
+                             (long long)spec::sat(value, bits), (long long)bat_sat(value, bits)));
+    uint32_t red = uint32_t(pick(random, 0, 1023)), green = uint32_t(pick(random, 0, 1023));
+    uint32_t blue = uint32_t(pick(random, 0, 1023));
+    uint32_t expected = red << 20 | green << 10 | blue;
+    pack.expect(bat_pack_pixel(red, green, blue) == expected,
+                format("pixel (%u, %u, %u): spec %08x model %08x", red, green, blue, expected,
+                       bat_pack_pixel(red, green, blue)));
+  }
+
+  for (auto* group : {&unorm8, &srgb, &unorm10, &half, &texel, &tile, &primitives, &pack})
+    groups.push_back(*group);
 }
 
 // =============================================================================

@@ -35,15 +35,22 @@ int main(int argc, char** argv) {
               exact_slices ? ", exact positions of every slice" : "",
               accuracy_limit ? ", 0.25-texel limit" : "");
 
-  check::Random random(seed);
+  // Each part draws from its own generator, so that one part's inputs do not
+  // move when another part changes
+  auto generator = [seed](uint64_t part) {
+    std::seed_seq sequence{uint32_t(seed), uint32_t(seed >> 32), uint32_t(part)};
+    return check::Random(sequence);
+  };
   std::vector<check::Group> groups;
+  check::Random formats = generator(1), filter = generator(2), geometry = generator(3),
+                frames = generator(4), bands = generator(5);
   if (!frames_only) {
-    check::check_formats(random, groups);
-    check::check_filter(random, groups);
-    check::check_geometry(random, groups);
+    check::check_formats(formats, groups);
+    check::check_filter(filter, groups);
+    check::check_geometry(geometry, groups);
   }
-  check::check_frames(random, groups, exact_slices, accuracy_limit);
-  if (!frames_only) check::check_bands(random, groups);
+  check::check_frames(frames, groups, exact_slices, accuracy_limit);
+  if (!frames_only) check::check_bands(bands, groups);
 
   // Summary, then the first mismatches of each group
   bool failed = false;
