@@ -130,6 +130,106 @@ column queue, and the six abandonment and early vsync runs flush a column
 queue that holds entries. The proofs of the same properties, and the planted faults that the
 proofs and the checkers catch, are given in Formal Proofs, section 4.6.
 
+1.4 Reference Model Check
+-------------------------
+
+The program in ``dv/model/check/`` recomputes values of the reference model
+from the Interface Specification alone and compares them bit for bit. It was
+written from the specification and the model's headers, without the model's
+sources. Products and sums are exact 128-bit integers, and each rounding is
+the one the specification names. The rule ``build/model_check/Vtb`` of the
+Makefile builds it with g++, and ``make test`` runs it from ``dv/tests.list``.
+A run prints the number of values compared in each group and fails on any
+mismatch or on a group that compared none.
+
+The groups are listed below with the specification sections they follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Sections
+     - Inputs
+   * - Texel formats and tile addresses
+     - 6.1, 9.13
+     - Every 8-bit, 10-bit and half-float code through the conversion
+       functions and through each channel of the texel unpack, random texels
+       and tiles of every format, random tile addresses
+   * - Filter, fade, footprint and pair split
+     - 9.1, 9.10 to 9.12
+     - Random and extreme texels, fractions of 0, 128 and 255, fades of 0 to
+       256, random border colors, buffers of 1 to 8,191 texels, positions
+       around the buffer edges, rounding primitives and pixel packing
+   * - Homography
+     - 9.2 to 9.5
+     - Every traced step for the identity, a 10-degree yaw, a 30-degree roll,
+       a translation of (5, -2, 1) cm on a tilted focal plane at 1.25 m and a
+       turned render pose, 20,000 random head motions up to 30 degrees, and 20,000
+       register sets drawn from the full 32-bit range so that every step
+       saturates
+   * - Corner path
+     - 9.6 to 9.8
+     - Corner directions of every cell size with extreme vertices, every seed
+       and every Wm from 2^23 to 2^24 - 1, and corner projections with
+       random matrices and with W at and around 2^40, 2^41, 2^47 and 2^48
+   * - Pixel coordinates
+     - 9.9
+     - Random corners, also near the 28-bit limit
+   * - Frames
+     - 6, 8.2, 9, 10, 9.14
+     - 66 random frames of both eyes rendered by ``bat::FrameModel`` and
+       recomputed from the memory image (pixels, pixels with failed fills,
+       sample positions, pair splits and step stalls, tiles read, and the
+       exact positions of ``bat_geom_ref``)
+   * - Lines sent
+     - 8.2, 8.6, 8.7
+     - The band model with regular frames, the line overrun example of
+       section 8.6, an early vsync, and a first active line at FRAME_LEAD and
+       one cycle inside it
+
+The frames cover every format, buffers of 1 to 140 texels, cells of 16, 32
+and 64 pixels, one, two and four pixels per clock, invalid vertices, failed
+fills, slice-shadowed registers that change from slice to slice, an eye
+without a mesh, a frame without a buffer, rotations up to 120 degrees and
+source focal lengths of 480 to 750 times the output's. The model does not give the
+``tuser`` and ``tlast`` beats, so the check covers the lines sent and not
+their beats.
+
+The check also tests statements of the specification that the model does not
+carry. The output rounding returns every border component and stays within
+0.52 of an output step, SEED[i] equals 2^25 / (513 + 2i) rounded half up, and
+every difference of the Newton steps is positive. The specification gives no
+tolerance for RECIP. The check holds it to less than 4 LSBs below 2^53 / Wm,
+about 2^-27 of the value. It lies up to 3.014 LSBs below and never above.
+
+The table below gives the result of ``make test TESTS="model_check
+model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Values
+     - Result
+   * - ``model_check``
+     - 28,196,559
+     - Every group matches
+   * - ``model_check_exact_slices``
+     - 1,922,368 exact positions
+     - 118,013 differ, because ``bat::exact_position`` takes the frame's eye
+       geometry for every slice and ignores ``FrameConfig::slice_geom``
+       (known issue)
+   * - ``model_check_accuracy_s2``
+     - 358,172 samples that read the buffer
+     - 808 lie more than 0.25 texel from their exact position, at most 0.384
+       texel, in frames with output focal lengths of 40 to 62 pixels (known
+       issue)
+
+The last run holds frames far smaller and wider than any panel of the targets
+to the limit of section 9.14. The specification states that limit without a
+range of focal lengths, and its own block-corner arithmetic exceeds it there,
+so no design that matches the arithmetic can meet it on such frames.
+
 2. Runs
 =======
 
