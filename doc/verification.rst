@@ -182,10 +182,11 @@ The groups are listed below with the specification sections they follow.
        sample positions, pair splits and step stalls, tiles read, and the
        exact positions of ``bat_geom_ref``)
    * - Lines sent
-     - 8.2, 8.6, 8.7
-     - The band model with regular frames, the line overrun example of
-       section 8.6, an early vsync, and a first active line at FRAME_LEAD and
-       one cycle inside it
+     - 8.2, 8.5 to 8.7
+     - The band model with regular frames, a band that completes during its
+       second line, a band still incomplete at its last line, the line
+       overrun example of section 8.6, an early vsync, and a first active
+       line at FRAME_LEAD and one cycle inside it
 
 The frames cover every format, buffers of 1 to 140 texels, cells of 16, 32
 and 64 pixels, one, two and four pixels per clock, invalid vertices, failed
@@ -212,7 +213,7 @@ model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
      - Values
      - Result
    * - ``model_check``
-     - 28,196,559
+     - 28,196,639
      - Every group matches
    * - ``model_check_exact_slices``
      - 1,922,368 exact positions

@@ -25,6 +25,14 @@ struct Display {
   std::map<uint64_t, bool> pulses;     // cycle, true for a vsync
   std::map<uint64_t, int> line_ends;   // cycle, count of lines ending
 
+  // Bands whose completion waits for a cycle, as memory that holds their reads
+  struct Hold {
+    int eye;
+    uint32_t frame, band;
+    uint64_t release;
+  };
+  std::vector<Hold> holds;
+
   // Pulses of one frame from a vsync, cut at an early vsync when given
   void frame(uint64_t vsync, uint64_t stop = ~0ull) {
     pulses[vsync] = true;
@@ -58,6 +66,8 @@ Outcome run(const Display& display, uint32_t buffers, uint32_t fill_cycles, uint
   config.homography_cycles = 104;
   config.fill_cycles = fill_cycles;
   bat::BandModel model(config);
+  for (const Display::Hold& hold : display.holds)
+    model.hold_band(hold.eye, hold.frame, hold.band, hold.release);
   for (uint64_t cycle = 0; cycle < end; cycle++) {
     auto pulse = display.pulses.find(cycle);
     bool vsync = pulse != display.pulses.end() && pulse->second;
@@ -84,11 +94,12 @@ std::string line_list(const std::vector<bat::SentLine>& lines) {
 }
 
 void compare(Group& group, const std::string& label, const Outcome& outcome,
-             const std::vector<bat::SentLine>& expected, uint32_t timing_errors,
-             uint32_t frame_restarts) {
-  uint32_t black = 0;
-  for (const bat::SentLine& line : expected) black += line.black;
+             const std::vector<bat::SentLine> expected_of[2], const uint32_t abandoned[2],
+             uint32_t timing_errors, uint32_t frame_restarts) {
   for (int eye = 0; eye < 2; eye++) {
+    const std::vector<bat::SentLine>& expected = expected_of[eye];
+    uint32_t black = 0;
+    for (const bat::SentLine& line : expected) black += line.black;
     const std::vector<bat::SentLine>& got = outcome.lines[eye];
     bool same = got.size() == expected.size();
     for (size_t i = 0; same && i < got.size(); i++)
@@ -103,9 +114,9 @@ void compare(Group& group, const std::string& label, const Outcome& outcome,
     group.expect(counts.underflow_lines == black,
                  format("%s eye %d UNDERFLOW_LINES %u, expected %u", label.c_str(), eye,
                         counts.underflow_lines, black));
-    group.expect(counts.abandoned_bands == 0,
-                 format("%s eye %d ABANDONED_BANDS %u, expected 0", label.c_str(), eye,
-                        counts.abandoned_bands));
+    group.expect(counts.abandoned_bands == abandoned[eye],
+                 format("%s eye %d ABANDONED_BANDS %u, expected %u", label.c_str(), eye,
+                        counts.abandoned_bands, abandoned[eye]));
   }
   group.expect(outcome.timing_errors == timing_errors,
                format("%s TIMING_ERRORS %u, expected %u", label.c_str(), outcome.timing_errors,
@@ -113,6 +124,15 @@ void compare(Group& group, const std::string& label, const Outcome& outcome,
   group.expect(outcome.frame_restarts == frame_restarts,
                format("%s FRAME_RESTARTS %u, expected %u", label.c_str(), outcome.frame_restarts,
                       frame_restarts));
+}
+
+// Both eyes with the same lines and no abandonment
+void compare(Group& group, const std::string& label, const Outcome& outcome,
+             const std::vector<bat::SentLine>& expected, uint32_t timing_errors,
+             uint32_t frame_restarts) {
+  const std::vector<bat::SentLine> both[2] = {expected, expected};
+  const uint32_t none[2] = {0, 0};
+  compare(group, label, outcome, both, none, timing_errors, frame_restarts);
 }
 
 }  // namespace
@@ -222,7 +242,45 @@ void check_bands(Random& random, std::vector<Group>& groups) {
     compare(short_lead, format("lead short by %u, %u buffers, fill %u", short_by, buffers, fill),
             outcome, expected, 2 * short_by, 0);
   }
-  for (auto* group : {&regular, &overrun, &early, &short_lead}) groups.push_back(*group);
+  // Interface Specification, section 8.5: band b of the left eye completes
+  // after its second line has begun to be sent, or not before its last line
+  // begins, which abandons bands b and b+1
+  Group late("lines of a late band"), abandoned_bands("lines of abandoned bands");
+  for (int trial = 0; trial < 8; trial++) {
+    Display display;
+    uint32_t buffers = trial % 2 ? 3 : 2;
+    uint32_t fill = fills[trial / 2 % 2];
+    bool abandon = trial >= 4;
+    uint64_t start = 1000 + uint64_t(pick(random, 0, 99));
+    uint32_t band = uint32_t(pick(random, 1, display.active_height / 4 - 3));
+    std::vector<bat::SentLine> expected[2];
+    uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+    for (uint32_t frame = 0; frame < 2; frame++) {
+      uint64_t vsync = start + frame * frame_cycles;
+      display.frame(vsync);
+      for (uint32_t line = 0; line < display.active_height; line++) {
+        display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
+        bool black = frame == 1 && (abandon ? line / 4 == band || line / 4 == band + 1
+                                            : line == 4 * band || line == 4 * band + 1);
+        expected[0].push_back({frame, line, black});
+        expected[1].push_back({frame, line, false});
+      }
+      if (frame == 1) {
+        uint32_t last_late_line = abandon ? 4 * band + 3 : 4 * band + 1;
+        uint64_t release = display.active_pulse(vsync, last_late_line) + 3 + display.period / 2;
+        display.holds.push_back({0, frame, band, release});
+      }
+    }
+    Outcome outcome = run(display, buffers, fill, start + 2 * frame_cycles + 10,
+                          display.first_active * display.period);
+    const uint32_t abandoned[2] = {abandon ? 2u : 0u, 0};
+    compare(abandon ? abandoned_bands : late,
+            format("band %u late%s, %u buffers, fill %u", band,
+                   abandon ? " past its last line" : "", buffers, fill),
+            outcome, expected, abandoned, 0, 0);
+  }
+  for (auto* group : {&regular, &overrun, &early, &short_lead, &late, &abandoned_bands})
+    groups.push_back(*group);
 }
 
 }  // namespace check
