@@ -192,7 +192,7 @@ The frames cover every format, buffers of 1 to 140 texels, cells of 16, 32
 and 64 pixels, one, two and four pixels per clock, invalid vertices, failed
 fills, slice-shadowed registers that change from slice to slice, an eye
 without a mesh, a frame without a buffer, rotations up to 120 degrees and
-source focal lengths of 480 to 750 times the output's. The model does not give the
+source focal lengths of 20,000 to 32,000 texels. The model does not give the
 ``tuser`` and ``tlast`` beats, so the check covers the lines sent and not
 their beats.
 
@@ -213,17 +213,17 @@ model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
      - Values
      - Result
    * - ``model_check``
-     - 28,196,639
+     - 28,346,397
      - Every group matches
    * - ``model_check_exact_slices``
-     - 1,922,368 exact positions
-     - 118,013 differ, because ``bat::exact_position`` takes the frame's eye
+     - 2,030,784 exact positions
+     - 143,232 differ, because ``bat::exact_position`` takes the frame's eye
        geometry for every slice and ignores ``FrameConfig::slice_geom``
        (known issue)
    * - ``model_check_accuracy_s2``
-     - 358,172 samples that read the buffer
-     - 808 lie more than 0.25 texel from their exact position, at most 0.384
-       texel, in frames with output focal lengths of 40 to 62 pixels (known
+     - 377,363 samples that read the buffer
+     - 342 lie more than 0.25 texel from their exact position, at most 0.384
+       texel, in frames with output focal lengths of 40 and 55 pixels (known
        issue)
 
 The last run holds frames far smaller and wider than any panel of the targets

@@ -126,12 +126,12 @@ Scenario make_scenario(Random& random, int index) {
   // Eyes: pinhole source, identity-like mesh matrix, mesh with chromatic spread
   double output_focal = double(pick(random, 40, 120));
   scenario.output_focal = output_focal;
+  scenario.small_scale = index % 12 != 11 && index % 6 != 5;
   for (int eye = 0; eye < 2; eye++) {
     bat::EyeConfig& eye_config = config.eye[eye];
     bat_eye_geom_t& geom = eye_config.geom;
     double source_focal = output_focal * double(pick(random, 80, 125)) / 100.0;
-    if (index % 12 == 11) source_focal *= 600.0;
-    scenario.small_scale = index % 12 != 11 && index % 6 != 5;
+    if (index % 12 == 11) source_focal = double(pick(random, 20000, 32000));
     geom.src_fx = to_fixed(source_focal, 65536.0);
     geom.src_fy = geom.src_fx + int32_t(pick(random, -4096, 4096));
     geom.src_cx = to_fixed(buffer.width / 2.0, 65536.0) + int32_t(pick(random, -65536, 65536));
