@@ -202,6 +202,10 @@ carry. The output rounding returns every border component and stays within
 every difference of the Newton steps is positive. The specification gives no
 tolerance for RECIP. The check holds it to less than 4 LSBs below 2^53 / Wm,
 about 2^-27 of the value. It lies up to 3.014 LSBs below and never above.
+The homographies of the hand-chosen poses lie within 16 LSBs of the
+double-precision matrix of section 9.14, and the yaw and the roll within 4
+LSBs of the textbook rotations, which checks the program's reading of the
+specification rather than the model.
 
 The table below gives the result of ``make test TESTS="model_check
 model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
@@ -213,7 +217,7 @@ model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
      - Values
      - Result
    * - ``model_check``
-     - 28,346,397
+     - 28,346,415
      - Every group matches
    * - ``model_check_exact_slices``
      - 2,030,784 exact positions

@@ -169,8 +169,9 @@ void check_bands(Random& random, std::vector<Group>& groups) {
               0, 0);
     }
 
-    // Interface Specification, section 8.6: line 4b+1 is still sent when
-    // line 4b+2 starts, and line 4b+3 starts while 4b+2 waits
+    // Overrun example of the Interface Specification, section 8.6. Line 4b+1
+    // is still sent when line 4b+2 starts, and line 4b+3 starts while 4b+2
+    // waits, so line 4b+3 is ignored.
     {
       Display display;
       uint32_t band = uint32_t(pick(random, 1, display.active_height / 4 - 2));
@@ -196,8 +197,8 @@ void check_bands(Random& random, std::vector<Group>& groups) {
               outcome, expected, 2, 0);
     }
 
-    // Interface Specification, section 8.7: a vsync after the start of active
-    // line a, before the last; line a is finished and the next frame is whole
+    // Early vsync after the start of active line a (Interface Specification,
+    // section 8.7). Line a is finished and the next frame is whole.
     {
       Display display;
       uint32_t cut = uint32_t(pick(random, 1, display.active_height - 2));
@@ -219,8 +220,9 @@ void check_bands(Random& random, std::vector<Group>& groups) {
               outcome, expected, 1, 1);
     }
   }
-  // Interface Specification, section 8.2: the first active line of each
-  // frame starts exactly FRAME_LEAD after its vsync, then one cycle short
+
+  // First active line exactly FRAME_LEAD after its vsync, then one cycle
+  // short of it (Interface Specification, section 8.2)
   for (int trial = 0; trial < 4; trial++) {
     Display display;
     uint32_t buffers = trial % 2 ? 3 : 2;
@@ -242,9 +244,10 @@ void check_bands(Random& random, std::vector<Group>& groups) {
     compare(short_lead, format("lead short by %u, %u buffers, fill %u", short_by, buffers, fill),
             outcome, expected, 2 * short_by, 0);
   }
-  // Interface Specification, section 8.5: band b of the left eye completes
-  // after its second line has begun to be sent, or not before its last line
-  // begins, which abandons bands b and b+1
+
+  // Band b of the left eye completes after its second line has begun to be
+  // sent, or not before its last line begins, which abandons bands b and b+1
+  // (Interface Specification, section 8.5)
   Group late("lines of a late band"), abandoned_bands("lines of abandoned bands");
   for (int trial = 0; trial < 8; trial++) {
     Display display;

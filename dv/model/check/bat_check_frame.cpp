@@ -123,7 +123,7 @@ Scenario make_scenario(Random& random, int index) {
     config.slice_pose.push_back(pose);
   }
 
-  // Eyes: pinhole source, identity-like mesh matrix, mesh with chromatic spread
+  // Pinhole eyes with chromatic spread in the mesh
   double output_focal = double(pick(random, 40, 120));
   scenario.output_focal = output_focal;
   scenario.small_scale = index % 12 != 11 && index % 6 != 5;

@@ -174,8 +174,27 @@ void check_geometry(Random& random, std::vector<Group>& groups) {
                            std::ldexp(1.0, -40), std::ldexp(1.0, -40), std::ldexp(1.0, -28)};
     for (int i = 0; i < 9; i++) {
       double error = std::fabs(expected.h[i] * lsb[i] - exact[i]) / lsb[i];
-      reading.expect(error < 64.0, format("%s h[%d]: fixed %d, double %.3f LSB, %.1f LSB apart",
+      reading.expect(error < 16.0, format("%s h[%d]: fixed %d, double %.3f LSB, %.1f LSB apart",
                                           item.label, i, expected.h[i], exact[i] / lsb[i], error));
+    }
+  }
+
+  // A yaw about y and a roll about z give the textbook matrices
+  {
+    const double c10 = std::cos(10.0 * PI / 180), s10 = std::sin(10.0 * PI / 180);
+    const double c30 = std::cos(30.0 * PI / 180), s30 = std::sin(30.0 * PI / 180);
+    const double yaw_matrix[9] = {c10, 0, s10, 0, 1, 0, -s10, 0, c10};
+    const double roll_matrix[9] = {c30, -s30, 0, s30, c30, 0, 0, 0, 1};
+    spec::Trace yaw_trace, roll_trace;
+    spec::homography(identity, yaw, plain, yaw_trace);
+    spec::homography(identity, roll, plain, roll_trace);
+    for (int i = 0; i < 9; i++) {
+      double yaw_error = std::fabs(yaw_trace.r_rel[i] - yaw_matrix[i] * Q30);
+      double roll_error = std::fabs(roll_trace.r_rel[i] - roll_matrix[i] * Q30);
+      reading.expect(yaw_error <= 4, format("yaw 10 r_rel[%d] = %d, %.1f LSB off", i,
+                                            yaw_trace.r_rel[i], yaw_error));
+      reading.expect(roll_error <= 4, format("roll 30 r_rel[%d] = %d, %.1f LSB off", i,
+                                             roll_trace.r_rel[i], roll_error));
     }
   }
 
@@ -246,7 +265,10 @@ void check_geometry(Random& random, std::vector<Group>& groups) {
       r[i] = int32_t(pick(random, INT32_MIN, INT32_MAX));
       d[i] = int32_t(pick(random, INT32_MIN, INT32_MAX));
     }
-    if (trial % 2) random_unit_quaternion(random, r), random_unit_quaternion(random, d);
+    if (trial % 2) {
+      random_unit_quaternion(random, r);
+      random_unit_quaternion(random, d);
+    }
     int32_t expected_q[4], model_q[4], expected_a[9], model_a[9];
     spec::relative_rotation(r, d, expected_q);
     bat_relative_rotation(r, d, model_q);

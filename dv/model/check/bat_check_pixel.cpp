@@ -87,7 +87,7 @@ void check_formats(Random& random, std::vector<Group>& groups) {
                           expected[channel], model[channel]));
   }
 
-  // Tile layout: texel (x mod 4, y mod 4) at ((y mod 4) x 4 + x mod 4) x P
+  // Texel (x mod 4, y mod 4) of a tile at byte ((y mod 4) x 4 + x mod 4) x P
   for (int trial = 0; trial < 2000; trial++) {
     uint32_t fmt = uint32_t(trial % 4);
     uint32_t size = fmt == BAT_FMT_RGBA16F ? 8 : 4;
