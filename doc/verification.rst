@@ -185,8 +185,9 @@ The groups are listed below with the specification sections they follow.
      - 8.2, 8.5 to 8.7
      - The band model with regular frames, a band that completes during its
        second line, a band still incomplete at its last line, the line
-       overrun example of section 8.6, an early vsync, and a first active
-       line at FRAME_LEAD and one cycle inside it
+       overrun example of section 8.6, an early vsync with and without a
+       waiting line, a late vsync, and a first active line at FRAME_LEAD and
+       one cycle inside it
 
 The frames cover every format, buffers of 1 to 140 texels, cells of 16, 32
 and 64 pixels, one, two and four pixels per clock, invalid vertices, failed
@@ -217,7 +218,7 @@ model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
      - Values
      - Result
    * - ``model_check``
-     - 28,346,415
+     - 28,346,575
      - Every group matches
    * - ``model_check_exact_slices``
      - 2,030,784 exact positions

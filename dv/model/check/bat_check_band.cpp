@@ -142,7 +142,8 @@ void compare(Group& group, const std::string& label, const Outcome& outcome,
 // =============================================================================
 void check_bands(Random& random, std::vector<Group>& groups) {
   Group regular("lines of regular frames"), overrun("lines around a line overrun"),
-      early("lines around an early vsync"), short_lead("lines at the frame lead");
+      early("lines around an early vsync"),
+      late_vsync("lines around a late vsync"), short_lead("lines at the frame lead");
   const uint32_t fills[] = {50, 300};
 
   for (int trial = 0; trial < 8; trial++) {
@@ -219,6 +220,55 @@ void check_bands(Random& random, std::vector<Group>& groups) {
       compare(early, format("early vsync after line %u, %u buffers, fill %u", cut, buffers, fill),
               outcome, expected, 1, 1);
     }
+
+    // Early vsync while line a is still sent and line a+1 waits. Line a is
+    // finished, line a+1 is dropped, and the pending start and the vsync
+    // count one timing error each.
+    {
+      Display display;
+      uint32_t cut = uint32_t(pick(random, 1, display.active_height - 3));
+      std::vector<bat::SentLine> expected;
+      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+      uint64_t early_vsync = display.active_pulse(start, cut + 1) + display.period / 2;
+      display.frame(start, early_vsync);
+      for (uint32_t line = 0; line <= cut; line++) {
+        uint64_t end = line == cut ? early_vsync + 10
+                                   : display.active_pulse(start, line) + 3 + display.beats;
+        display.line_ends[end]++;
+        expected.push_back({0, line, false});
+      }
+      display.frame(early_vsync);
+      for (uint32_t line = 0; line < display.active_height; line++) {
+        display.line_ends[display.active_pulse(early_vsync, line) + 3 + display.beats]++;
+        expected.push_back({1, line, false});
+      }
+      Outcome outcome = run(display, buffers, fill, early_vsync + frame_cycles + 10, lead);
+      compare(early, format("early vsync with line %u waiting, %u buffers, fill %u", cut + 1,
+                            buffers, fill),
+              outcome, expected, 2, 1);
+    }
+
+    // A frame of ten more blank lines, so its successor's vsync comes late
+    {
+      Display display;
+      std::vector<bat::SentLine> expected;
+      uint64_t vsync = start;
+      for (uint32_t frame = 0; frame < 3; frame++) {
+        display.frame(vsync);
+        for (uint32_t line = 0; line < display.active_height; line++) {
+          display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
+          expected.push_back({frame, line, false});
+        }
+        uint32_t lines = display.lines + (frame == 0 ? 10 : 0);
+        if (frame == 0)
+          for (uint32_t line = display.lines; line < lines; line++)
+            display.pulses[vsync + uint64_t(line) * display.period] = false;
+        vsync += uint64_t(lines) * display.period;
+      }
+      Outcome outcome = run(display, buffers, fill, vsync + 10, lead);
+      compare(late_vsync, format("late vsync, %u buffers, fill %u", buffers, fill), outcome,
+              expected, 0, 0);
+    }
   }
 
   // First active line exactly FRAME_LEAD after its vsync, then one cycle
@@ -282,7 +332,8 @@ void check_bands(Random& random, std::vector<Group>& groups) {
                    abandon ? " past its last line" : "", buffers, fill),
             outcome, expected, abandoned, 0, 0);
   }
-  for (auto* group : {&regular, &overrun, &early, &short_lead, &late, &abandoned_bands})
+  for (auto* group :
+       {&regular, &overrun, &early, &late_vsync, &short_lead, &late, &abandoned_bands})
     groups.push_back(*group);
 }
 
