@@ -111,9 +111,9 @@ MODEL_CHECK_SOURCES := $(wildcard dv/model/check/*.cpp) dv/model/bat_model.cpp \
                        dv/model/bat_geom_ref.cpp
 
 build/model_check/Vtb: $(MODEL_CHECK_SOURCES) $(wildcard dv/model/check/*.h) \
-                       $(wildcard dv/model/*.h)
+                       $(wildcard dv/model/*.h) sw/bat_regs.h
 	@mkdir -p build/model_check
-	g++ -O2 -std=c++17 -Wall -Wextra -Werror -Idv/model -Idv/model/check \
+	g++ -O2 -std=c++17 -Wall -Wextra -Werror -Idv/model -Idv/model/check -Isw \
 	  $(MODEL_CHECK_SOURCES) -o $@
 
 # Mutants are judged by pass or fail only, so their builds leave coverage out

@@ -135,8 +135,8 @@ proofs and the checkers catch, are given in Formal Proofs, section 4.6.
 
 The program in ``dv/model/check/`` recomputes values of the reference model
 from the Interface Specification alone and compares them bit for bit. It was
-written from the specification and the model's headers, without the model's
-sources. Products and sums are exact 128-bit integers, and each rounding is
+written from the specification and the model's declarations, without reading
+the bodies of the model's functions, other than ``ShadowModel::apply``. Products and sums are exact 128-bit integers, and each rounding is
 the one the specification names. The rule ``build/model_check/Vtb`` of the
 Makefile builds it with g++, and ``make test`` runs it from ``dv/tests.list``.
 A run prints the number of values compared in each group and fails on any
@@ -181,6 +181,11 @@ The groups are listed below with the specification sections they follow.
        recomputed from the memory image (pixels, pixels with failed fills,
        sample positions, pair splits and step stalls, tiles read, and the
        exact positions of ``bat_geom_ref``)
+   * - Register copies
+     - 5.1, 5.5, 8.2 to 8.4, 12
+     - The shadow model with random writes of frame-shadowed, slice-shadowed
+       and mesh registers between the copies of four frames, and mesh swaps
+       also in a frame-start cycle
    * - Lines sent
      - 8.2, 8.5 to 8.7
      - The band model with regular frames, a band that completes during its
@@ -218,7 +223,7 @@ model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
      - Values
      - Result
    * - ``model_check``
-     - 28,346,575
+     - 28,355,549
      - Every group matches
    * - ``model_check_exact_slices``
      - 2,030,784 exact positions

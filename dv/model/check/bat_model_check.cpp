@@ -43,14 +43,17 @@ int main(int argc, char** argv) {
   };
   std::vector<check::Group> groups;
   check::Random formats = generator(1), filter = generator(2), geometry = generator(3),
-                frames = generator(4), bands = generator(5);
+                frames = generator(4), bands = generator(5), shadows = generator(6);
   if (!frames_only) {
     check::check_formats(formats, groups);
     check::check_filter(filter, groups);
     check::check_geometry(geometry, groups);
   }
   check::check_frames(frames, groups, exact_slices, accuracy_limit);
-  if (!frames_only) check::check_bands(bands, groups);
+  if (!frames_only) {
+    check::check_bands(bands, groups);
+    check::check_shadows(shadows, groups);
+  }
 
   // Summary, then the first mismatches of each group
   bool failed = false;

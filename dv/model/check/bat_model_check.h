@@ -48,5 +48,6 @@ void check_geometry(Random& random, std::vector<Group>& groups);
 void check_frames(Random& random, std::vector<Group>& groups, bool exact_slices,
                   bool accuracy_limit);
 void check_bands(Random& random, std::vector<Group>& groups);
+void check_shadows(Random& random, std::vector<Group>& groups);
 
 }  // namespace check
