@@ -136,8 +136,9 @@ proofs and the checkers catch, are given in Formal Proofs, section 4.6.
 The program in ``dv/model/check/`` recomputes values of the reference model
 from the Interface Specification alone and compares them bit for bit. It was
 written from the specification and the model's declarations, without reading
-the bodies of the model's functions, other than ``ShadowModel::apply``. Products and sums are exact 128-bit integers, and each rounding is
-the one the specification names. The rule ``build/model_check/Vtb`` of the
+the bodies of the model's functions other than ``ShadowModel::apply``.
+Products and sums are exact 128-bit integers, and each rounding is the one
+the specification names. The rule ``build/model_check/Vtb`` of the
 Makefile builds it with g++, and ``make test`` runs it from ``dv/tests.list``.
 A run prints the number of values compared in each group and fails on any
 mismatch or on a group that compared none.
@@ -164,9 +165,9 @@ The groups are listed below with the specification sections they follow.
      - 9.2 to 9.5
      - Every traced step for the identity, a 10-degree yaw, a 30-degree roll,
        a translation of (5, -2, 1) cm on a tilted focal plane at 1.25 m and a
-       turned render pose, 20,000 random head motions up to 30 degrees, and 20,000
-       register sets drawn from the full 32-bit range so that every step
-       saturates
+       turned render pose, 20,000 random head motions up to 30 degrees, and
+       20,000 register sets drawn from the full 32-bit range so that every
+       step saturates
    * - Corner path
      - 9.6 to 9.8
      - Corner directions of every cell size with extreme vertices, every seed
