@@ -228,9 +228,8 @@ model_check_exact_slices model_check_accuracy_s2" COVERAGE=0``.
      - Every group matches
    * - ``model_check_exact_slices``
      - 2,030,784 exact positions
-     - 143,232 differ, because ``bat::exact_position`` takes the frame's eye
-       geometry for every slice and ignores ``FrameConfig::slice_geom``
-       (known issue)
+     - Every position matches. Before the model took each slice's own
+       geometry in ``bat::exact_position``, 143,232 differed
    * - ``model_check_accuracy_s2``
      - 377,363 samples that read the buffer
      - 342 lie more than 0.25 texel from their exact position, at most 0.384

@@ -42,8 +42,11 @@ void matrix(const Quat& q, double a[9]) {
 // Exact homography from mesh units to source texels
 void exact_homography(const FrameConfig& config, int eye, uint32_t band, double h[9]) {
   const EyeBuffer& buffer = config.buffer;
-  const bat_eye_geom_t& g = config.eye[eye].geom;
   uint32_t slice = band * 4 / config.slice_lines;
+  const std::vector<bat_eye_geom_t>& slice_geom = config.slice_geom[eye];
+  const bat_eye_geom_t& g = slice_geom.empty()
+                                ? config.eye[eye].geom
+                                : slice_geom[std::min<size_t>(slice, slice_geom.size() - 1)];
   const bat_pose_t& pose =
       config.slice_pose.empty()
           ? buffer.render_pose
