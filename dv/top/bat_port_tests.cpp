@@ -321,6 +321,229 @@ void test_read_mesh_first(Bench& bench, Scenario sc) {
 }
 
 // ===========================================================================
+// Mesh reads of a frame start after a blocked read port
+// ===========================================================================
+// Mesh reads of one eye issued from its first mesh read after a frame start
+// until the first beat of any of them returns
+struct MeshGroup {
+  int eye;
+  uint32_t frame;
+  uint64_t first_cycle;
+  uint64_t last_cycle;
+  uint64_t first_beat;
+  std::vector<AxiMem::ReadRecord> reads;
+};
+
+MeshGroup find_mesh_group(Bench& bench, int eye, uint32_t frame) {
+  MeshGroup group{eye, frame, UINT64_MAX, 0, UINT64_MAX, {}};
+  const uint64_t frame_start = vsync_cycle(bench, frame) + 1;
+  for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
+    ReadClass kind = classify(read.addr);
+    if (read.cycle < frame_start || kind.kind != ReadKind::MESH || kind.eye != eye) continue;
+    group.first_cycle = read.cycle;
+    break;
+  }
+  if (group.first_cycle == UINT64_MAX) return group;
+
+  for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
+    ReadClass kind = classify(beat.addr);
+    if (beat.cycle <= group.first_cycle || kind.kind != ReadKind::MESH || kind.eye != eye) continue;
+    group.first_beat = beat.cycle;
+    break;
+  }
+  for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
+    ReadClass kind = classify(read.addr);
+    if (read.cycle < group.first_cycle || read.cycle >= group.first_beat) continue;
+    if (kind.kind != ReadKind::MESH || kind.eye != eye) continue;
+    group.reads.push_back(read);
+    group.last_cycle = read.cycle;
+  }
+  return group;
+}
+
+// No texel read between the mesh reads of one group (Interface
+// Specification, section 10). The streamer offers each burst whose row its
+// ring can take in the cycle after the previous one is taken, so from the
+// first of them to the last a mesh read always waits.
+void check_group_unbroken(Bench& bench, const MeshGroup& group) {
+  std::string rows;
+  for (const AxiMem::ReadRecord& read : group.reads) {
+    char text[48];
+    std::snprintf(text, sizeof(text), " %llx/%u@%llu", (unsigned long long)(read.addr & 0xFFFFF),
+                  read.beats, (unsigned long long)read.cycle);
+    rows += text;
+  }
+  std::printf("%sframe %u mesh group of %zu reads, first beat at %llu:%s\n",
+              eye_name(group.eye).c_str(), group.frame, group.reads.size(),
+              (unsigned long long)group.first_beat, rows.c_str());
+  for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
+    if (read.cycle <= group.first_cycle || read.cycle >= group.last_cycle) continue;
+    if (classify(read.addr).kind != ReadKind::TEXEL) continue;
+    bench.check(false, "texel read " + read_label(read.addr) + " at cycle " +
+                           std::to_string(read.cycle) + " between the frame " +
+                           std::to_string(group.frame) + " mesh reads of " + eye_name(group.eye) +
+                           "at cycles " + std::to_string(group.first_cycle) + " and " +
+                           std::to_string(group.last_cycle));
+    break;
+  }
+}
+
+// Texel reads that may precede the first mesh read after the block: the one
+// held on the AR channel and one more chosen before the mesh read was offered
+constexpr uint32_t TEXEL_READS_AHEAD = 2;
+
+// The stimulus of test_read_mesh_first. WALK_IDLE of an eye grows in frame 1
+// only once its walker has started that frame, in the cycle after its mesh
+// fetch starts (Belfort-ATW Microarchitecture, section 3), so an eye whose count
+// grows between 64 cycles and 2 line periods after the vsync started its
+// fetch at least 2 line periods before the block ended. Its first mesh read
+// may then follow no more than TEXEL_READS_AHEAD texel reads.
+void test_read_mesh_order(Bench& bench, Scenario sc) {
+  const auto started = std::chrono::steady_clock::now();
+  const uint64_t line = sc.timing.line_cycles;
+  sc.frames = 3;
+  start(bench, sc);
+  bench.mem().set_beat_log(true);
+
+  const uint64_t vsync1 = vsync_cycle(bench, 1);
+  PortBlock block;
+  block.from = vsync1 - 20 * line;
+  block.release = vsync1 + 4 * line;
+  block.window_end = block.release + sc.memory.latency_min;
+  bench.mem().set_ar_block(block.from, block.release);
+
+  // Walker start of frame 1 seen in WALK_IDLE
+  const uint64_t idle_base_cycle = vsync1 + 64;
+  const uint64_t idle_seen_cycle = vsync1 + 2 * line;
+  uint32_t idle_base[NUM_EYES], idle_seen[NUM_EYES], idle_release[NUM_EYES];
+  bool fetch_started[NUM_EYES];
+  advance_to(bench, idle_base_cycle);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    idle_base[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_WALK_IDLE_OFFSET));
+  }
+  advance_to(bench, idle_seen_cycle);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    idle_seen[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_WALK_IDLE_OFFSET));
+    fetch_started[eye] = idle_seen[eye] > idle_base[eye];
+  }
+  advance_to(bench, block.release - 16);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    idle_release[eye] = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_WALK_IDLE_OFFSET));
+    std::printf("%sWALK_IDLE %u, %u and %u at %llu, %llu and %llu cycles after the vsync of "
+                "frame 1, mesh fetch %s\n",
+                eye_name(eye).c_str(), idle_base[eye], idle_seen[eye], idle_release[eye],
+                (unsigned long long)(idle_base_cycle - vsync1),
+                (unsigned long long)(idle_seen_cycle - vsync1),
+                (unsigned long long)(block.release - 16 - vsync1),
+                fetch_started[eye] ? "started in the block" : "not seen in the block");
+  }
+
+  advance_to(bench, block.release);
+  block.in_flight = bench.mem().outstanding();
+
+  // Walker start after the block, reported only, because no document bounds
+  // the cycles from a fetch start to its first offered read
+  uint64_t late_seen[NUM_EYES] = {};
+  for (int eye = 0; eye < NUM_EYES; ++eye) late_seen[eye] = fetch_started[eye] ? 0 : UINT64_MAX;
+  while (bench.cycle() < block.window_end &&
+         (late_seen[0] == UINT64_MAX || late_seen[1] == UINT64_MAX)) {
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      if (late_seen[eye] != UINT64_MAX) continue;
+      uint32_t idle = bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_WALK_IDLE_OFFSET));
+      if (idle > idle_release[eye]) late_seen[eye] = bench.cycle();
+    }
+    bench.service_poses();
+  }
+  run_to_frames(bench, sc.frames);
+  bench.compare_frames(1, 2, false);
+  bench.check_protocol();
+  report_counts(bench);
+
+  // Reads of the window
+  std::vector<AxiMem::ReadRecord> drain;
+  for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
+    if (read.cycle >= block.from && read.cycle < block.release) {
+      bench.check(false, "read accepted in cycle " + std::to_string(read.cycle) +
+                             " while ARREADY was low");
+    }
+    if (read.cycle >= block.release && read.cycle < block.window_end) drain.push_back(read);
+  }
+  std::printf("ARREADY low from cycle %llu to %llu, %u reads in flight at its end\n",
+              (unsigned long long)block.from, (unsigned long long)block.release,
+              block.in_flight);
+  if (drain.empty() || drain.front().cycle != block.release) {
+    bench.fail("no read waited through the block, " + std::to_string(drain.size()) +
+               " reads in the window");
+  }
+  std::string order;
+  for (size_t k = 0; k < drain.size() && k < 48; ++k) order += read_label(drain[k].addr) + " ";
+  std::printf("%zu reads from cycle %llu\norder: %s\n", drain.size(),
+              (unsigned long long)block.release, order.c_str());
+
+  // Unbroken mesh groups of frames 1 and 2
+  for (uint32_t frame = 1; frame < sc.frames; ++frame) {
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      MeshGroup group = find_mesh_group(bench, eye, frame);
+      if (group.reads.size() < 2) {
+        bench.check(false, eye_name(eye) + "frame " + std::to_string(frame) + " has " +
+                               std::to_string(group.reads.size()) +
+                               " mesh reads before its first mesh beat, too few to compare");
+        continue;
+      }
+      check_group_unbroken(bench, group);
+    }
+  }
+
+  // First mesh read of an eye whose fetch started in the block
+  bool compared = false;
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    if (!fetch_started[eye]) continue;
+    compared = true;
+    uint32_t texels_ahead = 0;
+    size_t index = drain.size();
+    for (size_t k = 0; k < drain.size(); ++k) {
+      ReadClass read = classify(drain[k].addr);
+      if (read.kind == ReadKind::MESH && read.eye == eye) {
+        index = k;
+        break;
+      }
+      if (read.kind == ReadKind::TEXEL) ++texels_ahead;
+    }
+    if (index == drain.size()) {
+      bench.check(false, eye_name(eye) + "started its mesh fetch in the block and issued no "
+                                         "mesh read in the window");
+      continue;
+    }
+    std::printf("%sfirst mesh read is read %zu of the window, after %u texel reads\n",
+                eye_name(eye).c_str(), index, texels_ahead);
+    bench.check(texels_ahead <= TEXEL_READS_AHEAD,
+                eye_name(eye) + "first mesh read of frame 1 followed " +
+                    std::to_string(texels_ahead) + " texel reads after the block, more than " +
+                    std::to_string(TEXEL_READS_AHEAD));
+  }
+  bench.check(compared, "no eye started its mesh fetch of frame 1 in the block");
+
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    if (fetch_started[eye]) continue;
+    if (late_seen[eye] == UINT64_MAX) {
+      std::printf("%sWALK_IDLE did not grow in the window\n", eye_name(eye).c_str());
+      continue;
+    }
+    uint32_t texels_after = 0;
+    for (const AxiMem::ReadRecord& read : drain) {
+      ReadClass kind = classify(read.addr);
+      if (kind.kind == ReadKind::MESH && kind.eye == eye) break;
+      if (kind.kind == ReadKind::TEXEL && read.cycle >= late_seen[eye]) ++texels_after;
+    }
+    std::printf("%sWALK_IDLE grew by cycle %llu, %llu cycles after the block, and %u texel reads "
+                "followed before its first mesh read\n",
+                eye_name(eye).c_str(), (unsigned long long)late_seen[eye],
+                (unsigned long long)(late_seen[eye] - block.release), texels_after);
+  }
+  print_speed(bench, started);
+}
+
+// ===========================================================================
 // Bounds of TAG_STALLS and WALK_IDLE
 // ===========================================================================
 // Frame 0 of a 2,880 x 8 window holds the texel reads of eye 0 until 10 line
@@ -437,6 +660,8 @@ bool run_port_test(const std::string& test, Bench& bench, Scenario scenario, uin
     test_read_turns(bench, scenario);
   } else if (test == "read_mesh_first") {
     test_read_mesh_first(bench, scenario);
+  } else if (test == "read_mesh_order") {
+    test_read_mesh_order(bench, scenario);
   } else if (test == "counter_bounds") {
     test_counter_bounds(bench, scenario);
   } else {
