@@ -1740,8 +1740,34 @@ are compared. top_port_read_mesh_first holds ARREADY low from active line 48
 of frame 0 until 4 line periods after the vsync of frame 1, so both eyes
 hold misses of the last bands of frame 0. Eye 1's mesh reads of frame 1 wait
 through the block, and eye 0 offers its own only when its walker has
-flushed frame 0, after the block. The table below gives the runs, with their times from ``make test
-COVERAGE=0`` on the seven runs, two at a time.
+flushed frame 0, after the block.
+
+top_port_read_mesh_order keeps that stimulus and compares only what the
+ports show of the priority. The ports do not show when a mesh read starts to
+wait, so two facts stand in for it. The mesh streamer offers each burst
+whose row its ring can take in the cycle after the previous burst is taken
+(Belfort-ATW Microarchitecture, section 8.4), and a row beyond the ring's
+four needs a beat that has returned. The mesh reads of an eye issued after a
+frame start and before the first of them returns a beat therefore form a
+group in which a mesh read waits from the first read's issue to the last
+one's. WALK_IDLE of an eye grows in a frame only once its walker has started
+the frame, in the cycle after the eye's mesh fetch starts, and the counting
+of the previous frame ends in the cycle after the frame start (Interface
+Specification, section 5.7, and Belfort-ATW Microarchitecture, section 3).
+An eye whose count grows between 64 cycles and 2 line periods after the
+vsync of frame 1 therefore started its mesh fetch at least 2 line periods
+before the block ended, and its first mesh read waited at the end of the
+block unless the streamer took longer than that to offer it. Its first mesh
+read after the block may follow only the two texel reads that the read
+address queue held from before the mesh read was offered, the first of them
+on the AR channel, which AXI does not allow to be withdrawn. The count is
+also read throughout the window for an eye that started later, and the texel
+reads after its growth are reported but not compared, because no document
+bounds the cycles from a fetch start to the first offered read.
+
+The table below gives the runs, with their times from ``make test
+COVERAGE=0``, two at a time for the first seven runs and one at a time for
+top_port_read_mesh_order.
 
 .. list-table::
    :header-rows: 1
@@ -1763,6 +1789,16 @@ COVERAGE=0`` on the seven runs, two at a time.
      - No mesh read of the window follows a texel read, apart from the read
        that waited through the block. A known issue (Belfort-ATW, section 6)
      - 14.7 s
+   * - top_port_read_mesh_order
+     - top, top_p1, top_p4 (seed 95)
+     - No texel read between the first and the last read of an eye's mesh
+       group in frames 1 and 2, and at least two reads in each group of
+       frame 1. At least one eye whose WALK_IDLE grows between 64 cycles and
+       2 line periods after the vsync of frame 1, and no more than two texel
+       reads after the block ahead of the first mesh read of each such eye.
+       Frames 1 and 2 exact. top_p1 is a known issue, because neither
+       walker starts frame 1 in the block at PIX_PER_CLK 1
+     - 22.3, 18.8 and 43.0 s
    * - top_port_counter_bounds
      - top, top_p1, top_p4 (seed 96)
      - 2,880 x 8 window with eye 0's texel reads held for 10 line periods
