@@ -21,6 +21,7 @@
 #include "bat_gap_tests.h"
 #include "bat_geom_ref.h"
 #include "bat_shadow_tests.h"
+#include "bat_spec_tests.h"
 #include "bat_tag_stress_tests.h"
 #include "bat_regs.h"
 #include "bat_timing_tests.h"
@@ -2036,6 +2037,7 @@ int main(int argc, char** argv) {
   } else if (run_tag_stress_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_feature_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_port_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_spec_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {
