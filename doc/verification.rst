@@ -927,6 +927,122 @@ window runs use scales of 2.5 to 3.0, beyond those conditions, and pass
 because the panel has long blanking, so a slower tag pipeline could send
 black lines there without breaking the specification.
 
+2.7 Specification Rules
+-----------------------
+
+The runs below check rules of the Interface Specification that no earlier
+run compares at the ports. They are in ``dv/top/bat_spec_tests.cpp``, use the
+panel of top_first_proof unless stated, and take every expected value from
+the reference model or from the rule computed in the run. Each run was shown
+to fail when one of its expected values was made wrong in a copy of the
+source. Time bases in these runs count from zero in the first cycle after
+the reset release (Interface Specification, section 4). The times were
+measured by ``make test TESTS=<runs> COVERAGE=0 TEST_JOBS=1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Builds and seeds
+     - Stimulus
+     - Checks
+     - Time
+   * - top_spec_reset_state
+     - top 101, top_p1 111, top_p4 112
+     - Two frames with a fill error, a mesh error and a FRAME_LEAD of 7,000.
+       In frame 1, 13 submissions and 9 poses stamped 2^40 fill both queues
+       and the retire FIFO and a mesh swap is requested. After the third
+       latch of frame 1 every read-write register but CTRL and IRQ_ENABLE is
+       written with 0x5A5A5A5B within its field. The engine and the memory
+       are then reset with reads in flight, and one frame follows without a
+       pose
+     - Before the reset, a write of 1 to FILL_ERROR clears that bit alone
+       and ``irq`` follows IRQ_ENABLE (section 5.6). After it, ID reads
+       0x4254_0100, TIME_LO less than the cycles since the release,
+       RETIRE_ID and every other listed register zero (sections 4 and 5.1),
+       and ``irq`` is low. The frame after is exact with the identity as the
+       latched pose of every slice (section 8.4), STALE_LATCHES 8, no drop,
+       no retired ID, CURRENT_ID of the new submission and FRAME_BYTES at
+       least the unique tile bytes
+     - 17.9, 14.9 and 43.3 s
+   * - top_spec_held_commands
+     - top 102
+     - POSE_PUSH, SUB_SUBMIT, MESH_SWAP of eye 1 and a write of IRQ_ENABLE,
+       each as the first access after a reset, set up 0, 1 or 2 cycles after
+       ``rst_n`` rises, twelve resets in all
+     - OKAY after 3, 2 or 1 wait cycles (section 4). Then exactly one queued
+       pose, one pending submission, the swap pending bit of eye 1 alone or
+       IRQ_ENABLE read back, and nothing left of the access before the reset
+     - 0.4 s
+   * - top_spec_error_responses
+     - top 103
+     - EXOKAY on every beat but two. SLVERR on a tile that eye 1 first reads
+       in band 0 and DECERR on one that eye 0 first reads in band 15, both
+       found by the footprint rule (section 9.11) from the model's samples.
+       COUNTER_CLEAR 20 cycles after the vsync of frame 1
+     - After frame 0, FILL_ERRORS 1 per eye, FIRST_ERR_ADDR valid with the
+       band 0 tile of eye 1, MESH_ERRORS 0 and MESH_ERROR clear (sections 3
+       and 10). After the clear FIRST_ERR_ADDR reads zero and stays zero with
+       FILL_ERRORS 0 (section 5.7). Frame 0 exact or border on the failed
+       tiles with some border pixels on eye 1, frame 1 exact
+     - 16.8 s
+   * - top_spec_same_base
+     - top 104, top_p1 113, top_p4 114
+     - Three frames. Once frame 0 is sent and its reads are done, new texels
+       are written at the buffer addresses and the same buffer is submitted
+       again. In frame 1 it is submitted once more as RGBA8 sRGB
+     - Frame 0 exact with the old texels, frame 1 with the new ones and
+       frame 2 in sRGB, each frame's FRAME_BYTES at least its unique tile
+       bytes (sections 8.2 and 10), RETIRE_ID order and CURRENT_ID
+     - 28.8, 20.4 and 46.9 s
+   * - top_spec_pose_newest
+     - top 105
+     - Poses A to D pushed before the first vsync, stamped with slice 0's
+       latch time less 10, with 3, with slice 0's latch time plus 1 and with
+       slice 1's latch time
+     - Slice 0 takes B, the newest pushed due entry, although A has the
+       later stamp, and leaves C and D. Slice 1 takes D and empties the queue
+       (section 8.4). Frame exact, and A in slice 0 or C from slice 1 shown
+       by the model to change it. STALE_LATCHES 6
+     - 9.3 s
+   * - top_spec_pose_full_latch
+     - top 106
+     - Eight poses at slice 0's latch, of which the third is the newest due,
+       and a ninth stamped due that is pushed with its access phase in the
+       latch cycle. Eight poses not due at slice 2, and a ninth stamped due
+       pushed in that latch cycle
+     - Slice 0 takes the third pose and leaves six entries without a drop.
+       Slice 2 is stale and keeps the pose of slice 1, and its push drops the
+       oldest entry (POSE_DROPS 1, POSE_DROP). Slice 3 takes the pushed pose
+       (section 8.4). Frame exact, and latches that saw the pushes of their
+       own cycle shown by the model to change it
+     - 8.5 s
+   * - top_spec_time_lo
+     - top 107
+     - TIME_LO read 40 cycles after the reset release, then two poses
+       stamped from that read with slice 0's latch time and two cycles later.
+       A second reset and read follow the frame
+     - TIME_LO equal to the time base of the setup or the access cycle of
+       the read (sections 4 and 5.2) and TIME_HI zero, after both resets.
+       Slice 0 takes the first pose and slice 1 the second, frame exact
+     - 9.0 s
+   * - top_spec_stream_handshakes
+     - top 108, top_p1 115, top_p4 116
+     - Two frames with the display's random stalls of each stream, 2% of
+       cycles for up to 8 cycles
+     - Each stream takes beats in cycles in which the other takes none, and
+       runs at least 4 beats ahead of it (section 7). Frames exact,
+       counters. The largest leads seen were 13 to 25 beats
+     - 15.3, 10.4 and 29.4 s
+
+The bench's own time base (``Bench::time_base``) is taken from the TIME_LO
+read in its programming step and lags the engine's by three cycles, because
+it counts the TIME_HI read that follows and takes the value as that of the
+access cycle. The uses of it read in the other top-level tests stamp poses at
+least four cycles before the latch that must take them, so the lag only
+makes those poses due earlier. The runs above count from the reset release
+instead.
+
 3. Counters
 ===========
 
@@ -1218,11 +1334,20 @@ where no top-level run compares the feature.
      - top_reset on top, top_p1 and top_p4
      - Ports quiet in reset, ID after 3 and 1 wait cycles, CTRL, FRAMES,
        LATCHES and LINES_SENT cleared, frames exact after each reset
+   * - Every listed register, queue and the latched pose after a reset in
+       mid-traffic
+     - 4, 5.1, 8.4
+     - top_spec_reset_state on top, top_p1 and top_p4
+     - Section 2.7
    * - ``axi_rready`` after reset
      - 4
      - Every run
      - Low for three cycles after ``rst_n`` rises (bench), high from the
        second cycle of the released reset (``bat_top_chk``)
+   * - Commands and writes held by the wait states after reset
+     - 4, 5.1
+     - top_spec_held_commands
+     - Each acts once (section 2.7)
    * - Display pulses during reset
      - 4
      - top_feature_reset_pulses
@@ -1268,6 +1393,10 @@ where no top-level run compares the feature.
      - Every run
      - TIME_HI zero and TIME_LO against the bench's cycle count at
        programming
+   * - TIME_LO against the time base zero of section 4
+     - 4, 5.2
+     - top_spec_time_lo
+     - Section 2.7
    * - COUNTER_CLEAR
      - 5.7, 12
      - top_counter_clear on top, top_p1 and top_p4
@@ -1333,6 +1462,10 @@ where no top-level run compares the feature.
      - top_feature_pose_order, top_pose_in_latch, top_late_latch
      - Newest due entry taken, older entries removed, later ones kept, a
        timestamp of 2^32 not due, a push in the latch cycle
+   * - Pose selection by push order, and a full queue at a latch
+     - 8.4
+     - top_spec_pose_newest, top_spec_pose_full_latch
+     - Section 2.7
    * - Stale latch and the identity pose after reset
      - 8.4
      - top_pose_drop, top_gap_latch_slots, top_feature_pose_order
@@ -1421,6 +1554,10 @@ where no top-level run compares the feature.
      - 7
      - Every run
      - Section 1.1
+   * - Independent stream handshakes
+     - 7
+     - top_spec_stream_handshakes on top, top_p1 and top_p4
+     - Section 2.7
    * - Black lines without a buffer or a mesh
      - 7, 8.2
      - top_gap_latch_slots, top_gap_idle_eye, top_slow_start_one_eye_s51
@@ -1510,11 +1647,19 @@ where no top-level run compares the feature.
      - top_tag_same_set on top, top_p1, top_p4 and top_c256, every run
      - Overfetch exactly 1.000, FRAME_BYTES of frame 0 at least the unique
        tile bytes
+   * - Cache cleared by a new buffer at the addresses in use
+     - 8.2, 10
+     - top_spec_same_base on top, top_p1 and top_p4
+     - New texels and a new format read in full (section 2.7)
    * - Texel fill errors
      - 10, 11
      - top_mem_random, top_mem_random_s5, top_fill_error_16f
      - Border on the failed line, FILL_ERRORS, FIRST_ERR_ADDR, and frame 1
        exact, so the failed line is not hit again
+   * - EXOKAY responses, and the first fill error kept until a clear
+     - 3, 5.7, 10
+     - top_spec_error_responses
+     - Section 2.7
    * - Mesh errors
      - 10, 11
      - top_mesh_error
@@ -1715,6 +1860,16 @@ reasons given.
    * - LINE_PERIOD in the second to fourth cycle after its pulse
      - 8.1
      - Read only in the cycle after the pulse and five cycles after it
+   * - A lookup within the CACHE_LINES / 32 cycles of the tag clear after
+       reset
+     - 4
+     - No run starts a frame that early. The frame registers take over 100
+       cycles of APB writes, and the first lookup of a frame also waits for
+       its latch, the 104 cycles of the homography and a mesh read
+   * - One stream held for longer than a line while the other runs
+     - 7
+     - The display model holds both streams together, so
+       top_spec_stream_handshakes sees leads of 13 to 25 beats only
 
 In every run the display model fails ``tuser`` or ``tlast`` high while
 ``tvalid`` is low, and a first beat of a line offered before the cycle after
