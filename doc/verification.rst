@@ -989,12 +989,17 @@ measured by ``make test TESTS=<runs> COVERAGE=0 TEST_JOBS=1``.
    * - top_spec_same_base
      - top 104, top_p1 113, top_p4 114
      - Three frames. Once frame 0 is sent and its reads are done, new texels
-       are written at the buffer addresses and the same buffer is submitted
-       again. In frame 1 it is submitted once more as RGBA8 sRGB
+       are written at the buffer addresses, and three fillers and the same
+       buffer are submitted, so four are pending. The buffer is submitted
+       once more as RGBA8 sRGB, with the access phase in the frame-start
+       cycle of frame 1
      - Frame 0 exact with the old texels, frame 1 with the new ones and
        frame 2 in sRGB, each frame's FRAME_BYTES at least its unique tile
-       bytes (sections 8.2 and 10), RETIRE_ID order and CURRENT_ID
-     - 28.8, 20.4 and 46.9 s
+       bytes (sections 8.2 and 10). The frame start acts before the
+       submission of its cycle (section 12), so one entry is pending after
+       it and SUB_DROPS stays 0. RETIRE_ID gives the fillers, the first
+       buffer and then the second, CURRENT_ID the third
+     - 24.3, 12.9 and 29.1 s
    * - top_spec_pose_newest
      - top 105
      - Poses A to D pushed before the first vsync, stamped with slice 0's
@@ -1572,6 +1577,10 @@ where no top-level run compares the feature.
        top_mesh_swap_before_frame_start, top_mesh_swap_at_frame_start,
        top_feature_enable, top_feature_frame_start_reads
      - Buffer and mesh taken or left pending by the cycle of the request
+   * - A submission to a full queue in the frame-start cycle
+     - 5.4, 12
+     - top_spec_same_base on top, top_p1 and top_p4
+     - No drop, pending for the next frame (section 2.7)
    * - Latch rules, homography time and slice hold
      - 8.3
      - top_latch_back_to_back, top_slow_start runs, top_late_latch,

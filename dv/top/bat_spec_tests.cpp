@@ -116,7 +116,7 @@ uint64_t read_pair(Bench& bench, uint32_t low, uint32_t high) {
   return value | uint64_t(bench.read_reg(high)) << 32;
 }
 
-void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
+void stage_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
   bench.write_reg(BAT_SUB_ID_OFFSET, id);
   bench.write_reg(BAT_SUB_FORMAT_OFFSET, buffer.format);
   bench.write_reg(BAT_SUB_WIDTH_OFFSET, buffer.width);
@@ -131,6 +131,10 @@ void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
                                  BAT_SUB_TZ_OFFSET};
   for (int i = 0; i < 4; ++i) bench.write_reg(pose_regs[i], uint32_t(buffer.render_pose.q[i]));
   for (int i = 0; i < 3; ++i) bench.write_reg(pose_regs[4 + i], uint32_t(buffer.render_pose.t[i]));
+}
+
+void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
+  stage_buffer(bench, buffer, id);
   bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
 }
 
@@ -632,8 +636,13 @@ void test_error_responses(Bench& bench, Scenario sc) {
 // new buffer clears every cache line, so its frame reads each tile again,
 // even at the same addresses. Frame 1 takes the same addresses with new
 // texels written after frame 0, and frame 2 the same bytes read as sRGB.
+// Frame 1 finds the queue full, and the sRGB submission has its access phase
+// in that frame-start cycle. The frame start acts first (section 12), so the
+// submission waits for frame 2 and drops nothing.
 constexpr uint32_t SECOND_ID = 0x2001;
 constexpr uint32_t THIRD_ID  = 0x2002;
+constexpr uint32_t FILLER_ID = 0x2101;
+constexpr uint32_t FILLERS   = 3;
 constexpr uint64_t NEW_SEED  = 977;
 
 void test_same_base(Bench& bench, Scenario sc) {
@@ -651,18 +660,26 @@ void test_same_base(Bench& bench, Scenario sc) {
     write_buffer(bench.mem(), buffer.base[eye], buffer.pitch, buffer.format, buffer.width,
                  buffer.height, sc.eye[eye].pattern, sc.eye[eye].seed + NEW_SEED);
   }
+  for (uint32_t i = 0; i < FILLERS; ++i) submit_buffer(bench, buffer, FILLER_ID + i);
   submit_buffer(bench, buffer, SECOND_ID);
+  expect_reg(bench, BAT_SUB_DROPS_OFFSET, 0, "SUB_DROPS with four pending");
 
-  // Same bytes read as sRGB from frame 2
-  while (bench.display().vsync_count() < 2 ||
-         bench.display().display_line() < sc.timing.first_active_line + 8) {
-    step_serving(bench, true);
-  }
+  // Same bytes read as sRGB from frame 2, submitted in frame 1's start cycle
   buffer.format = BAT_FMT_RGBA8_SRGB;
-  submit_buffer(bench, buffer, THIRD_ID);
+  stage_buffer(bench, buffer, THIRD_ID);
+  const uint64_t frame_start = vsync_cycle(bench, 1) + 1;
+  bench.check(bench.cycle() + 20 < frame_start, "submissions ran into the vsync of frame 1");
+  write_in_cycle(bench, frame_start, BAT_SUB_SUBMIT_OFFSET, 1);
   bench.set_frame_adjust([](uint32_t frame, FrameConfig& config) {
     if (frame >= 2) config.buffer.format = BAT_FMT_RGBA8_SRGB;
   });
+  bench.steps(20);
+  const uint32_t status = bench.read_reg(BAT_STATUS_OFFSET);
+  bench.check(field(status, BAT_STATUS_SUB_PENDING_MASK, BAT_STATUS_SUB_PENDING_SHIFT) == 1,
+              "STATUS " + hex(status) + " after frame 1 starts, expected one pending");
+  expect_reg(bench, BAT_SUB_DROPS_OFFSET, 0, "SUB_DROPS after frame 1 starts");
+  expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | SECOND_ID,
+             "CURRENT_ID in frame 1");
 
   // Byte snapshots of frames 0 to 2
   std::vector<uint64_t> bytes[NUM_EYES];
@@ -703,8 +720,12 @@ void test_same_base(Bench& bench, Scenario sc) {
                 eye_name(eye) + "sRGB gives the pixels of RGBA8 UNORM");
   }
   bench.check_protocol();
-  expect_reg(bench, BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | 0x1234, "first RETIRE_ID");
-  expect_reg(bench, BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | SECOND_ID, "second RETIRE_ID");
+  const uint32_t retired[] = {FILLER_ID, FILLER_ID + 1, FILLER_ID + 2, 0x1234, SECOND_ID};
+  for (uint32_t id : retired) {
+    expect_reg(bench, BAT_RETIRE_ID_OFFSET, BAT_RETIRE_ID_VALID_MASK | id, "RETIRE_ID");
+  }
+  expect_reg(bench, BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID after the last retired ID");
+  expect_reg(bench, BAT_SUB_DROPS_OFFSET, 0, "SUB_DROPS");
   expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | THIRD_ID, "CURRENT_ID");
   expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices_of(sc), "LATCHES");
   expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
