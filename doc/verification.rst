@@ -949,13 +949,17 @@ measured by ``make test TESTS=<runs> COVERAGE=0 TEST_JOBS=1``.
      - Time
    * - top_spec_reset_state
      - top 101, top_p1 111, top_p4 112
-     - Two frames with a fill error, a mesh error and a FRAME_LEAD of 7,000.
-       In frame 1, 13 submissions and 9 poses stamped 2^40 fill both queues
-       and the retire FIFO and a mesh swap is requested. After the third
-       latch of frame 1 every read-write register but CTRL and IRQ_ENABLE is
-       written with 0x5A5A5A5B within its field. The engine and the memory
-       are then reset with reads in flight, and one frame follows without a
-       pose
+     - Two frames with a fill error per eye, a mesh error on the last row of
+       eye 1, a FRAME_LEAD of 7,000 and the reads of bands 0 and 1 held past
+       line 3, so both eyes abandon bands. The buffer is submitted again in
+       frame 0, so frame 1 reads from a cleared cache. In frame 1, 13
+       submissions and 9 poses stamped 2^40 fill both queues and the retire
+       FIFO, and a mesh swap is requested. After the third latch of frame 1 every read-write
+       register but CTRL and IRQ_ENABLE is written with 0x5A5A5A5B within
+       its field. The engine and the memory are then reset with reads in
+       flight, and one frame follows without a pose. Of the 122 readable
+       registers only TIME_HI, FRAME_RESTARTS and the three HI byte counts
+       are zero before the reset, and on top_p1 also STEP_STALLS
      - Before the reset, a write of 1 to FILL_ERROR clears that bit alone
        and ``irq`` follows IRQ_ENABLE (section 5.6). After it, ID reads
        0x4254_0100, TIME_LO less than the cycles since the release,
@@ -964,7 +968,7 @@ measured by ``make test TESTS=<runs> COVERAGE=0 TEST_JOBS=1``.
        latched pose of every slice (section 8.4), STALE_LATCHES 8, no drop,
        no retired ID, CURRENT_ID of the new submission and FRAME_BYTES at
        least the unique tile bytes
-     - 17.9, 14.9 and 43.3 s
+     - 16.2, 12.3 and 29.9 s
    * - top_spec_held_commands
      - top 102
      - POSE_PUSH, SUB_SUBMIT, MESH_SWAP of eye 1 and a write of IRQ_ENABLE,

@@ -269,6 +269,9 @@ std::vector<Listed> readable_registers() {
 constexpr uint32_t RESET_SUBMISSIONS = 13;    // 4 pending, 9 dropped, 1 of them lost
 constexpr uint32_t RESET_FAR_POSES   = 9;     // 8 queued, 1 dropped
 constexpr uint32_t RESET_FRAME_LEAD  = 7000;  // beyond the 6,400 cycles to the first active line
+constexpr uint64_t RESET_HOLD_AHEAD  = 4000;  // cycles before the first active line
+constexpr uint64_t RESET_HOLD_AFTER  = 1400;  // and after it
+constexpr uint32_t RESET_SECOND_ID   = 0x1235;
 constexpr uint32_t JUNK              = 0x5A5A5A5Bu;
 
 void test_reset_state(Bench& bench, Scenario sc) {
@@ -278,16 +281,30 @@ void test_reset_state(Bench& bench, Scenario sc) {
   bench.schedule_poses(sc.frames);
   bench.write_reg(BAT_FRAME_LEAD_OFFSET, RESET_FRAME_LEAD);
 
-  // One fill error and one mesh error in frame 0
+  // A fill error per eye, and a mesh error on the last row of eye 1, in frame 0
   FrameResult model = bench.model_frame(0);
   const FrameConfig config = bench.frame_config(0);
-  std::vector<uint64_t> read(model.eye[0].tiles.begin(), model.eye[0].tiles.end());
-  const uint64_t failed_tile = read[read.size() / 2];
-  bench.mem().add_error(AxiErrorRange{failed_tile, 64, 2, -1, 1});
-  bench.mem().add_error(AxiErrorRange{config.eye[1].mesh_base, 64, 3, -1, 1});
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::vector<uint64_t> read(model.eye[eye].tiles.begin(), model.eye[eye].tiles.end());
+    bench.mem().add_error(AxiErrorRange{read[read.size() / 2], 64, 2, -1, 1});
+  }
+  const uint64_t last_row = config.eye[1].mesh_base + uint64_t(4) * config.eye[1].mesh_stride;
+  bench.mem().add_error(AxiErrorRange{last_row, 64, 3, -1, 1});
   const bat_pose_t last_pose = config.slice_pose.back();
 
-  // Frame 0 and the start of frame 1, then no more scheduled poses
+  // Reads of band 0 held past its last line, so both eyes abandon bands
+  const uint64_t first_line = vsync_cycle(bench, 0) +
+                              uint64_t(sc.timing.first_active_line) * sc.timing.line_cycles;
+  bench.mem().set_stall(first_line - RESET_HOLD_AHEAD, first_line + RESET_HOLD_AFTER);
+
+  // Frame 0 and the start of frame 1, then no more scheduled poses. The
+  // buffer is submitted again in frame 0, so frame 1 reads from a cleared cache
+  // and has reads in flight at the reset.
+  while (bench.display().vsync_count() < 1 ||
+         bench.display().display_line() < sc.timing.first_active_line + 8) {
+    step_serving(bench, true);
+  }
+  submit_buffer(bench, config.buffer, RESET_SECOND_ID);
   while (bench.display().vsync_count() < 2) step_serving(bench, true);
   const uint64_t vsync1 = vsync_cycle(bench, 1);
   advance_to(bench, vsync1 + 300, false);
@@ -305,8 +322,9 @@ void test_reset_state(Bench& bench, Scenario sc) {
 
   // W1C of one bit and irq against IRQ_ENABLE
   const uint32_t before = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
-  const uint32_t must_be_set = BAT_IRQ_FILL_ERROR | BAT_IRQ_MESH_ERROR | BAT_IRQ_TIMING_ERROR |
-                               BAT_IRQ_SUB_DROP | BAT_IRQ_POSE_DROP | BAT_IRQ_FRAME_START |
+  const uint32_t must_be_set = BAT_IRQ_UNDERFLOW0 | BAT_IRQ_UNDERFLOW1 | BAT_IRQ_FILL_ERROR |
+                               BAT_IRQ_MESH_ERROR | BAT_IRQ_TIMING_ERROR | BAT_IRQ_SUB_DROP |
+                               BAT_IRQ_POSE_DROP | BAT_IRQ_FRAME_START | BAT_IRQ_BAND_ABANDON |
                                BAT_IRQ_SUB_RETIRE;
   bench.check((before & must_be_set) == must_be_set,
               "IRQ_STATUS " + hex(before) + " lacks bits of " + hex(must_be_set));
@@ -362,16 +380,19 @@ void test_reset_state(Bench& bench, Scenario sc) {
                       8 &&
                   (status & BAT_STATUS_MESH_SWAP_PENDING0_MASK) != 0,
               "queues not full before the reset, STATUS " + hex(status));
-  const uint32_t busy[] = {BAT_FRAMES_OFFSET,       BAT_POSE_DROPS_OFFSET,
-                           BAT_SUB_DROPS_OFFSET,    BAT_STALE_LATCHES_OFFSET,
-                           BAT_TIMING_ERRORS_OFFSET, BAT_LATCH_MAX_OFFSET,
-                           BAT_MESH_BYTES_LO_OFFSET, BAT_FIRST_ERR_ADDR_HI_OFFSET,
-                           BAT_MESH_ERRORS_OFFSET,  BAT_RETIRE_LOST_OFFSET,
-                           BAT_LINE_PERIOD_OFFSET,  BAT_CURRENT_ID_OFFSET,
-                           BAT_EYE_CNT_REG(0, BAT_EYE_FILL_ERRORS_OFFSET),
-                           BAT_EYE_CNT_REG(0, BAT_EYE_FRAME_BYTES_LO_OFFSET),
-                           BAT_EYE_CNT_REG(1, BAT_EYE_FRAME_BYTES_LO_OFFSET),
-                           BAT_EYE_CNT_REG(1, BAT_EYE_LINES_SENT_OFFSET)};
+  std::vector<uint32_t> busy = {BAT_FRAMES_OFFSET,        BAT_POSE_DROPS_OFFSET,
+                                BAT_SUB_DROPS_OFFSET,     BAT_STALE_LATCHES_OFFSET,
+                                BAT_TIMING_ERRORS_OFFSET, BAT_LATCH_MAX_OFFSET,
+                                BAT_MESH_BYTES_LO_OFFSET, BAT_FIRST_ERR_ADDR_HI_OFFSET,
+                                BAT_MESH_ERRORS_OFFSET,   BAT_RETIRE_LOST_OFFSET,
+                                BAT_LINE_PERIOD_OFFSET,   BAT_CURRENT_ID_OFFSET};
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    for (uint32_t offset : {BAT_EYE_UNDERFLOW_LINES_OFFSET, BAT_EYE_ABANDONED_BANDS_OFFSET,
+                            BAT_EYE_FRAME_BYTES_LO_OFFSET, BAT_EYE_FILL_ERRORS_OFFSET,
+                            BAT_EYE_LINES_SENT_OFFSET}) {
+      busy.push_back(BAT_EYE_CNT_REG(eye, offset));
+    }
+  }
   for (uint32_t addr : busy) {
     bench.check(old_values[addr] != 0, "register " + hex(addr) + " zero before reset");
   }
