@@ -1314,6 +1314,10 @@ rows are those of the earlier design.
        outside the target, where the band rules and the counts hold. No
        listed seed meets the target with PIX_PER_CLK 4
      - 6.2 s to 33.9 s
+   * - top_spec runs of section 2.7, 8 on top and 3 each on top_p1 and
+       top_p4
+     - pass, measured with ``COVERAGE=0``
+     - Section 2.7
 
 LATCH_MAX is 4,008 cycles on the small panels, with LATCH_LEAD0 at 4,000.
 FRAME_BYTES of the first frame equals the unique tile bytes on every run
