@@ -222,3 +222,13 @@ anchoring.
    "M032","bat_tag","rtl/bat_tag_bank.sv:444","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
    "M033","bat_tag","rtl/bat_tag.sv:96","control","change_pending_q <= 1'b0;","change_pending_q <= 1'b1;","tag_walk_s1",""
    "M034","bat_tag","rtl/bat_tag_bank.sv:403","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""
+   "M036","bat_texstore","rtl/bat_texstore.sv:180","control","assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(retire_count);","assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) + QUEUE_COUNT_W'(retire_count);","texstore_s1",""
+   "M037","bat_axi_rd","rtl/bat_axi_rd.sv:331","control","assign mesh_beat_s2  = beat_valid_s2 && beat_entry_s2.mesh;","assign mesh_beat_s2  = beat_valid_s2 || beat_entry_s2.mesh;","axi_rd_os512_s1",""
+   "M038","bat_axi_tracker","rtl/bat_axi_tracker.sv:255","control","assign record_next_s2.error_seen = !beat_last_s2 && (record_s2.error_seen || beat_error_s2);","assign record_next_s2.error_seen = beat_last_s2 && (record_s2.error_seen || beat_error_s2);","axi_rd_os512_s1",""
+   "M039","bat_unpack","rtl/bat_unpack.sv:67","control","if (sign) begin","if (!(sign)) begin","axi_rd_os512_s1",""
+   "M040","bat_unpack","rtl/bat_unpack.sv:60","control","down_amount = (exponent == '0) ? EXP_W'(EXP_SHIFT_DOWN - 1) : EXP_W'(EXP_SHIFT_DOWN) - exponent;","down_amount = (exponent != '0) ? EXP_W'(EXP_SHIFT_DOWN - 1) : EXP_W'(EXP_SHIFT_DOWN) - exponent;","axi_rd_os512_s1",""
+   "M041","bat_seq","rtl/bat_seq.sv:182","control","assign active_last_s2 = active_s2 &&","assign active_last_s2 = active_s2 ||","seq_directed",""
+   "M042","bat_seq","rtl/bat_seq.sv:350","data","offset_q       <= '0;","offset_q       <= '1;","seq_directed",""
+   "M043","bat_filter","rtl/bat_filter.sv:133","data","border_out_q <= '0;","border_out_q <= '1;","filter_s1",""
+   "M044","bat_rob","rtl/bat_rob.sv:586","control","line_read_q <= start_complete && start_buf[buffer];","line_read_q <= start_complete || start_buf[buffer];","rob_p4_s4",""
+   "M047","bat_texstore","rtl/bat_texstore_lane.sv:123","control","if (sub_write[sub]) begin","if (!(sub_write[sub])) begin","texstore_s1",""
