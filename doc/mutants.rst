@@ -87,10 +87,67 @@ left the table and rows M033 and M034 have been drawn. Rows M027, M003, M032,
 M033 and M034 and the two miter proofs were run alone after these changes:
 M003 and M034 are killed by ``tag_walk_s1``, and M032 and M033 survive it.
 
+Rows M036 to M044 and M047 were drawn after that run and have not been
+part of a full run. Each was run alone with ``python3 scripts/mutants.py run
+--rows <id> --jobs 1``, the runner that ``make mutants`` calls for every row,
+with COVERAGE=0 and a compiler cache that held the builds of earlier runs of
+the same rows. Their outcomes are listed below with the check that failed
+and the wall-clock time of the row (copy, build and test run, or the miter
+proof). The first pass of the ten rows first drawn, M035 to M044, took
+108 seconds with only the unmutated unit builds in the cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Outcome
+     - Failing check
+     - Time (s)
+   * - M036
+     - Killed by ``texstore_s1``
+     - ``a_queue_peak`` of the texel-store checker
+     - 16.5
+   * - M037
+     - Killed by ``axi_rd_os512_s1``
+     - Mesh beat with no read in flight, cycle 6
+     - 8.8
+   * - M038
+     - Killed by ``axi_rd_os512_s1``
+     - RGBA16F texel is 0 where the border value is expected
+     - 10.7
+   * - M039
+     - Killed by ``axi_rd_os512_s1``
+     - RGBA16F texel differs from the expected value
+     - 9.7
+   * - M040
+     - Killed by ``axi_rd_os512_s1``
+     - RGBA16F texel differs from the expected value
+     - 9.9
+   * - M041
+     - Killed by ``seq_directed``
+     - Early vsync not flagged
+     - 2.1
+   * - M042
+     - Proved equivalent
+     - None, see below
+     - 29.7
+   * - M043
+     - Proved equivalent
+     - None, see below
+     - 118.5
+   * - M044
+     - Killed by ``rob_p4_s4``
+     - Pixel of line 12 differs from the expected value
+     - 1.7
+   * - M047
+     - Killed by ``texstore_s1``
+     - ``a_queue_peak`` of the texel-store checker
+     - 12.6
+
 The rows that are not killed are listed below with the evidence for each.
-M022 and M026 are proved equivalent: the SymbiYosys miter of each row,
-started from reset, passed by k-induction, so no test can tell the mutant
-from the product. M032 and M033 are waived by reading alone.
+M022, M026, M042 and M043 are proved equivalent. The SymbiYosys miter of
+each row, started from reset, passed, so no test can tell the mutant from
+the product. M032 and M033 are waived by reading alone.
 
 .. list-table::
    :header-rows: 1
@@ -109,6 +166,19 @@ from the product. M032 and M033 are waived by reading alone.
      - The store-pending flags are set instead of cleared at a start. Only
        the store state reads them, and the last step of every computation
        sets them before that state is entered
+   * - M042
+     - Proved equivalent from reset (``formal/equiv/M042.sby``, PDR after
+       signal correspondence)
+     - The latch offset of the sequencer resets to all ones instead of zero.
+       Only the difference and advance states read it, and the scheduler
+       reaches them only through the product state, which loads the offset
+   * - M043
+     - Proved equivalent from reset (``formal/equiv/M043.sby``, PDR after
+       signal correspondence)
+     - The border color register of the filter resets to all ones instead
+       of zero. It is reloaded every cycle, and in the one cycle after reset
+       that holds the reset value the request ready flag is still low, so no
+       pixel is at stage 7
    * - M032
      - Waived, not proved
      - The default of the hit way is read only when a way hits, where the
@@ -133,10 +203,29 @@ checks provable by induction, and every lemma is proved with them. Registers
 without reset power up alike in both copies of the homography miter. The
 submission-queue miter lets them power up freely and compares the retire
 FIFO's head only while that FIFO holds an ID. ``make equiv`` runs only these
-proofs, and its last run took 36 seconds. An output inverted in a further
-copy (the homography's busy flag, or the queue's drop flag on top of the
-M022 fault) makes the miter fail, which shows that its assumptions leave the
+proofs, and its last run (four proofs, one at a time) took 3 minutes 14
+seconds. An output inverted in a further copy (the homography's busy flag,
+or the queue's drop flag on top of the M022 fault) makes the miter fail, which shows that its assumptions leave the
 checks live.
+
+The miters of M042 and M043 are proved by ABC's PDR after signal
+correspondence (``abc scorr; pdr``). The induction step of the M042 miter
+did not finish in ten minutes with bitwuzla, nor in 150 seconds with yices,
+z3 or boolector, and a miter of two ``bat_mul`` copies on equal operands
+alone timed out after 60 seconds with bitwuzla. The solvers appear to
+compare the two multipliers bit by bit. Signal correspondence merges the
+matching registers of the two copies before PDR runs, but its candidates
+must hold in the initial state. The two proof scripts therefore power every
+register without reset up as zero in both copies (``setundef -zero
+-init``), which is a narrower premise than those of the other two miters.
+The M043 miter is built at the default of two pixels per clock for eye 0.
+
+Both miters fail on a further copy with a visible fault. For M042, a copy
+that also drops the offset load of the product state fails ``l_offset``, and
+one with the homography start inverted fails ``a_outputs``. For M043, a copy
+with the write valid inverted fails ``a_outputs``, and a copy whose border
+register is never reloaded fails ``l_border_out`` under the proof script
+and, with the lemmas removed, ``a_outputs`` in a 14-step BMC.
 
 The miters use SymbiYosys rather than eqy, because eqy cuts both designs at
 registers of the same name and compares the pieces from any state. In both
@@ -181,6 +270,29 @@ Rows M015, M017 and M031 were redrawn on the filter's lines after the filter
 gained pair lanes. M017 and M031 apply the same faults to the rewritten lines.
 The read condition of M015 now spans two lines, so its row inverts the bank
 comparison instead of the whole condition.
+
+Units ``bat_texstore`` and ``bat_axi_rd`` joined the unit list after their
+own runs passed (``texstore_s1``, ``texstore_s2``, ``texstore_p1_s1``,
+``texstore_p1_s2`` and the five ``axi_rd`` runs). The draw of rows M035 to
+M044 was weighted to the units with the fewest rows by drawing each group on
+its own with seed ``belfort``. Two rows each came from ``bat_texstore``,
+from ``bat_axi_rd`` with ``bat_axi_tracker``, from ``bat_unpack`` and from
+``bat_seq``, and one each from ``bat_filter`` and ``bat_rob``.
+
+Rows M035, M045 and M046 left the table because they did not build. M035
+and M046 moved the top of a part-select from ``ADDR_W-1`` or
+``SUB_ADDR_W-1`` to ``+1``, which Verilator rejects as a truncating
+assignment. M045 faulted the tile texel of a texel-store word, which is
+used only at one pixel per clock. With ``texstore_s1`` at two pixels per
+clock its copy built and survived unchanged, and with ``texstore_p1_s1`` its
+texel index went negative and the copy did not build. M045 was drawn in
+place of M035, M046 in place of M045 and M047 in place of M046, each from
+``bat_texstore``.
+
+Row M044 was drawn with ``rob_s1``, which it survived, and now runs
+``rob_p4_s4``. Its line is in the whole-line read of the band store, which
+is built only at four pixels per clock, so no run at two pixels per clock
+reaches it.
 
 5. Table
 ========

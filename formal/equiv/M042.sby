@@ -1,7 +1,7 @@
 # Signal correspondence merges the matching registers of the two copies
-# before PDR, because the SMT engines did not prove the two multiplier
-# copies equal within ten minutes. Its candidates must hold in the initial
-# state, so every register without reset powers up as zero in both copies.
+# before PDR, because bitwuzla did not prove the two multiplier copies equal
+# within ten minutes. Its candidates must hold in the initial state, so every
+# register without reset powers up as zero in both copies.
 [options]
 mode prove
 timeout 600
