@@ -219,6 +219,9 @@ must hold in the initial state. The two proof scripts therefore power every
 register without reset up as zero in both copies (``setundef -zero
 -init``), which is a narrower premise than those of the other two miters.
 The M043 miter is built at the default of two pixels per clock for eye 0.
+Run by hand with ``read_slang -G PIX_PER_CLK=1``, it also passed at one pixel
+per clock in 54 seconds. At four pixels per clock it timed out after ten
+minutes, so that rate is not proved.
 
 Both miters fail on a further copy with a visible fault. For M042, a copy
 that also drops the offset load of the product state fails ``l_offset``, and
