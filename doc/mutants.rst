@@ -314,8 +314,8 @@ anchoring.
    "M008","bat_walk","rtl/bat_walk_interp.sv:238","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
    "M009","bat_walk","rtl/bat_walk_interp.sv:108","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
    "M010","bat_walk","rtl/bat_walk.sv:741","data","assign work_waiting = band_open","assign work_waiting = !band_open","walk_random_c16",""
-   "M011","bat_mesh","rtl/bat_mesh.sv:307","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1",""
-   "M012","bat_mesh","rtl/bat_mesh.sv:275","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1",""
+   "M011","bat_mesh","rtl/bat_mesh.sv:291","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1",""
+   "M012","bat_mesh","rtl/bat_mesh.sv:257","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1",""
    "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:137","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1","1:6201cfd4"
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
    "M015","bat_filter","rtl/bat_filter.sv:202","control","&& (bank_s0[lane][pix][chan][texel] == BANK_W'(bank))) begin","&& (bank_s0[lane][pix][chan][texel] != BANK_W'(bank))) begin","filter_s1",""
@@ -337,7 +337,7 @@ anchoring.
    "M032","bat_tag","rtl/bat_tag_bank.sv:444","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
    "M033","bat_tag","rtl/bat_tag.sv:96","control","change_pending_q <= 1'b0;","change_pending_q <= 1'b1;","tag_walk_s1",""
    "M034","bat_tag","rtl/bat_tag_bank.sv:403","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""
-   "M036","bat_texstore","rtl/bat_texstore.sv:180","control","assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(retire_count);","assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) + QUEUE_COUNT_W'(retire_count);","texstore_s1",""
+   "M036","bat_texstore","rtl/bat_texstore.sv:181","control","assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(retire_count);","assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(push) + QUEUE_COUNT_W'(retire_count);","texstore_s1",""
    "M037","bat_axi_rd","rtl/bat_axi_rd.sv:331","control","assign mesh_beat_s2  = beat_valid_s2 && beat_entry_s2.mesh;","assign mesh_beat_s2  = beat_valid_s2 || beat_entry_s2.mesh;","axi_rd_os512_s1",""
    "M038","bat_axi_tracker","rtl/bat_axi_tracker.sv:255","control","assign record_next_s2.error_seen = !beat_last_s2 && (record_s2.error_seen || beat_error_s2);","assign record_next_s2.error_seen = beat_last_s2 && (record_s2.error_seen || beat_error_s2);","axi_rd_os512_s1",""
    "M039","bat_unpack","rtl/bat_unpack.sv:67","control","if (sign) begin","if (!(sign)) begin","axi_rd_os512_s1",""
