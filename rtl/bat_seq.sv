@@ -256,6 +256,7 @@ module bat_seq
 
   logic [FRAME_LINE_W+CYCLE_W-1:0] first_product;
   logic [           8+CYCLE_W-1:0] step_product;
+  logic                            offset_mul_en;
 
   bat_mul #(
       .A_W     (FRAME_LINE_W),
@@ -264,7 +265,7 @@ module bat_seq
       .B_SIGNED(1'b0)
   ) u_first_mul (
       .clk    (clk),
-      .en     (1'b1),
+      .en     (offset_mul_en),
       .a      (regs_frame_cfg.first_active_line),
       .b      (period_frame_q),
       .product(first_product)
@@ -277,7 +278,7 @@ module bat_seq
       .B_SIGNED(1'b0)
   ) u_step_mul (
       .clk    (clk),
-      .en     (1'b1),
+      .en     (offset_mul_en),
       .a      (regs_frame_cfg.slice_lines),
       .b      (period_frame_q),
       .product(step_product)
@@ -323,8 +324,12 @@ module bat_seq
   logic                            slice_exists;
   logic signed  [      DIFF_W-1:0] target_clamped;
 
-  assign lead_select  = (slice_q == '0) ? regs_frame_cfg.latch_lead0 : regs_frame_cfg.latch_lead;
-  assign slice_exists = (slice_line_q < FIRST_LINE_W'(regs_frame_cfg.active_height));
+  // The multiplier operands hold from the cycle after the frame start, the
+  // first product cycle, and the products are taken in the last one.
+  assign offset_mul_en = (sched_state_q == SCHED_PRODUCT);
+
+  assign lead_select   = (slice_q == '0) ? regs_frame_cfg.latch_lead0 : regs_frame_cfg.latch_lead;
+  assign slice_exists  = (slice_line_q < FIRST_LINE_W'(regs_frame_cfg.active_height));
 
   always_comb begin
     if (diff_q < DIFF_W'(LATCH_MIN_CYCLES)) begin

@@ -86,6 +86,7 @@ module bat_tag_miss
   logic [AXI_ADDR_W-1:0] tile_offset_s5;
   logic [AXI_ADDR_W-1:0] address_s6;
   logic wide;
+  logic row_mul_en;
 
   assign wide = (buf_format == FMT_RGBA16F);
 
@@ -112,6 +113,8 @@ module bat_tag_miss
   end
 
   // Row offset from stage 1 operands, ready in stage 4
+  assign row_mul_en = |stage_valid_q[MUL_LATENCY-1:0];
+
   bat_mul #(
       .A_W     (TILE_W),
       .B_W     (PITCH_W),
@@ -119,7 +122,7 @@ module bat_tag_miss
       .B_SIGNED(1'b0)
   ) u_row_mul (
       .clk    (clk),
-      .en     (1'b1),
+      .en     (row_mul_en),
       .a      (row_s1),
       .b      (buf_pitch),
       .product(row_offset)

@@ -25,6 +25,7 @@ module bat_walk_fade
 );
 
   localparam int PRODUCT_W = DIST_W + GAIN_W;
+  localparam int MUL_STAGE = OUT_STAGES - 1 - MUL_LATENCY;
   localparam int ROUNDED_W = LANE_W - 9;
   localparam logic [FADE_W-1:0] FADE_UNITY = FADE_W'(256);
 
@@ -104,7 +105,10 @@ module bat_walk_fade
   // ===========================================================================
   // Stages 5 to 8: fade gain
   // ===========================================================================
-  logic [PRODUCT_W-1:0] product_s7[NUM_CHANNELS];
+  logic [PRODUCT_W-1:0] product_s7  [NUM_CHANNELS];
+  logic                 fade_mul_en;
+
+  assign fade_mul_en = |stage_valid[OUT_STAGES-2:MUL_STAGE];
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_fade_channel
     bat_mul #(
@@ -114,7 +118,7 @@ module bat_walk_fade
         .B_SIGNED(1'b0)
     ) u_fade_mul (
         .clk    (clk),
-        .en     (1'b1),
+        .en     (fade_mul_en),
         .a      (dist_s4[channel]),
         .b      (gain),
         .product(product_s7[channel])
