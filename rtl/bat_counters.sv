@@ -16,20 +16,20 @@ module bat_counters
     input logic seq_regs_frame_start,
 
     // Global events
-    input logic             event_pose_drop,
-    input logic             event_sub_drop,
-    input logic             event_stale_latch,
-    input logic [INC_W-1:0] event_timing_errors,
-    input logic             event_frame_restart,
-    input logic             event_latch,
-    input logic [INC_W-1:0] event_retire_lost,
-    input logic             event_mesh_beat,
-    input logic             event_mesh_error,
+    input logic             regs_counters_pose_drop,
+    input logic             regs_counters_sub_drop,
+    input logic             regs_counters_stale_latch,
+    input logic [INC_W-1:0] regs_counters_timing_errors,
+    input logic             regs_counters_frame_restart,
+    input logic             regs_counters_latch,
+    input logic [INC_W-1:0] regs_counters_retire_lost,
+    input logic             regs_counters_mesh_beat,
+    input logic             regs_counters_mesh_error,
 
-    input logic                  event_fill_error_valid,
-    input logic [AXI_ADDR_W-1:0] event_fill_error_addr,
-    input logic                  event_latch_cycles_valid,
-    input logic [   CYCLE_W-1:0] event_latch_cycles,
+    input logic                  regs_counters_fill_error_valid,
+    input logic [AXI_ADDR_W-1:0] regs_counters_fill_error_addr,
+    input logic                  regs_counters_latch_cycles_valid,
+    input logic [   CYCLE_W-1:0] regs_counters_latch_cycles,
 
     input bat_eye_events_t [NUM_EYES-1:0] eye_regs_events,
 
@@ -134,14 +134,14 @@ module bat_counters
       retire_lost_q    <= '0;
     end else begin
       frames_q         <= saturate_add(frames_q, INC_W'(seq_regs_frame_start));
-      pose_drops_q     <= saturate_add(pose_drops_q, INC_W'(event_pose_drop));
-      sub_drops_q      <= saturate_add(sub_drops_q, INC_W'(event_sub_drop));
-      stale_latches_q  <= saturate_add(stale_latches_q, INC_W'(event_stale_latch));
-      timing_errors_q  <= saturate_add(timing_errors_q, event_timing_errors);
-      frame_restarts_q <= saturate_add(frame_restarts_q, INC_W'(event_frame_restart));
-      mesh_errors_q    <= saturate_add(mesh_errors_q, INC_W'(event_mesh_error));
-      latches_q        <= saturate_add(latches_q, INC_W'(event_latch));
-      retire_lost_q    <= saturate_add(retire_lost_q, event_retire_lost);
+      pose_drops_q     <= saturate_add(pose_drops_q, INC_W'(regs_counters_pose_drop));
+      sub_drops_q      <= saturate_add(sub_drops_q, INC_W'(regs_counters_sub_drop));
+      stale_latches_q  <= saturate_add(stale_latches_q, INC_W'(regs_counters_stale_latch));
+      timing_errors_q  <= saturate_add(timing_errors_q, regs_counters_timing_errors);
+      frame_restarts_q <= saturate_add(frame_restarts_q, INC_W'(regs_counters_frame_restart));
+      mesh_errors_q    <= saturate_add(mesh_errors_q, INC_W'(regs_counters_mesh_error));
+      latches_q        <= saturate_add(latches_q, INC_W'(regs_counters_latch));
+      retire_lost_q    <= saturate_add(retire_lost_q, regs_counters_retire_lost);
     end
   end
 
@@ -158,10 +158,10 @@ module bat_counters
     end else if (regs_counter_clear) begin
       latch_last_q <= '0;
       latch_max_q  <= '0;
-    end else if (event_latch_cycles_valid) begin
-      latch_last_q <= event_latch_cycles;
-      if (event_latch_cycles > latch_max_q) begin
-        latch_max_q <= event_latch_cycles;
+    end else if (regs_counters_latch_cycles_valid) begin
+      latch_last_q <= regs_counters_latch_cycles;
+      if (regs_counters_latch_cycles > latch_max_q) begin
+        latch_max_q <= regs_counters_latch_cycles;
       end
     end
   end
@@ -179,9 +179,9 @@ module bat_counters
     end else if (regs_counter_clear) begin
       first_err_valid_q <= 1'b0;
       first_err_addr_q  <= '0;
-    end else if (event_fill_error_valid && !first_err_valid_q) begin
+    end else if (regs_counters_fill_error_valid && !first_err_valid_q) begin
       first_err_valid_q <= 1'b1;
-      first_err_addr_q  <= event_fill_error_addr;
+      first_err_addr_q  <= regs_counters_fill_error_addr;
     end
   end
 
@@ -200,10 +200,10 @@ module bat_counters
       mesh_beats_run_q   <= '0;
       mesh_beats_frame_q <= '0;
     end else if (seq_regs_frame_start) begin
-      mesh_beats_run_q   <= BEAT_W'(event_mesh_beat);
+      mesh_beats_run_q   <= BEAT_W'(regs_counters_mesh_beat);
       mesh_beats_frame_q <= mesh_beats_run_q;
     end else begin
-      mesh_beats_run_q <= saturate_beat(mesh_beats_run_q, event_mesh_beat);
+      mesh_beats_run_q <= saturate_beat(mesh_beats_run_q, regs_counters_mesh_beat);
     end
   end
 

@@ -16,11 +16,11 @@ module bat_eye
     input logic rst_n,
 
     // Register bank levels
-    input bat_frame_cfg_t frame_cfg,
-    input bat_mesh_cfg_t  mesh_cfg,
-    input logic           mesh_valid,
-    input bat_eye_buf_t   eye_buf,
-    input logic           buffer_changed,
+    input bat_frame_cfg_t regs_eye_frame_cfg,
+    input bat_mesh_cfg_t  regs_eye_mesh_cfg,
+    input logic           regs_eye_mesh_valid,
+    input bat_eye_buf_t   regs_eye_buf,
+    input logic           regs_eye_buffer_changed,
 
     // Sequencer pulses
     input logic              seq_eye_frame_start,
@@ -126,8 +126,8 @@ module bat_eye
   bat_eye_buf_t rob_eye_buf;
 
   always_comb begin
-    rob_eye_buf       = eye_buf;
-    rob_eye_buf.valid = eye_buf.valid && mesh_valid;
+    rob_eye_buf       = regs_eye_buf;
+    rob_eye_buf.valid = regs_eye_buf.valid && regs_eye_mesh_valid;
   end
 
   // ===========================================================================
@@ -138,8 +138,8 @@ module bat_eye
   ) u_mesh (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .frame_cfg                (frame_cfg),
-      .mesh_cfg                 (mesh_cfg),
+      .frame_cfg                (regs_eye_frame_cfg),
+      .mesh_cfg                 (regs_eye_mesh_cfg),
       .walk_mesh_frame_start    (walk_mesh_frame_start),
       .walk_mesh_frame_run      (walk_mesh_frame_run),
       .walk_mesh_base_row       (walk_mesh_base_row),
@@ -166,10 +166,10 @@ module bat_eye
   ) u_walk (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .frame_cfg                   (frame_cfg),
-      .mesh_cfg                    (mesh_cfg),
-      .mesh_valid                  (mesh_valid),
-      .eye_buf                     (eye_buf),
+      .regs_walk_frame_cfg         (regs_eye_frame_cfg),
+      .regs_walk_mesh_cfg          (regs_eye_mesh_cfg),
+      .regs_walk_mesh_valid        (regs_eye_mesh_valid),
+      .regs_walk_eye_buf           (regs_eye_buf),
       .seq_walk_frame_start        (seq_eye_frame_start),
       .seq_walk_early_vsync        (seq_eye_early_vsync),
       .walk_rob_band_start         (walk_rob_band_start),
@@ -211,8 +211,8 @@ module bat_eye
   ) u_tag (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .regs_tag_buf           (eye_buf),
-      .regs_tag_buf_changed   (buffer_changed),
+      .regs_tag_buf           (regs_eye_buf),
+      .regs_tag_buf_changed   (regs_eye_buffer_changed),
       .walk_tag_valid         (walk_tag_valid),
       .tag_walk_ready         (tag_walk_ready),
       .walk_tag_pair          (walk_tag_pair),
@@ -259,7 +259,7 @@ module bat_eye
   ) u_filter (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .frame_cfg               (frame_cfg),
+      .regs_filter_frame_cfg   (regs_eye_frame_cfg),
       .tag_filter_req_valid    (tag_filter_req_valid),
       .filter_tag_req_ready    (filter_tag_req_ready),
       .tag_filter_req          (tag_filter_req),
@@ -281,8 +281,8 @@ module bat_eye
   ) u_rob (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .frame_cfg              (frame_cfg),
-      .eye_buf                (rob_eye_buf),
+      .regs_rob_frame_cfg     (regs_eye_frame_cfg),
+      .regs_rob_eye_buf       (rob_eye_buf),
       .seq_rob_frame_start    (seq_eye_frame_start),
       .seq_rob_early_vsync    (seq_eye_early_vsync),
       .seq_rob_line_start     (seq_eye_line_start),
@@ -302,7 +302,7 @@ module bat_eye
       .vid_tlast              (vid_tlast),
       .rob_seq_first_beat     (rob_seq_first_beat),
       .rob_seq_first_beat_line(rob_seq_first_beat_line),
-      .rob_seq_timing_error   (rob_regs_timing_error),
+      .rob_regs_timing_error  (rob_regs_timing_error),
       .rob_regs_underflow_line(rob_regs_underflow_line),
       .rob_regs_band_abandoned(rob_regs_band_abandoned),
       .rob_regs_line_sent     (rob_regs_line_sent)

@@ -14,7 +14,7 @@ module bat_filter
 
     // Frame configuration, only this eye's border color is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input bat_frame_cfg_t frame_cfg,
+    input bat_frame_cfg_t regs_filter_frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Request queue
@@ -120,11 +120,12 @@ module bat_filter
 
   for (genvar chan = 0; chan < NUM_CHANNELS; chan++) begin : g_border
     // Channel 0 is red in bits 29:20
-    assign border_comp[chan] = frame_cfg.border_color[EYE][COMP_W*(NUM_CHANNELS-chan)-1-:COMP_W];
-    assign border_lin[chan]  = {border_comp[chan], border_comp[chan][COMP_W-1-:OUT_SHIFT]};
+    assign border_comp[chan] =
+        regs_filter_frame_cfg.border_color[EYE][COMP_W*(NUM_CHANNELS-chan)-1-:COMP_W];
+    assign border_lin[chan] = {border_comp[chan], border_comp[chan][COMP_W-1-:OUT_SHIFT]};
 
     // The output rounding returns every expanded border component unchanged
-    assign border_out[chan]  = border_comp[chan];
+    assign border_out[chan] = border_comp[chan];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

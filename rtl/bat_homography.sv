@@ -32,7 +32,7 @@ module bat_homography
     input logic [NUM_EYES-1:0]              walk_homography_slice_valid,
 
     // Homography buffers, [eye][slice mod 2]
-    output bat_hbuf_t [NUM_EYES-1:0][1:0] homography_hbuf
+    output bat_hbuf_t [NUM_EYES-1:0][1:0] homography_units_hbuf
 );
 
   localparam int WORD_W = 32;
@@ -540,9 +540,9 @@ module bat_homography
         end
       end
 
-      assign homography_hbuf[eye][buffer].valid = hbuf_valid_q[eye][buffer];
-      assign homography_hbuf[eye][buffer].slice = hbuf_slice_q[eye][buffer];
-      assign homography_hbuf[eye][buffer].hmat  = hbuf_hmat_q[eye][buffer];
+      assign homography_units_hbuf[eye][buffer].valid = hbuf_valid_q[eye][buffer];
+      assign homography_units_hbuf[eye][buffer].slice = hbuf_slice_q[eye][buffer];
+      assign homography_units_hbuf[eye][buffer].hmat  = hbuf_hmat_q[eye][buffer];
     end
   end
 

@@ -15,12 +15,12 @@ module bat_pose_queue
     input logic                         regs_pose_push,
     input bat_pose_entry_t              regs_pose_entry,
     input logic                         seq_regs_latch,
-    input logic            [TIME_W-1:0] time_next,
+    input logic            [TIME_W-1:0] regs_pose_time_next,
 
-    output bat_pose_t               pose_latched,
-    output logic                    pose_stale,
-    output logic                    pose_drop,
-    output logic      [COUNT_W-1:0] pose_count
+    output bat_pose_t               pose_regs_latched,
+    output logic                    pose_regs_stale,
+    output logic                    pose_regs_drop,
+    output logic      [COUNT_W-1:0] pose_regs_count
 );
 
   localparam logic signed [QUAT_W-1:0] QUAT_ONE = {2'b01, {QUAT_FRAC{1'b0}}};
@@ -122,8 +122,8 @@ module bat_pose_queue
   logic push_due;
   logic time_wrap;
 
-  assign push_due  = (regs_pose_entry.timestamp <= time_next);
-  assign time_wrap = (time_next == '0);
+  assign push_due  = (regs_pose_entry.timestamp <= regs_pose_time_next);
+  assign time_wrap = (regs_pose_time_next == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +133,8 @@ module bat_pose_queue
         if (regs_pose_push && (push_slot == PTR_W'(slot))) begin
           due_q[slot] <= push_due;
         end else begin
-          due_q[slot] <= (due_q[slot] && !time_wrap) || (entry_q[slot].timestamp == time_next);
+          due_q[slot] <= (due_q[slot] && !time_wrap) ||
+              (entry_q[slot].timestamp == regs_pose_time_next);
         end
       end
     end
@@ -151,9 +152,9 @@ module bat_pose_queue
     end
   end
 
-  assign pose_latched = latched_q;
-  assign pose_stale   = seq_regs_latch && !select_found;
-  assign pose_drop    = push_drop;
-  assign pose_count   = count_q;
+  assign pose_regs_latched = latched_q;
+  assign pose_regs_stale   = seq_regs_latch && !select_found;
+  assign pose_regs_drop    = push_drop;
+  assign pose_regs_count   = count_q;
 
 endmodule

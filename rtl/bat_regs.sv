@@ -96,16 +96,16 @@ module bat_regs
   logic      [POSE_COUNT_W-1:0] pose_count;
 
   bat_pose_queue u_pose_queue (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs_pose_push (write_pose_push),
-      .regs_pose_entry(pose_staged),
-      .seq_regs_latch (seq_regs_latch),
-      .time_next      (time_next_q),
-      .pose_latched   (pose_latched),
-      .pose_stale     (pose_stale),
-      .pose_drop      (pose_drop),
-      .pose_count     (pose_count)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_pose_push     (write_pose_push),
+      .regs_pose_entry    (pose_staged),
+      .seq_regs_latch     (seq_regs_latch),
+      .regs_pose_time_next(time_next_q),
+      .pose_regs_latched  (pose_latched),
+      .pose_regs_stale    (pose_stale),
+      .pose_regs_drop     (pose_drop),
+      .pose_regs_count    (pose_count)
   );
 
   assign regs_latched_pose = pose_latched;
@@ -125,22 +125,22 @@ module bat_regs
   logic            [          INC_W-1:0] sub_retire_lost;
 
   bat_sub_queue u_sub_queue (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_sub_submit     (write_sub_submit),
-      .regs_sub_entry      (sub_staged),
-      .seq_regs_frame_start(seq_regs_frame_start),
-      .regs_retire_pop     (retire_pop),
-      .sub_current         (sub_current),
-      .sub_current_valid   (sub_current_valid),
-      .sub_buffer_changed  (sub_buffer_changed),
-      .sub_pending_count   (sub_pending_count),
-      .sub_retire_valid    (sub_retire_valid),
-      .sub_retire_id       (sub_retire_id),
-      .sub_retire_count    (sub_retire_count),
-      .sub_drop            (sub_drop),
-      .sub_retire_event    (sub_retire_event),
-      .sub_retire_lost     (sub_retire_lost)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_sub_submit        (write_sub_submit),
+      .regs_sub_entry         (sub_staged),
+      .seq_regs_frame_start   (seq_regs_frame_start),
+      .regs_retire_pop        (retire_pop),
+      .sub_regs_current       (sub_current),
+      .sub_regs_current_valid (sub_current_valid),
+      .sub_regs_buffer_changed(sub_buffer_changed),
+      .sub_regs_pending_count (sub_pending_count),
+      .sub_regs_retire_valid  (sub_retire_valid),
+      .sub_regs_retire_id     (sub_retire_id),
+      .sub_regs_retire_count  (sub_retire_count),
+      .sub_regs_drop          (sub_drop),
+      .sub_regs_retire_event  (sub_retire_event),
+      .sub_regs_retire_lost   (sub_retire_lost)
   );
 
   assign regs_buffer_changed = sub_buffer_changed;
@@ -225,26 +225,26 @@ module bat_regs
   assign timing_errors = INC_W'(seq_regs_timing_error) + INC_W'(|rob_regs_timing_error);
 
   bat_counters u_counters (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .regs_counter_clear      (write_counter_clear),
-      .seq_regs_frame_start    (seq_regs_frame_start),
-      .event_pose_drop         (pose_drop),
-      .event_sub_drop          (sub_drop),
-      .event_stale_latch       (pose_stale),
-      .event_timing_errors     (timing_errors),
-      .event_frame_restart     (seq_regs_frame_restart),
-      .event_latch             (seq_regs_latch),
-      .event_retire_lost       (sub_retire_lost),
-      .event_mesh_beat         (axi_regs_mesh_beat),
-      .event_mesh_error        (axi_regs_mesh_error),
-      .event_fill_error_valid  (axi_regs_fill_error_valid),
-      .event_fill_error_addr   (axi_regs_fill_error_addr),
-      .event_latch_cycles_valid(seq_regs_latch_cycles_valid),
-      .event_latch_cycles      (seq_regs_latch_cycles),
-      .eye_regs_events         (eye_regs_events),
-      .counter_global_words    (counter_global_words),
-      .counter_eye_words       (counter_eye_words)
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .regs_counter_clear              (write_counter_clear),
+      .seq_regs_frame_start            (seq_regs_frame_start),
+      .regs_counters_pose_drop         (pose_drop),
+      .regs_counters_sub_drop          (sub_drop),
+      .regs_counters_stale_latch       (pose_stale),
+      .regs_counters_timing_errors     (timing_errors),
+      .regs_counters_frame_restart     (seq_regs_frame_restart),
+      .regs_counters_latch             (seq_regs_latch),
+      .regs_counters_retire_lost       (sub_retire_lost),
+      .regs_counters_mesh_beat         (axi_regs_mesh_beat),
+      .regs_counters_mesh_error        (axi_regs_mesh_error),
+      .regs_counters_fill_error_valid  (axi_regs_fill_error_valid),
+      .regs_counters_fill_error_addr   (axi_regs_fill_error_addr),
+      .regs_counters_latch_cycles_valid(seq_regs_latch_cycles_valid),
+      .regs_counters_latch_cycles      (seq_regs_latch_cycles),
+      .eye_regs_events                 (eye_regs_events),
+      .counter_global_words            (counter_global_words),
+      .counter_eye_words               (counter_eye_words)
   );
 
   // ===========================================================================

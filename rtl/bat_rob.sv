@@ -15,8 +15,8 @@ module bat_rob
     // Frame configuration and buffer in use, of which the enable, the active
     // width and the buffer valid flag are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input bat_frame_cfg_t frame_cfg,
-    input bat_eye_buf_t   eye_buf,
+    input bat_frame_cfg_t regs_rob_frame_cfg,
+    input bat_eye_buf_t   regs_rob_eye_buf,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Display timing
@@ -47,7 +47,7 @@ module bat_rob
     // Events
     output logic              rob_seq_first_beat,
     output logic [LINE_W-1:0] rob_seq_first_beat_line,
-    output logic              rob_seq_timing_error,
+    output logic              rob_regs_timing_error,
     output logic              rob_regs_underflow_line,
     output logic              rob_regs_band_abandoned,
     output logic              rob_regs_line_sent
@@ -232,7 +232,7 @@ module bat_rob
   logic              line_accept;
   logic              timing_error;
 
-  assign enabled = frame_cfg.enable;
+  assign enabled = regs_rob_frame_cfg.enable;
   assign line_start = seq_rob_line_start && enabled;
   assign line_accept = line_start && (!pending_valid_q || pending_take);
   assign timing_error = line_start && (line_busy || pending_valid_q);
@@ -275,7 +275,7 @@ module bat_rob
   logic [XPOS_W-1:0] pending_last_beat_q;
   logic              pending_buffered_q;
 
-  assign line_beats = frame_cfg.active_width >> PIX_SHIFT;
+  assign line_beats = regs_rob_frame_cfg.active_width >> PIX_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +287,7 @@ module bat_rob
       pending_line_q      <= seq_rob_line;
       pending_epoch_q     <= epoch_q;
       pending_last_beat_q <= (line_beats == '0) ? '0 : line_beats - 1'b1;
-      pending_buffered_q  <= eye_buf.valid;
+      pending_buffered_q  <= regs_rob_eye_buf.valid;
     end
   end
 
@@ -352,7 +352,7 @@ module bat_rob
         && (buf_band_q[index] == ignored_band) && (buf_epoch_q[index] == epoch_q);
   end
 
-  assign ignored_abandon = ignored_last && eye_buf.valid && (ignored_match == '0)
+  assign ignored_abandon = ignored_last && regs_rob_eye_buf.valid && (ignored_match == '0)
       && !(abandon_valid_q && (ignored_band <= abandon_through_q));
   assign abandon_now = start_abandon || ignored_abandon;
   assign abandon_band = start_abandon ? start_band : ignored_band;
@@ -738,7 +738,7 @@ module bat_rob
     if (!rst_n) begin
       rob_seq_first_beat      <= 1'b0;
       rob_seq_first_beat_line <= '0;
-      rob_seq_timing_error    <= 1'b0;
+      rob_regs_timing_error   <= 1'b0;
       rob_regs_underflow_line <= 1'b0;
       rob_regs_band_abandoned <= 1'b0;
       rob_regs_line_sent      <= 1'b0;
@@ -749,7 +749,7 @@ module bat_rob
     end else begin
       rob_seq_first_beat      <= out_take && out_beat.first;
       rob_seq_first_beat_line <= out_beat.line;
-      rob_seq_timing_error    <= timing_error;
+      rob_regs_timing_error   <= timing_error;
       rob_regs_underflow_line <= pending_take && start_underflow;
       rob_regs_band_abandoned <= abandon_now || abandon_second_q;
       rob_regs_line_sent      <= out_take && out_beat.tlast;

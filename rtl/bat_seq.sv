@@ -28,11 +28,11 @@ module bat_seq
     output logic [SLICE_W-1:0] seq_homography_slice,
 
     // Frame and line events to the register bank and both eyes
-    output logic              seq_frame_start,
-    output logic              seq_early_vsync,
-    output logic              seq_line_start,
-    output logic [LINE_W-1:0] seq_line,
-    output logic              seq_line_first,
+    output logic              seq_units_frame_start,
+    output logic              seq_units_early_vsync,
+    output logic              seq_units_line_start,
+    output logic [LINE_W-1:0] seq_units_line,
+    output logic              seq_units_line_first,
 
     // First beat of an active line on the left-eye stream
     input logic              rob_seq_first_beat,
@@ -209,9 +209,9 @@ module bat_seq
     end
   end
 
-  assign seq_line_start = line_start_s3_q;
-  assign seq_line       = line_s3_q;
-  assign seq_line_first = line_first_s3_q;
+  assign seq_units_line_start = line_start_s3_q;
+  assign seq_units_line       = line_s3_q;
+  assign seq_units_line_first = line_first_s3_q;
 
   // ===========================================================================
   // Early vsync
@@ -234,8 +234,8 @@ module bat_seq
 
   assign early_vsync           = frame_start && frame_open_q;
 
-  assign seq_frame_start       = frame_start;
-  assign seq_early_vsync       = early_vsync;
+  assign seq_units_frame_start = frame_start;
+  assign seq_units_early_vsync = early_vsync;
   assign seq_regs_timing_error = short_lead_s3_q || early_vsync;
 
   // ===========================================================================

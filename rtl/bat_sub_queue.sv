@@ -22,16 +22,16 @@ module bat_sub_queue
     input logic            seq_regs_frame_start,
     input logic            regs_retire_pop,
 
-    output bat_submission_t                      sub_current,
-    output logic                                 sub_current_valid,
-    output logic                                 sub_buffer_changed,
-    output logic            [ PENDING_CNT_W-1:0] sub_pending_count,
-    output logic                                 sub_retire_valid,
-    output logic            [      SUB_ID_W-1:0] sub_retire_id,
-    output logic            [  RETIRE_CNT_W-1:0] sub_retire_count,
-    output logic                                 sub_drop,
-    output logic                                 sub_retire_event,
-    output logic            [RETIRE_BURST_W-1:0] sub_retire_lost
+    output bat_submission_t                      sub_regs_current,
+    output logic                                 sub_regs_current_valid,
+    output logic                                 sub_regs_buffer_changed,
+    output logic            [ PENDING_CNT_W-1:0] sub_regs_pending_count,
+    output logic                                 sub_regs_retire_valid,
+    output logic            [      SUB_ID_W-1:0] sub_regs_retire_id,
+    output logic            [  RETIRE_CNT_W-1:0] sub_regs_retire_count,
+    output logic                                 sub_regs_drop,
+    output logic                                 sub_regs_retire_event,
+    output logic            [RETIRE_BURST_W-1:0] sub_regs_retire_lost
 );
 
   logic            [     SUB_ID_W-1:0] pending_id_q    [PENDING_DEPTH];
@@ -184,15 +184,15 @@ module bat_sub_queue
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign sub_current        = current_q;
-  assign sub_current_valid  = current_valid_q;
-  assign sub_buffer_changed = changed_q;
-  assign sub_pending_count  = pending_count_q;
-  assign sub_retire_valid   = (retire_count_q != '0);
-  assign sub_retire_id      = retire_q[retire_head_q];
-  assign sub_retire_count   = retire_count_q;
-  assign sub_drop           = submit_drop;
-  assign sub_retire_event   = (retire_new != '0);
-  assign sub_retire_lost    = retire_new - retire_accept;
+  assign sub_regs_current        = current_q;
+  assign sub_regs_current_valid  = current_valid_q;
+  assign sub_regs_buffer_changed = changed_q;
+  assign sub_regs_pending_count  = pending_count_q;
+  assign sub_regs_retire_valid   = (retire_count_q != '0);
+  assign sub_regs_retire_id      = retire_q[retire_head_q];
+  assign sub_regs_retire_count   = retire_count_q;
+  assign sub_regs_drop           = submit_drop;
+  assign sub_regs_retire_event   = (retire_new != '0);
+  assign sub_regs_retire_lost    = retire_new - retire_accept;
 
 endmodule

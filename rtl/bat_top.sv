@@ -100,19 +100,19 @@ module bat_top
   logic                                                      seq_regs_latch_cycles_valid;
   logic            [   CYCLE_W-1:0]                          seq_regs_latch_cycles;
   logic            [   CYCLE_W-1:0]                          seq_regs_line_period;
-  logic                                                      seq_frame_start;
-  logic                                                      seq_early_vsync;
-  logic                                                      seq_line_start;
-  logic            [    LINE_W-1:0]                          seq_line;
+  logic                                                      seq_units_frame_start;
+  logic                                                      seq_units_early_vsync;
+  logic                                                      seq_units_line_start;
+  logic            [    LINE_W-1:0]                          seq_units_line;
   // The formatter marks the first active line from the line number itself
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                      seq_line_first;
+  logic                                                      seq_units_line_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                      homography_seq_busy;
   logic                                                      seq_homography_start;
   logic            [   SLICE_W-1:0]                          seq_homography_slice;
-  bat_hbuf_t       [  NUM_EYES-1:0][                    1:0] homography_hbuf;
+  bat_hbuf_t       [  NUM_EYES-1:0][                    1:0] homography_units_hbuf;
   logic            [  NUM_EYES-1:0][            SLICE_W-1:0] walk_homography_slice;
   logic            [  NUM_EYES-1:0]                          walk_homography_slice_valid;
 
@@ -171,10 +171,10 @@ module bat_top
       .apb_prdata                 (apb_prdata),
       .apb_pready                 (apb_pready),
       .apb_pslverr                (apb_pslverr),
-      .seq_regs_frame_start       (seq_frame_start),
+      .seq_regs_frame_start       (seq_units_frame_start),
       .seq_regs_latch             (seq_regs_latch),
       .seq_regs_timing_error      (seq_regs_timing_error),
-      .seq_regs_frame_restart     (seq_early_vsync),
+      .seq_regs_frame_restart     (seq_units_early_vsync),
       .seq_regs_latch_cycles_valid(seq_regs_latch_cycles_valid),
       .seq_regs_latch_cycles      (seq_regs_latch_cycles),
       .seq_regs_line_period       (seq_regs_line_period),
@@ -213,11 +213,11 @@ module bat_top
       .homography_seq_busy        (homography_seq_busy),
       .seq_homography_start       (seq_homography_start),
       .seq_homography_slice       (seq_homography_slice),
-      .seq_frame_start            (seq_frame_start),
-      .seq_early_vsync            (seq_early_vsync),
-      .seq_line_start             (seq_line_start),
-      .seq_line                   (seq_line),
-      .seq_line_first             (seq_line_first),
+      .seq_units_frame_start      (seq_units_frame_start),
+      .seq_units_early_vsync      (seq_units_early_vsync),
+      .seq_units_line_start       (seq_units_line_start),
+      .seq_units_line             (seq_units_line),
+      .seq_units_line_first       (seq_units_line_first),
       .rob_seq_first_beat         (rob_seq_first_beat[0]),
       .rob_seq_first_beat_line    (rob_seq_first_beat_line[0])
   );
@@ -230,7 +230,7 @@ module bat_top
       .rst_n                       (rst_n_sync),
       .seq_homography_start        (seq_homography_start),
       .seq_homography_slice        (seq_homography_slice),
-      .seq_homography_frame_start  (seq_frame_start),
+      .seq_homography_frame_start  (seq_units_frame_start),
       .homography_seq_busy         (homography_seq_busy),
       .regs_homography_latched_pose(regs_latched_pose),
       .regs_homography_render_pose (regs_render_pose),
@@ -240,13 +240,13 @@ module bat_top
       .regs_homography_eye_buf     (regs_eye_buf),
       .walk_homography_slice       (walk_homography_slice),
       .walk_homography_slice_valid (walk_homography_slice_valid),
-      .homography_hbuf             (homography_hbuf)
+      .homography_units_hbuf       (homography_units_hbuf)
   );
 
   bat_vxform u_vxform (
       .clk                         (clk),
       .rst_n                       (rst_n_sync),
-      .homography_vxform_hbuf      (homography_hbuf),
+      .homography_vxform_hbuf      (homography_units_hbuf),
       .walk_vxform_corner_req_valid(walk_vxform_corner_req_valid),
       .vxform_walk_corner_req_ready(vxform_walk_corner_req_ready),
       .walk_vxform_corner_req      (walk_vxform_corner_req),
@@ -314,16 +314,16 @@ module bat_top
     ) u_eye (
         .clk                         (clk),
         .rst_n                       (rst_n_sync),
-        .frame_cfg                   (regs_frame_cfg),
-        .mesh_cfg                    (regs_mesh_cfg[eye]),
-        .mesh_valid                  (regs_mesh_valid[eye]),
-        .eye_buf                     (regs_eye_buf[eye]),
-        .buffer_changed              (regs_buffer_changed),
-        .seq_eye_frame_start         (seq_frame_start),
-        .seq_eye_early_vsync         (seq_early_vsync),
-        .seq_eye_line_start          (seq_line_start),
-        .seq_eye_line                (seq_line),
-        .homography_walk_hbuf        (homography_hbuf[eye]),
+        .regs_eye_frame_cfg          (regs_frame_cfg),
+        .regs_eye_mesh_cfg           (regs_mesh_cfg[eye]),
+        .regs_eye_mesh_valid         (regs_mesh_valid[eye]),
+        .regs_eye_buf                (regs_eye_buf[eye]),
+        .regs_eye_buffer_changed     (regs_buffer_changed),
+        .seq_eye_frame_start         (seq_units_frame_start),
+        .seq_eye_early_vsync         (seq_units_early_vsync),
+        .seq_eye_line_start          (seq_units_line_start),
+        .seq_eye_line                (seq_units_line),
+        .homography_walk_hbuf        (homography_units_hbuf[eye]),
         .walk_homography_slice       (walk_homography_slice[eye]),
         .walk_homography_slice_valid (walk_homography_slice_valid[eye]),
         .walk_vxform_corner_req_valid(walk_vxform_corner_req_valid[eye]),

@@ -16,10 +16,10 @@ module bat_walk
 
     // Register bank levels, of which the walker reads a few fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input bat_frame_cfg_t frame_cfg,
-    input bat_mesh_cfg_t  mesh_cfg,
-    input logic           mesh_valid,
-    input bat_eye_buf_t   eye_buf,
+    input bat_frame_cfg_t regs_walk_frame_cfg,
+    input bat_mesh_cfg_t  regs_walk_mesh_cfg,
+    input logic           regs_walk_mesh_valid,
+    input bat_eye_buf_t   regs_walk_eye_buf,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Sequencer pulses
@@ -223,16 +223,22 @@ module bat_walk
 
   always_comb begin
     start_cell_log2 = CELL_LOG2_W'(CELL_LOG2_MIN)
-                    + ((mesh_cfg.cell_log2_sel == 2'd3) ? CELL_LOG2_W'(2) :
-                                                          CELL_LOG2_W'(mesh_cfg.cell_log2_sel));
-    start_width = (frame_cfg.active_width > WIDTH_LIMIT) ? WIDTH_LIMIT : frame_cfg.active_width;
-    start_height    = (frame_cfg.active_height > HEIGHT_LIMIT) ? HEIGHT_LIMIT :
-                      frame_cfg.active_height;
+                    + ((regs_walk_mesh_cfg.cell_log2_sel == 2'd3) ? CELL_LOG2_W'(2) :
+                       CELL_LOG2_W'(regs_walk_mesh_cfg.cell_log2_sel));
+    start_width = (regs_walk_frame_cfg.active_width > WIDTH_LIMIT) ? WIDTH_LIMIT :
+                  regs_walk_frame_cfg.active_width;
+    start_height    = (regs_walk_frame_cfg.active_height > HEIGHT_LIMIT) ? HEIGHT_LIMIT :
+                      regs_walk_frame_cfg.active_height;
     start_blocks = COLUMN_W'(start_width >> 4);
     if (start_blocks == '0) begin
       start_blocks = COLUMN_W'(1);
     end
-    start_run = eye_renders(frame_cfg.enable, mesh_valid, eye_buf.valid, frame_cfg.active_height);
+    start_run = eye_renders(
+      regs_walk_frame_cfg.enable,
+      regs_walk_mesh_valid,
+      regs_walk_eye_buf.valid,
+      regs_walk_frame_cfg.active_height
+    );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -245,7 +251,7 @@ module bat_walk
       cell_log2_q   <= start_cell_log2;
       blocks_q      <= start_blocks;
       band_count_q  <= BAND_CNT_W'(start_height >> 2);
-      slice_lines_q <= frame_cfg.slice_lines;
+      slice_lines_q <= regs_walk_frame_cfg.slice_lines;
     end
   end
 
@@ -648,9 +654,9 @@ module bat_walk
       .clk         (clk),
       .rst_n       (rst_n),
       .frame_begin (frame_begin),
-      .fade_gain   (frame_cfg.fade_gain[EYE]),
-      .buf_width   (eye_buf.width),
-      .buf_height  (eye_buf.height),
+      .fade_gain   (regs_walk_frame_cfg.fade_gain[EYE]),
+      .buf_width   (regs_walk_eye_buf.width),
+      .buf_height  (regs_walk_eye_buf.height),
       .stop        (stop_request),
       .busy        (interp_busy),
       .column_valid(column_fifo_valid && !flushing),

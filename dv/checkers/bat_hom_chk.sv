@@ -19,7 +19,7 @@ module bat_hom_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [NUM_EYES-1:0][SLICE_W-1:0] walk_homography_slice,
     input logic           [NUM_EYES-1:0]              walk_homography_slice_valid,
-    input bat_hbuf_t      [NUM_EYES-1:0][        1:0] homography_hbuf,
+    input bat_hbuf_t      [NUM_EYES-1:0][        1:0] homography_units_hbuf,
     input logic                                       start_take,
     input hom_step_t                                  step_s1,
     input logic                                       write_enable,
@@ -66,11 +66,11 @@ module bat_hom_chk
     end
 
     for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
-      assign holds[eye][buffer] = homography_hbuf[eye][buffer].valid
+      assign holds[eye][buffer] = homography_units_hbuf[eye][buffer].valid
           && ((walk_homography_slice_valid[eye]
-               && walk_homography_slice[eye] == homography_hbuf[eye][buffer].slice)
+               && walk_homography_slice[eye] == homography_units_hbuf[eye][buffer].slice)
               || (!reported_q[eye] && !walk_homography_slice_valid[eye] && renders[eye]
-                  && homography_hbuf[eye][buffer].slice == '0));
+                  && homography_units_hbuf[eye][buffer].slice == '0));
     end
 
     // The levels that decide rendering change only with a frame start, so the
@@ -140,8 +140,8 @@ module bat_hom_chk
           stored_q[eye] <= '0;
         end else begin
           for (int buffer = 0; buffer < 2; buffer++) begin
-            if (homography_hbuf[eye][buffer].valid) begin
-              stored_q[eye][homography_hbuf[eye][buffer].slice] <= 1'b1;
+            if (homography_units_hbuf[eye][buffer].valid) begin
+              stored_q[eye][homography_units_hbuf[eye][buffer].slice] <= 1'b1;
             end
           end
         end
@@ -150,10 +150,10 @@ module bat_hom_chk
 
     assign report_new = walk_homography_slice_valid[eye] && !seq_homography_frame_start
         && (!report_valid_q || walk_homography_slice[eye] != report_slice_q);
-    assign reported_present = (homography_hbuf[eye][0].valid
-                               && homography_hbuf[eye][0].slice == walk_homography_slice[eye])
-        || (homography_hbuf[eye][1].valid
-            && homography_hbuf[eye][1].slice == walk_homography_slice[eye]);
+    assign reported_present = (homography_units_hbuf[eye][0].valid
+                               && homography_units_hbuf[eye][0].slice == walk_homography_slice[eye])
+        || (homography_units_hbuf[eye][1].valid
+            && homography_units_hbuf[eye][1].slice == walk_homography_slice[eye]);
 
     a_reported_slice_present :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,27 +167,27 @@ module bat_hom_chk
     for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
       a_frame_start_invalidates :
       assert property (@(posedge clk) disable iff (!rst_n)
-        seq_homography_frame_start |=> !homography_hbuf[eye][buffer].valid);
+        seq_homography_frame_start |=> !homography_units_hbuf[eye][buffer].valid);
 
       a_buffer_parity :
       assert property (@(posedge clk) disable iff (!rst_n)
-        homography_hbuf[eye][buffer].valid
-        |-> homography_hbuf[eye][buffer].slice[0] == 1'(buffer));
+        homography_units_hbuf[eye][buffer].valid
+        |-> homography_units_hbuf[eye][buffer].slice[0] == 1'(buffer));
 
       a_no_rewrite_in_use :
       assert property (@(posedge clk) disable iff (!rst_n)
-        homography_hbuf[eye][buffer].valid && $past(
-          homography_hbuf[eye][buffer].valid
+        homography_units_hbuf[eye][buffer].valid && $past(
+          homography_units_hbuf[eye][buffer].valid
       ) && $changed(
-          homography_hbuf[eye][buffer]
+          homography_units_hbuf[eye][buffer]
       ) |-> !$past(
           holds[eye][buffer]
       ));
 
       a_valid_only_by_store :
       assert property (@(posedge clk) disable iff (!rst_n) $changed(
-          homography_hbuf[eye][buffer]
-      ) && homography_hbuf[eye][buffer].valid |-> $past(
+          homography_units_hbuf[eye][buffer]
+      ) && homography_units_hbuf[eye][buffer].valid |-> $past(
           homography_seq_busy && store_pending_q[eye]
       ));
     end
@@ -301,7 +301,7 @@ bind bat_homography bat_hom_chk u_bat_hom_chk (
     .regs_homography_eye_buf    (regs_homography_eye_buf),
     .walk_homography_slice      (walk_homography_slice),
     .walk_homography_slice_valid(walk_homography_slice_valid),
-    .homography_hbuf            (homography_hbuf),
+    .homography_units_hbuf      (homography_units_hbuf),
     .start_take                 (start_take),
     .step_s1                    (step_s1),
     .write_enable               (write_enable),

@@ -10,8 +10,8 @@ module bat_pose_queue_cov #(
     input logic               rst_n,
     input logic               regs_pose_push,
     input logic               seq_regs_latch,
-    input logic               pose_drop,
-    input logic [COUNT_W-1:0] pose_count
+    input logic               pose_regs_drop,
+    input logic [COUNT_W-1:0] pose_regs_count
 );
 
   // ===========================================================================
@@ -22,11 +22,11 @@ module bat_pose_queue_cov #(
 
   c_push_in_latch_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-    regs_pose_push && seq_regs_latch && (pose_count == COUNT_W'(DEPTH)));
+    regs_pose_push && seq_regs_latch && (pose_regs_count == COUNT_W'(DEPTH)));
 
   c_push_in_latch_drop :
   cover property (@(posedge clk) disable iff (!rst_n)
-    regs_pose_push && seq_regs_latch && pose_drop);
+    regs_pose_push && seq_regs_latch && pose_regs_drop);
 
 endmodule
 

@@ -484,8 +484,8 @@ bind bat_rob bat_rob_chk #(
 ) u_bat_rob_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .active_width           (frame_cfg.active_width),
-    .enable                 (frame_cfg.enable),
+    .active_width           (regs_rob_frame_cfg.active_width),
+    .enable                 (regs_rob_frame_cfg.enable),
     .seq_rob_frame_start    (seq_rob_frame_start),
     .seq_rob_line_start     (seq_rob_line_start),
     .seq_rob_line           (seq_rob_line),

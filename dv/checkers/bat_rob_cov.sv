@@ -13,7 +13,7 @@ module bat_rob_cov
     input logic                                        rst_n,
     input logic                                        ram_wr_en,
     input bat_rob_write_t [PAIR_LANES-1:0]             filter_rob_write,
-    input bat_frame_cfg_t                              frame_cfg,
+    input bat_frame_cfg_t                              regs_rob_frame_cfg,
     input logic                                        seq_rob_early_vsync,
     input logic                                        pending_valid_q,
     input logic                                        gen_active_q,
@@ -39,7 +39,7 @@ module bat_rob_cov
   // ===========================================================================
   c_early_vsync_mid_band :
   cover property (@(posedge clk) disable iff (!rst_n)
-    seq_rob_early_vsync && frame_cfg.enable && (gen_line_q[1:0] != LAST_LINE));
+    seq_rob_early_vsync && regs_rob_frame_cfg.enable && (gen_line_q[1:0] != LAST_LINE));
 
   c_early_vsync_mid_line :
   cover property (@(posedge clk) disable iff (!rst_n)

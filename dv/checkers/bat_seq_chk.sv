@@ -9,14 +9,14 @@ module bat_seq_chk
     input logic rst_n,
 
     input logic              disp_vsync,
-    input logic              seq_frame_start,
-    input logic              seq_early_vsync,
+    input logic              seq_units_frame_start,
+    input logic              seq_units_early_vsync,
     input logic              seq_regs_latch,
     input logic              homography_seq_busy,
     input logic              seq_homography_start,
-    input logic              seq_line_start,
-    input logic              seq_line_first,
-    input logic [LINE_W-1:0] seq_line,
+    input logic              seq_units_line_start,
+    input logic              seq_units_line_first,
+    input logic [LINE_W-1:0] seq_units_line,
     input logic              latch_q,
     input logic              hom_start_q,
     input logic [       2:0] measure_count
@@ -26,13 +26,14 @@ module bat_seq_chk
   // Frame start
   // ===========================================================================
   a_frame_start_follows_vsync :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_frame_start |-> $past(disp_vsync));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_units_frame_start |-> $past(disp_vsync));
 
   a_early_with_frame_start :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_early_vsync |-> seq_frame_start);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_units_early_vsync |-> seq_units_frame_start);
 
   a_no_latch_at_frame_start :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_frame_start |-> !seq_regs_latch);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_units_frame_start |-> !seq_regs_latch);
 
   // ===========================================================================
   // Latch and homography start
@@ -61,11 +62,11 @@ module bat_seq_chk
   // ===========================================================================
   a_first_is_line_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_line_first |-> seq_line_start && (seq_line == '0));
+    seq_units_line_first |-> seq_units_line_start && (seq_units_line == '0));
 
   a_line_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_line_start && !seq_line_first |-> seq_line != '0);
+    seq_units_line_start && !seq_units_line_first |-> seq_units_line != '0);
 
   // ===========================================================================
   // Measurement queue
@@ -76,18 +77,18 @@ module bat_seq_chk
 endmodule
 
 bind bat_seq bat_seq_chk u_seq_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .disp_vsync          (disp_vsync),
-    .seq_frame_start     (seq_frame_start),
-    .seq_early_vsync     (seq_early_vsync),
-    .seq_regs_latch      (seq_regs_latch),
-    .homography_seq_busy (homography_seq_busy),
-    .seq_homography_start(seq_homography_start),
-    .seq_line_start      (seq_line_start),
-    .seq_line_first      (seq_line_first),
-    .seq_line            (seq_line),
-    .latch_q             (latch_q),
-    .hom_start_q         (hom_start_q),
-    .measure_count       (measure_count)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .disp_vsync           (disp_vsync),
+    .seq_units_frame_start(seq_units_frame_start),
+    .seq_units_early_vsync(seq_units_early_vsync),
+    .seq_regs_latch       (seq_regs_latch),
+    .homography_seq_busy  (homography_seq_busy),
+    .seq_homography_start (seq_homography_start),
+    .seq_units_line_start (seq_units_line_start),
+    .seq_units_line_first (seq_units_line_first),
+    .seq_units_line       (seq_units_line),
+    .latch_q              (latch_q),
+    .hom_start_q          (hom_start_q),
+    .measure_count        (measure_count)
 );

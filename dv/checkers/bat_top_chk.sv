@@ -35,7 +35,7 @@ module bat_top_chk
     input logic [NUM_EYES-1:0]                          vid_tlast,
 
     // Frame
-    input logic              seq_frame_start,
+    input logic              seq_units_frame_start,
     input logic [XPOS_W-1:0] active_width
 );
 
@@ -132,7 +132,7 @@ module bat_top_chk
     always_ff @(posedge clk or negedge rst_n_sync) begin
       if (!rst_n_sync) begin
         tuser_seen_q <= 1'b0;
-      end else if (seq_frame_start) begin
+      end else if (seq_units_frame_start) begin
         tuser_seen_q <= 1'b0;
       end else if (take && vid_tuser[eye]) begin
         tuser_seen_q <= 1'b1;
@@ -176,27 +176,27 @@ bind bat_top bat_top_chk #(
     .PIX_PER_CLK(PIX_PER_CLK),
     .OUTSTANDING(OUTSTANDING)
 ) u_bat_top_chk (
-    .clk            (clk),
-    .rst_n_sync     (rst_n_sync),
-    .axi_arvalid    (axi_arvalid),
-    .axi_arready    (axi_arready),
-    .axi_arid       (axi_arid),
-    .axi_araddr     (axi_araddr),
-    .axi_arlen      (axi_arlen),
-    .axi_arsize     (axi_arsize),
-    .axi_arburst    (axi_arburst),
-    .axi_arcache    (axi_arcache),
-    .axi_arprot     (axi_arprot),
-    .axi_arlock     (axi_arlock),
-    .axi_arqos      (axi_arqos),
-    .axi_rvalid     (axi_rvalid),
-    .axi_rready     (axi_rready),
-    .axi_rlast      (axi_rlast),
-    .vid_tdata      (vid_tdata),
-    .vid_tvalid     (vid_tvalid),
-    .vid_tready     (vid_tready),
-    .vid_tuser      (vid_tuser),
-    .vid_tlast      (vid_tlast),
-    .seq_frame_start(seq_frame_start),
-    .active_width   (regs_frame_cfg.active_width)
+    .clk                  (clk),
+    .rst_n_sync           (rst_n_sync),
+    .axi_arvalid          (axi_arvalid),
+    .axi_arready          (axi_arready),
+    .axi_arid             (axi_arid),
+    .axi_araddr           (axi_araddr),
+    .axi_arlen            (axi_arlen),
+    .axi_arsize           (axi_arsize),
+    .axi_arburst          (axi_arburst),
+    .axi_arcache          (axi_arcache),
+    .axi_arprot           (axi_arprot),
+    .axi_arlock           (axi_arlock),
+    .axi_arqos            (axi_arqos),
+    .axi_rvalid           (axi_rvalid),
+    .axi_rready           (axi_rready),
+    .axi_rlast            (axi_rlast),
+    .vid_tdata            (vid_tdata),
+    .vid_tvalid           (vid_tvalid),
+    .vid_tready           (vid_tready),
+    .vid_tuser            (vid_tuser),
+    .vid_tlast            (vid_tlast),
+    .seq_units_frame_start(seq_units_frame_start),
+    .active_width         (regs_frame_cfg.active_width)
 );

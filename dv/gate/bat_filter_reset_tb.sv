@@ -28,7 +28,7 @@ module bat_filter_reset_tb #(
   bat_filter u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .frame_cfg               (frame_cfg),
+      .regs_filter_frame_cfg   (frame_cfg),
       .tag_filter_req_valid    (1'b0),
       .filter_tag_req_ready    (filter_tag_req_ready),
       .tag_filter_req          (tag_filter_req),

@@ -13,7 +13,7 @@ module bat_homography_reset_tb;
   bat_pose_t                          render_pose = '0;
   bat_slice_cfg_t                     slice_cfg = '0;
   logic                               homography_seq_busy;
-  bat_hbuf_t      [NUM_EYES-1:0][1:0] homography_hbuf;
+  bat_hbuf_t      [NUM_EYES-1:0][1:0] homography_units_hbuf;
   logic           [         4:0]      flags;
 
   bat_homography u_dut (
@@ -28,16 +28,16 @@ module bat_homography_reset_tb;
       .regs_homography_slice_cfg   (slice_cfg),
       .walk_homography_slice       ('0),
       .walk_homography_slice_valid ('0),
-      .homography_hbuf             (homography_hbuf)
+      .homography_units_hbuf       (homography_units_hbuf)
   );
 
   // Control outputs
   assign flags = {
     homography_seq_busy,
-    homography_hbuf[1][1].valid,
-    homography_hbuf[1][0].valid,
-    homography_hbuf[0][1].valid,
-    homography_hbuf[0][0].valid
+    homography_units_hbuf[1][1].valid,
+    homography_units_hbuf[1][0].valid,
+    homography_units_hbuf[0][1].valid,
+    homography_units_hbuf[0][0].valid
   };
 
   bat_gate_reset_check #(

@@ -24,7 +24,7 @@ module bat_rob_reset_tb;
   logic                                     vid_tlast;
   logic                                     rob_seq_first_beat;
   logic           [             LINE_W-1:0] rob_seq_first_beat_line;
-  logic                                     rob_seq_timing_error;
+  logic                                     rob_regs_timing_error;
   logic                                     rob_regs_underflow_line;
   logic                                     rob_regs_band_abandoned;
   logic                                     rob_regs_line_sent;
@@ -33,8 +33,8 @@ module bat_rob_reset_tb;
   bat_rob u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .frame_cfg              (frame_cfg),
-      .eye_buf                (eye_buf),
+      .regs_rob_frame_cfg     (frame_cfg),
+      .regs_rob_eye_buf       (eye_buf),
       .seq_rob_frame_start    (1'b0),
       .seq_rob_early_vsync    (1'b0),
       .seq_rob_line_start     (1'b0),
@@ -54,7 +54,7 @@ module bat_rob_reset_tb;
       .vid_tlast              (vid_tlast),
       .rob_seq_first_beat     (rob_seq_first_beat),
       .rob_seq_first_beat_line(rob_seq_first_beat_line),
-      .rob_seq_timing_error   (rob_seq_timing_error),
+      .rob_regs_timing_error  (rob_regs_timing_error),
       .rob_regs_underflow_line(rob_regs_underflow_line),
       .rob_regs_band_abandoned(rob_regs_band_abandoned),
       .rob_regs_line_sent     (rob_regs_line_sent)
@@ -69,7 +69,7 @@ module bat_rob_reset_tb;
     vid_tuser,
     vid_tlast,
     rob_seq_first_beat,
-    rob_seq_timing_error,
+    rob_regs_timing_error,
     rob_regs_underflow_line,
     rob_regs_band_abandoned,
     rob_regs_line_sent

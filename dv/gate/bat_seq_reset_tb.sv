@@ -17,11 +17,11 @@ module bat_seq_reset_tb;
   logic           [CYCLE_W-1:0] seq_regs_line_period;
   logic                         seq_homography_start;
   logic           [SLICE_W-1:0] seq_homography_slice;
-  logic                         seq_frame_start;
-  logic                         seq_early_vsync;
-  logic                         seq_line_start;
-  logic           [ LINE_W-1:0] seq_line;
-  logic                         seq_line_first;
+  logic                         seq_units_frame_start;
+  logic                         seq_units_early_vsync;
+  logic                         seq_units_line_start;
+  logic           [ LINE_W-1:0] seq_units_line;
+  logic                         seq_units_line_first;
   logic           [        7:0] flags;
 
   bat_seq u_dut (
@@ -38,11 +38,11 @@ module bat_seq_reset_tb;
       .homography_seq_busy        (1'b0),
       .seq_homography_start       (seq_homography_start),
       .seq_homography_slice       (seq_homography_slice),
-      .seq_frame_start            (seq_frame_start),
-      .seq_early_vsync            (seq_early_vsync),
-      .seq_line_start             (seq_line_start),
-      .seq_line                   (seq_line),
-      .seq_line_first             (seq_line_first),
+      .seq_units_frame_start      (seq_units_frame_start),
+      .seq_units_early_vsync      (seq_units_early_vsync),
+      .seq_units_line_start       (seq_units_line_start),
+      .seq_units_line             (seq_units_line),
+      .seq_units_line_first       (seq_units_line_first),
       .rob_seq_first_beat         (1'b0),
       .rob_seq_first_beat_line    ('0)
   );
@@ -53,10 +53,10 @@ module bat_seq_reset_tb;
     seq_regs_timing_error,
     seq_regs_latch_cycles_valid,
     seq_homography_start,
-    seq_frame_start,
-    seq_early_vsync,
-    seq_line_start,
-    seq_line_first
+    seq_units_frame_start,
+    seq_units_early_vsync,
+    seq_units_line_start,
+    seq_units_line_first
   };
 
   bat_gate_reset_check #(

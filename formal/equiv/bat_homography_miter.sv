@@ -58,7 +58,7 @@ module bat_homography_miter
       .regs_homography_eye_buf     (regs_homography_eye_buf),
       .walk_homography_slice       (walk_homography_slice),
       .walk_homography_slice_valid (walk_homography_slice_valid),
-      .homography_hbuf             (gold_hbuf)
+      .homography_units_hbuf       (gold_hbuf)
   );
 
   bat_homography_gate u_gate (
@@ -76,7 +76,7 @@ module bat_homography_miter
       .regs_homography_eye_buf     (regs_homography_eye_buf),
       .walk_homography_slice       (walk_homography_slice),
       .walk_homography_slice_valid (walk_homography_slice_valid),
-      .homography_hbuf             (gate_hbuf)
+      .homography_units_hbuf       (gate_hbuf)
   );
 
   // ===========================================================================

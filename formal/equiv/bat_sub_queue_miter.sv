@@ -51,41 +51,41 @@ module bat_sub_queue_miter
   // Both copies on the same inputs
   // ===========================================================================
   bat_sub_queue_gold u_gold (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_sub_submit     (regs_sub_submit),
-      .regs_sub_entry      (regs_sub_entry),
-      .seq_regs_frame_start(seq_regs_frame_start),
-      .regs_retire_pop     (regs_retire_pop),
-      .sub_current         (gold.current),
-      .sub_current_valid   (gold.current_valid),
-      .sub_buffer_changed  (gold.buffer_changed),
-      .sub_pending_count   (gold.pending_count),
-      .sub_retire_valid    (gold.retire_valid),
-      .sub_retire_id       (gold.retire_id),
-      .sub_retire_count    (gold.retire_count),
-      .sub_drop            (gold.drop),
-      .sub_retire_event    (gold.retire_event),
-      .sub_retire_lost     (gold.retire_lost)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_sub_submit        (regs_sub_submit),
+      .regs_sub_entry         (regs_sub_entry),
+      .seq_regs_frame_start   (seq_regs_frame_start),
+      .regs_retire_pop        (regs_retire_pop),
+      .sub_regs_current       (gold.current),
+      .sub_regs_current_valid (gold.current_valid),
+      .sub_regs_buffer_changed(gold.buffer_changed),
+      .sub_regs_pending_count (gold.pending_count),
+      .sub_regs_retire_valid  (gold.retire_valid),
+      .sub_regs_retire_id     (gold.retire_id),
+      .sub_regs_retire_count  (gold.retire_count),
+      .sub_regs_drop          (gold.drop),
+      .sub_regs_retire_event  (gold.retire_event),
+      .sub_regs_retire_lost   (gold.retire_lost)
   );
 
   bat_sub_queue_gate u_gate (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .regs_sub_submit     (regs_sub_submit),
-      .regs_sub_entry      (regs_sub_entry),
-      .seq_regs_frame_start(seq_regs_frame_start),
-      .regs_retire_pop     (regs_retire_pop),
-      .sub_current         (gate.current),
-      .sub_current_valid   (gate.current_valid),
-      .sub_buffer_changed  (gate.buffer_changed),
-      .sub_pending_count   (gate.pending_count),
-      .sub_retire_valid    (gate.retire_valid),
-      .sub_retire_id       (gate.retire_id),
-      .sub_retire_count    (gate.retire_count),
-      .sub_drop            (gate.drop),
-      .sub_retire_event    (gate.retire_event),
-      .sub_retire_lost     (gate.retire_lost)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_sub_submit        (regs_sub_submit),
+      .regs_sub_entry         (regs_sub_entry),
+      .seq_regs_frame_start   (seq_regs_frame_start),
+      .regs_retire_pop        (regs_retire_pop),
+      .sub_regs_current       (gate.current),
+      .sub_regs_current_valid (gate.current_valid),
+      .sub_regs_buffer_changed(gate.buffer_changed),
+      .sub_regs_pending_count (gate.pending_count),
+      .sub_regs_retire_valid  (gate.retire_valid),
+      .sub_regs_retire_id     (gate.retire_id),
+      .sub_regs_retire_count  (gate.retire_count),
+      .sub_regs_drop          (gate.drop),
+      .sub_regs_retire_event  (gate.retire_event),
+      .sub_regs_retire_lost   (gate.retire_lost)
   );
 
   // ===========================================================================

@@ -437,7 +437,7 @@ class FilterTest {
     border_[1] = green;
     border_[2] = blue;
     const BatLayout::Field& f = cfg_.at(kEye == 0 ? "border0" : "border1");
-    bat_put(&top_->frame_cfg[0], f.lsb, f.width, bat_pack_pixel(red, green, blue));
+    bat_put(&top_->regs_filter_frame_cfg[0], f.lsb, f.width, bat_pack_pixel(red, green, blue));
   }
 
   // ===========================================================================

@@ -204,7 +204,7 @@ struct Bench {
       for (int buffer = 0; buffer < 2; ++buffer) {
         int base = (eye * 2 + buffer) * kHbufW;
         const Buffer& want = expected[eye][buffer];
-        bool valid = stim::get_bits(top->homography_hbuf, base + kHbufValid, 1) != 0;
+        bool valid = stim::get_bits(top->homography_units_hbuf, base + kHbufValid, 1) != 0;
         std::string tag = std::string(where) + " eye " + std::to_string(eye) + " buffer " +
                           std::to_string(buffer);
         if (valid != want.valid) {
@@ -212,12 +212,12 @@ struct Bench {
           continue;
         }
         if (!valid) continue;
-        uint32_t slice = static_cast<uint32_t>(stim::get_bits(top->homography_hbuf, base + kHbufSlice, kSliceW));
+        uint32_t slice = static_cast<uint32_t>(stim::get_bits(top->homography_units_hbuf, base + kHbufSlice, kSliceW));
         if (slice != want.slice) {
           fail(tag + " slice " + std::to_string(slice) + " expected " + std::to_string(want.slice));
         }
         for (int index = 0; index < 9; ++index) {
-          int32_t value = static_cast<int32_t>(stim::get_bits(top->homography_hbuf, base + 32 * index, 32));
+          int32_t value = static_cast<int32_t>(stim::get_bits(top->homography_units_hbuf, base + 32 * index, 32));
           if (value != want.h[index]) {
             char text[160];
             std::snprintf(text, sizeof text, "%s H[%d] %d expected %d", tag.c_str(), index, value,
@@ -345,8 +345,8 @@ struct Bench {
       tick();
       for (int eye = 0; eye < kNumEyes; ++eye) {
         int base = (eye * 2 + target) * kHbufW;
-        bool valid = stim::get_bits(top->homography_hbuf, base + kHbufValid, 1) != 0;
-        uint32_t got = static_cast<uint32_t>(stim::get_bits(top->homography_hbuf, base + kHbufSlice, kSliceW));
+        bool valid = stim::get_bits(top->homography_units_hbuf, base + kHbufValid, 1) != 0;
+        uint32_t got = static_cast<uint32_t>(stim::get_bits(top->homography_units_hbuf, base + kHbufSlice, kSliceW));
         if (!stored[eye] && valid && got == slice &&
             !(expected[eye][target].valid && expected[eye][target].slice == slice)) {
           stored[eye] = true;
@@ -532,9 +532,9 @@ struct Bench {
       if (running) {
         for (int eye = 0; eye < kNumEyes; ++eye) {
           int base = (eye * 2 + target) * kHbufW;
-          bool valid = stim::get_bits(top->homography_hbuf, base + kHbufValid, 1) != 0;
+          bool valid = stim::get_bits(top->homography_units_hbuf, base + kHbufValid, 1) != 0;
           uint32_t got = static_cast<uint32_t>(
-              stim::get_bits(top->homography_hbuf, base + kHbufSlice, kSliceW));
+              stim::get_bits(top->homography_units_hbuf, base + kHbufSlice, kSliceW));
           if (seen[eye] == 0 && valid && got == slice) {
             seen[eye] = cycle;
             if (cycle != due_store[eye]) {

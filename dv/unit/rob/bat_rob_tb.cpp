@@ -198,12 +198,12 @@ class RobTest {
   // Port access
   // ===========================================================================
   void set_cfg(bool enable, uint32_t width) {
-    bat_put(&top_->frame_cfg[0], cfg_.at("enable").lsb, 1, enable);
-    bat_put(&top_->frame_cfg[0], cfg_.at("active_width").lsb, 13, width);
+    bat_put(&top_->regs_rob_frame_cfg[0], cfg_.at("enable").lsb, 1, enable);
+    bat_put(&top_->regs_rob_frame_cfg[0], cfg_.at("active_width").lsb, 13, width);
   }
 
   void set_buffer(bool valid) {
-    bat_put(&top_->eye_buf[0], buf_.at("valid").lsb, 1, valid);
+    bat_put(&top_->regs_rob_eye_buf[0], buf_.at("valid").lsb, 1, valid);
   }
 
   // Fields that a record does not use are left random: the pixels outside
@@ -603,7 +603,7 @@ class RobTest {
 
 void RobTest::sink_sample() {
   // Registered event pulses
-  if (top_->rob_seq_timing_error) ++seen_timing_errors_;
+  if (top_->rob_regs_timing_error) ++seen_timing_errors_;
   if (top_->rob_regs_underflow_line) ++seen_underflows_;
   if (top_->rob_regs_band_abandoned) ++seen_band_abandoned_;
   if (top_->rob_regs_line_sent) ++seen_lines_sent_;

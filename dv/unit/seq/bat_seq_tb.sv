@@ -77,11 +77,11 @@ module bat_seq_tb
       .homography_seq_busy        (homography_seq_busy),
       .seq_homography_start       (seq_homography_start),
       .seq_homography_slice       (seq_homography_slice),
-      .seq_frame_start            (seq_frame_start),
-      .seq_early_vsync            (seq_early_vsync),
-      .seq_line_start             (seq_line_start),
-      .seq_line                   (seq_line),
-      .seq_line_first             (seq_line_first),
+      .seq_units_frame_start      (seq_frame_start),
+      .seq_units_early_vsync      (seq_early_vsync),
+      .seq_units_line_start       (seq_line_start),
+      .seq_units_line             (seq_line),
+      .seq_units_line_first       (seq_line_first),
       .rob_seq_first_beat         (rob_seq_first_beat),
       .rob_seq_first_beat_line    (rob_seq_first_beat_line)
   );
