@@ -198,27 +198,27 @@ anchoring.
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
    "M008","bat_walk","rtl/bat_walk_interp.sv:238","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
    "M009","bat_walk","rtl/bat_walk_interp.sv:108","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
-   "M010","bat_walk","rtl/bat_walk.sv:741","data","assign work_waiting = band_open","assign work_waiting = !band_open","walk_random_c16",""
+   "M010","bat_walk","rtl/bat_walk.sv:747","data","assign work_waiting = band_open","assign work_waiting = !band_open","walk_random_c16",""
    "M011","bat_mesh","rtl/bat_mesh.sv:307","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1",""
    "M012","bat_mesh","rtl/bat_mesh.sv:275","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1",""
    "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:137","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1","1:6201cfd4"
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
-   "M015","bat_filter","rtl/bat_filter.sv:202","control","&& (bank_s0[lane][pix][chan][texel] == BANK_W'(bank))) begin","&& (bank_s0[lane][pix][chan][texel] != BANK_W'(bank))) begin","filter_s1",""
-   "M017","bat_filter","rtl/bat_filter.sv:185","data","&& !samp.outside[texel];","&& samp.outside[texel];","filter_s1",""
+   "M015","bat_filter","rtl/bat_filter.sv:203","control","&& (bank_s0[lane][pix][chan][texel] == BANK_W'(bank))) begin","&& (bank_s0[lane][pix][chan][texel] != BANK_W'(bank))) begin","filter_s1",""
+   "M017","bat_filter","rtl/bat_filter.sv:186","data","&& !samp.outside[texel];","&& samp.outside[texel];","filter_s1",""
    "M018","bat_rob","rtl/bat_rob.sv:268","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
    "M019","bat_rob","rtl/bat_rob.sv:264","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
    "M020","bat_rob","rtl/bat_rob.sv:146","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
    "M021","bat_regs","rtl/bat_regs_apb.sv:423","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:84","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
    "M023","bat_counters","rtl/bat_counters.sv:132","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
-   "M024","bat_seq","rtl/bat_seq.sv:396","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed","1:91aa30f5"
-   "M025","bat_seq","rtl/bat_seq.sv:276","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed","2:143bb934"
+   "M024","bat_seq","rtl/bat_seq.sv:401","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed","1:91aa30f5"
+   "M025","bat_seq","rtl/bat_seq.sv:277","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed","2:143bb934"
    "M026","bat_homography","rtl/bat_homography.sv:94","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1","1:0ae31197"
    "M027","bat_homography","rtl/bat_homography.sv:92","data","step_q          <= '0;","step_q          <= '1;","homography_s1","1:5f48bcb3"
    "M028","bat_vxform","rtl/bat_vxform.sv:349","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
    "M029","bat_recip","rtl/bat_recip.sv:102","data","y0_delay_q[stage] <= y0_delay_q[stage-1];","y0_delay_q[stage] <= y0_delay_q[stage+1];","vxform_s1",""
    "M030","bat_vxform","rtl/bat_vxform.sv:377","data",".B_SIGNED(1'b0)",".B_SIGNED(1'b1)","vxform_s1",""
-   "M031","bat_filter","rtl/bat_filter.sv:180","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
+   "M031","bat_filter","rtl/bat_filter.sv:181","data","assign y_low = samp.y_low[2:0] + 3'(DY);","assign y_low = samp.y_low[2:0] - 3'(DY);","filter_s1",""
    "M032","bat_tag","rtl/bat_tag_bank.sv:444","data","hit_way = '0;","hit_way = '1;","tag_walk_s1",""
    "M033","bat_tag","rtl/bat_tag.sv:96","control","change_pending_q <= 1'b0;","change_pending_q <= 1'b1;","tag_walk_s1",""
    "M034","bat_tag","rtl/bat_tag_bank.sv:403","control","hit_vector[way]  = set_valid[way] && (tag_row_s1[way] == lookup_s1.tile);","hit_vector[way]  = set_valid[way] || (tag_row_s1[way] == lookup_s1.tile);","tag_walk_s1",""
