@@ -51,7 +51,7 @@ module bat_filter_miter
   ) u_gold (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .frame_cfg               (frame_cfg),
+      .regs_filter_frame_cfg   (frame_cfg),
       .tag_filter_req_valid    (tag_filter_req_valid),
       .filter_tag_req_ready    (gold.req_ready),
       .tag_filter_req          (tag_filter_req),
@@ -70,7 +70,7 @@ module bat_filter_miter
   ) u_gate (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .frame_cfg               (frame_cfg),
+      .regs_filter_frame_cfg   (frame_cfg),
       .tag_filter_req_valid    (tag_filter_req_valid),
       .filter_tag_req_ready    (gate.req_ready),
       .tag_filter_req          (tag_filter_req),

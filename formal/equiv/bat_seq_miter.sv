@@ -65,11 +65,11 @@ module bat_seq_miter
       .homography_seq_busy        (homography_seq_busy),
       .seq_homography_start       (gold.homography_start),
       .seq_homography_slice       (gold.homography_slice),
-      .seq_frame_start            (gold.frame_start),
-      .seq_early_vsync            (gold.early_vsync),
-      .seq_line_start             (gold.line_start),
-      .seq_line                   (gold.line),
-      .seq_line_first             (gold.line_first),
+      .seq_units_frame_start      (gold.frame_start),
+      .seq_units_early_vsync      (gold.early_vsync),
+      .seq_units_line_start       (gold.line_start),
+      .seq_units_line             (gold.line),
+      .seq_units_line_first       (gold.line_first),
       .rob_seq_first_beat         (rob_seq_first_beat),
       .rob_seq_first_beat_line    (rob_seq_first_beat_line)
   );
@@ -88,11 +88,11 @@ module bat_seq_miter
       .homography_seq_busy        (homography_seq_busy),
       .seq_homography_start       (gate.homography_start),
       .seq_homography_slice       (gate.homography_slice),
-      .seq_frame_start            (gate.frame_start),
-      .seq_early_vsync            (gate.early_vsync),
-      .seq_line_start             (gate.line_start),
-      .seq_line                   (gate.line),
-      .seq_line_first             (gate.line_first),
+      .seq_units_frame_start      (gate.frame_start),
+      .seq_units_early_vsync      (gate.early_vsync),
+      .seq_units_line_start       (gate.line_start),
+      .seq_units_line             (gate.line),
+      .seq_units_line_first       (gate.line_first),
       .rob_seq_first_beat         (rob_seq_first_beat),
       .rob_seq_first_beat_line    (rob_seq_first_beat_line)
   );
