@@ -541,12 +541,12 @@ start flop included. A commit is given where the run recorded it.
      - ``front_band_q[0]`` to output ``walk_mesh_rd_en``
      - 81eb8d7
    * - ``bat_mesh``
-     - 10,365
-     - 5,354
+     - 10,258
+     - 5,332
      - 271.8
      - Input ``axi_mesh_beat_valid`` to the chip enable of a ring macro, 5
        levels
-     - Not recorded
+     - 3e51806
    * - ``bat_rob``
      - 4,174
      - 40,815
@@ -701,9 +701,9 @@ units starts or ends at a port.
      - 925.5
      - 372.1
    * - ``bat_mesh``
-     - 1,303.8
+     - 1,320.5
      - 271.8
-     - 1,023.6
+     - 1,023.5
      - No path
    * - ``bat_rob``
      - 1,514.1
