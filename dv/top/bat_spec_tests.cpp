@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "bat_reg_map.h"
 #include "bat_regs.h"
 
 namespace bat {
@@ -179,80 +180,11 @@ std::map<uint64_t, uint32_t> first_bands(Bench& bench, const EyeResult& result,
 // ===========================================================================
 // Register list
 // ===========================================================================
-enum class Kind { RW, RO, W1C };
-
-struct Listed {
-  uint32_t addr;
-  Kind kind;
-  uint32_t field;
-};
-
 // Every listed register that can be read, RETIRE_ID apart because its read pops
-std::vector<Listed> readable_registers() {
-  std::vector<Listed> list;
-  auto add = [&](uint32_t addr, Kind kind, uint32_t bits = 0xFFFFFFFFu) {
-    list.push_back(Listed{addr, kind, bits});
-  };
-
-  // Global
-  add(BAT_ID_OFFSET, Kind::RO);
-  add(BAT_CTRL_OFFSET, Kind::RW, BAT_CTRL_ENABLE_MASK);
-  add(BAT_STATUS_OFFSET, Kind::RO);
-  add(BAT_IRQ_STATUS_OFFSET, Kind::W1C);
-  add(BAT_IRQ_ENABLE_OFFSET, Kind::RW, BAT_IRQ_ALL);
-  add(BAT_TIME_LO_OFFSET, Kind::RO);
-  add(BAT_TIME_HI_OFFSET, Kind::RO);
-  add(BAT_ACTIVE_WIDTH_OFFSET, Kind::RW, BAT_ACTIVE_WIDTH_PIXELS_MASK);
-  add(BAT_ACTIVE_HEIGHT_OFFSET, Kind::RW, BAT_ACTIVE_HEIGHT_LINES_MASK);
-  add(BAT_FIRST_ACTIVE_OFFSET, Kind::RW, BAT_FIRST_ACTIVE_LINE_MASK);
-  add(BAT_FRAME_LEAD_OFFSET, Kind::RW);
-  add(BAT_SLICE_LINES_OFFSET, Kind::RW, BAT_SLICE_LINES_LINES_MASK);
-  add(BAT_LATCH_LEAD_OFFSET, Kind::RW);
-  add(BAT_LATCH_LEAD0_OFFSET, Kind::RW);
-  add(BAT_LINE_PERIOD_OFFSET, Kind::RO);
-  for (uint32_t addr = BAT_PLANE_NX_OFFSET; addr <= BAT_PLANE_INV_DIST_OFFSET; addr += 4) {
-    add(addr, Kind::RW);
-  }
-
-  // Queues
-  for (uint32_t addr = BAT_POSE_QW_OFFSET; addr <= BAT_POSE_TIME_HI_OFFSET; addr += 4) {
-    add(addr, Kind::RW);
-  }
-  add(BAT_SUB_ID_OFFSET, Kind::RW, BAT_SUB_ID_ID_MASK);
-  add(BAT_SUB_FORMAT_OFFSET, Kind::RW, BAT_SUB_FORMAT_FORMAT_MASK);
-  add(BAT_SUB_WIDTH_OFFSET, Kind::RW, BAT_SUB_WIDTH_TEXELS_MASK);
-  add(BAT_SUB_HEIGHT_OFFSET, Kind::RW, BAT_SUB_HEIGHT_TEXELS_MASK);
-  add(BAT_SUB_PITCH_OFFSET, Kind::RW, BAT_SUB_PITCH_BYTES_MASK);
-  add(BAT_SUB_BASE0_LO_OFFSET, Kind::RW);
-  add(BAT_SUB_BASE0_HI_OFFSET, Kind::RW, BAT_SUB_BASE_HI_ADDR_MASK);
-  add(BAT_SUB_BASE1_LO_OFFSET, Kind::RW);
-  add(BAT_SUB_BASE1_HI_OFFSET, Kind::RW, BAT_SUB_BASE_HI_ADDR_MASK);
-  for (uint32_t addr = BAT_SUB_QW_OFFSET; addr <= BAT_SUB_TZ_OFFSET; addr += 4) {
-    add(addr, Kind::RW);
-  }
-  add(BAT_CURRENT_ID_OFFSET, Kind::RO);
-
-  // Per eye
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    for (uint32_t offset = 0; offset <= BAT_EYE_MESH_BASE_LO_OFFSET; offset += 4) {
-      add(BAT_EYE_REG(eye, offset), Kind::RW);
-    }
-    add(BAT_EYE_REG(eye, BAT_EYE_MESH_BASE_HI_OFFSET), Kind::RW, BAT_MESH_BASE_HI_ADDR_MASK);
-    add(BAT_EYE_REG(eye, BAT_EYE_MESH_STRIDE_OFFSET), Kind::RW, BAT_MESH_STRIDE_BYTES_MASK);
-    add(BAT_EYE_REG(eye, BAT_EYE_MESH_CELL_OFFSET), Kind::RW, BAT_MESH_CELL_SIZE_MASK);
-    add(BAT_EYE_REG(eye, BAT_EYE_BORDER_COLOR_OFFSET), Kind::RW,
-        BAT_BORDER_COLOR_RED_MASK | BAT_BORDER_COLOR_GREEN_MASK | BAT_BORDER_COLOR_BLUE_MASK);
-    add(BAT_EYE_REG(eye, BAT_EYE_FADE_GAIN_OFFSET), Kind::RW, BAT_FADE_GAIN_GAIN_MASK);
-  }
-
-  // Counters
-  for (uint32_t addr = BAT_FRAMES_OFFSET; addr <= BAT_RETIRE_LOST_OFFSET; addr += 4) {
-    add(addr, Kind::RO);
-  }
-  for (int eye = 0; eye < NUM_EYES; ++eye) {
-    for (uint32_t offset = 0; offset <= BAT_EYE_LINES_SENT_OFFSET; offset += 4) {
-      add(BAT_EYE_CNT_REG(eye, offset), Kind::RO);
-    }
+std::vector<MappedRegister> readable_registers() {
+  std::vector<MappedRegister> list;
+  for (const MappedRegister& reg : register_map()) {
+    if (reg.access != Access::WO && reg.addr != BAT_RETIRE_ID_OFFSET) list.push_back(reg);
   }
   return list;
 }
@@ -354,9 +286,10 @@ void test_reset_state(Bench& bench, Scenario sc) {
     }
     bench.steps(40);
   }
-  const std::vector<Listed> registers = readable_registers();
-  for (const Listed& reg : registers) {
-    if (reg.kind != Kind::RW || reg.addr == BAT_CTRL_OFFSET || reg.addr == BAT_IRQ_ENABLE_OFFSET) {
+  const std::vector<MappedRegister> registers = readable_registers();
+  for (const MappedRegister& reg : registers) {
+    if (reg.access != Access::RW || reg.addr == BAT_CTRL_OFFSET ||
+        reg.addr == BAT_IRQ_ENABLE_OFFSET) {
       continue;
     }
     bench.write_reg(reg.addr, JUNK & reg.field);
@@ -364,12 +297,12 @@ void test_reset_state(Bench& bench, Scenario sc) {
 
   // Registers before the reset
   std::map<uint32_t, uint32_t> old_values;
-  for (const Listed& reg : registers) old_values[reg.addr] = bench.read_reg(reg.addr);
+  for (const MappedRegister& reg : registers) old_values[reg.addr] = bench.read_reg(reg.addr);
   uint32_t zero_before = 0;
-  for (const Listed& reg : registers) {
+  for (const MappedRegister& reg : registers) {
     if (old_values[reg.addr] != 0) continue;
     ++zero_before;
-    bench.check(reg.kind != Kind::RW,
+    bench.check(reg.access != Access::RW,
                 "read-write register " + hex(reg.addr) + " zero before reset");
     std::printf("register %s already zero before the reset\n", hex(reg.addr).c_str());
   }
@@ -414,7 +347,7 @@ void test_reset_state(Bench& bench, Scenario sc) {
 
   // Reset values
   bench.check(!bench.irq(), "irq high after reset");
-  for (const Listed& reg : registers) {
+  for (const MappedRegister& reg : registers) {
     uint32_t value = bench.read_reg(reg.addr);
     if (reg.addr == BAT_ID_OFFSET) {
       bench.check(value == BAT_ID_VALUE, "ID is " + hex(value) + " after reset");
