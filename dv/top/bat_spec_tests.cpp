@@ -139,6 +139,52 @@ void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
   bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
 }
 
+void push_pose(Bench& bench, const bat_pose_t& pose, uint64_t timestamp) {
+  bench.stage_pose(pose, timestamp);
+  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+}
+
+// One frame whose poses the test pushes itself
+uint64_t start_pose_set(Bench& bench, Scenario& sc) {
+  sc.pose_mode = PoseMode::POSE_SET;
+  sc.frames = 1;
+  return start(bench, sc);
+}
+
+uint64_t latch_cycle(Bench& bench, const Scenario& sc, uint32_t slice) {
+  const PanelTiming& timing = sc.timing;
+  return vsync_cycle(bench, 0) + latch_delay(timing.first_active_line, slice, sc.slice_lines,
+                                             timing.line_cycles,
+                                             slice == 0 ? sc.latch_lead0 : sc.latch_lead);
+}
+
+FrameResult compare_first_frame(Bench& bench) {
+  FrameResult want = bench.model_frame(0);
+  for (int eye = 0; eye < NUM_EYES; ++eye) compare_frame(bench, 0, eye, want.eye[eye]);
+  return want;
+}
+
+FrameResult run_latched_frame(Bench& bench, const std::vector<bat_pose_t>& latched) {
+  bench.set_frame_poses({latched});
+  bench.run_to_vsyncs(2);
+  return compare_first_frame(bench);
+}
+
+// Slice poses that a wrong rule would latch must give other pixels, or the
+// frame comparison could not tell them apart
+void expect_other_frame(Bench& bench, const FrameResult& want,
+                        const std::vector<bat_pose_t>& poses, const std::string& what) {
+  FrameConfig config = bench.frame_config(0);
+  config.slice_pose = poses;
+  bench.check(bench.model().render(config).eye[0].pixels != want.eye[0].pixels, what);
+}
+
+void expect_latches(Bench& bench, uint32_t latches, uint32_t stale,
+                    const std::string& when = "") {
+  expect_reg(bench, BAT_LATCHES_OFFSET, latches, "LATCHES" + when);
+  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, stale, "STALE_LATCHES" + when);
+}
+
 // First band of each tile that the footprint rule reads, from the model's
 // sample positions
 std::map<uint64_t, uint32_t> first_bands(Bench& bench, const EyeResult& result,
@@ -247,8 +293,7 @@ void test_reset_state(Bench& bench, Scenario sc) {
     bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
   }
   for (uint32_t i = 0; i < RESET_FAR_POSES; ++i) {
-    bench.stage_pose(bench.pose_set()[1 + i], (uint64_t(1) << 40) + i);
-    bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+    push_pose(bench, bench.pose_set()[1 + i], (uint64_t(1) << 40) + i);
   }
   bench.write_reg(BAT_EYE_REG(0, BAT_EYE_MESH_SWAP_OFFSET), BAT_MESH_SWAP_REQUEST_MASK);
 
@@ -376,16 +421,12 @@ void test_reset_state(Bench& bench, Scenario sc) {
   bench.set_watchdog(4 * bench.frame_cycles() + 20000);
   bench.run_frames(1);
 
-  FrameResult want = bench.model_frame(0);
-  for (int eye = 0; eye < NUM_EYES; ++eye) compare_frame(bench, 0, eye, want.eye[eye]);
-  FrameConfig kept = bench.frame_config(0);
-  kept.slice_pose.assign(slices, last_pose);
-  bench.check(bench.model().render(kept).eye[0].pixels != want.eye[0].pixels,
-              "the pose latched before the reset gives the same frame as the identity");
+  FrameResult want = compare_first_frame(bench);
+  expect_other_frame(bench, want, std::vector<bat_pose_t>(slices, last_pose),
+                     "the pose latched before the reset gives the same frame as the identity");
   bench.check_protocol();
   expect_reg(bench, BAT_FRAMES_OFFSET, uint32_t(bench.display().vsync_count()), "FRAMES");
-  expect_reg(bench, BAT_LATCHES_OFFSET, slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, slices, "STALE_LATCHES");
+  expect_latches(bench, slices, slices);
   expect_reg(bench, BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
   expect_reg(bench, BAT_SUB_DROPS_OFFSET, 0, "SUB_DROPS");
   expect_reg(bench, BAT_RETIRE_LOST_OFFSET, 0, "RETIRE_LOST");
@@ -681,8 +722,7 @@ void test_same_base(Bench& bench, Scenario sc) {
   expect_reg(bench, BAT_RETIRE_ID_OFFSET, 0, "RETIRE_ID after the last retired ID");
   expect_reg(bench, BAT_SUB_DROPS_OFFSET, 0, "SUB_DROPS");
   expect_reg(bench, BAT_CURRENT_ID_OFFSET, BAT_CURRENT_ID_VALID_MASK | THIRD_ID, "CURRENT_ID");
-  expect_reg(bench, BAT_LATCHES_OFFSET, sc.frames * slices_of(sc), "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES");
+  expect_latches(bench, sc.frames * slices_of(sc), 0);
 }
 
 // ===========================================================================
@@ -695,17 +735,12 @@ void test_same_base(Bench& bench, Scenario sc) {
 // D stamped with slice 1's latch cycle, slice 1 must take D. The stamps count
 // from the time base zero of section 4, not from a TIME_LO read.
 void test_pose_newest(Bench& bench, Scenario sc) {
-  const PanelTiming& timing = sc.timing;
-  sc.pose_mode = PoseMode::POSE_SET;
-  sc.frames = 1;
-  const uint64_t time_zero = start(bench, sc);
+  const uint64_t time_zero = start_pose_set(bench, sc);
   const uint32_t slices = slices_of(sc);
   const std::vector<bat_pose_t>& set = bench.pose_set();
   const uint64_t vsync0 = vsync_cycle(bench, 0);
-  const uint64_t latch0 = vsync0 + latch_delay(timing.first_active_line, 0, sc.slice_lines,
-                                               timing.line_cycles, sc.latch_lead0);
-  const uint64_t latch1 = vsync0 + latch_delay(timing.first_active_line, 1, sc.slice_lines,
-                                               timing.line_cycles, sc.latch_lead);
+  const uint64_t latch0 = latch_cycle(bench, sc, 0);
+  const uint64_t latch1 = latch_cycle(bench, sc, 1);
   const uint64_t time0 = latch0 - time_zero;
   const uint64_t time1 = latch1 - time_zero;
 
@@ -717,46 +752,32 @@ void test_pose_newest(Bench& bench, Scenario sc) {
   const Queued b{set[9], 3};
   const Queued c{set[13], time0 + 1};
   const Queued d{set[17], time1};
-  for (const Queued& entry : {a, b, c, d}) {
-    bench.stage_pose(entry.pose, entry.timestamp);
-    bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
-  }
+  for (const Queued& entry : {a, b, c, d}) push_pose(bench, entry.pose, entry.timestamp);
   bench.check(bench.cycle() + 20 < vsync0, "poses pushed too close to the first vsync");
   bench.check(pose_entries(bench) == 4, "four poses are not queued");
   std::printf("latches at time base %llu and %llu\n", (unsigned long long)time0,
               (unsigned long long)time1);
 
   advance_to(bench, latch0 + 50, false);
-  expect_reg(bench, BAT_LATCHES_OFFSET, 1, "LATCHES after slice 0");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES after slice 0");
+  expect_latches(bench, 1, 0, " after slice 0");
   bench.check(pose_entries(bench) == 2, "slice 0 did not leave C and D queued");
   advance_to(bench, latch1 + 50, false);
-  expect_reg(bench, BAT_LATCHES_OFFSET, 2, "LATCHES after slice 1");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 0, "STALE_LATCHES after slice 1");
+  expect_latches(bench, 2, 0, " after slice 1");
   bench.check(pose_entries(bench) == 0, "slice 1 left poses queued");
 
   std::vector<bat_pose_t> latched(slices, d.pose);
   latched[0] = b.pose;
-  bench.set_frame_poses({latched});
-  bench.run_to_vsyncs(2);
-  FrameResult want = bench.model_frame(0);
-  for (int eye = 0; eye < NUM_EYES; ++eye) compare_frame(bench, 0, eye, want.eye[eye]);
+  FrameResult want = run_latched_frame(bench, latched);
 
-  // The poses a wrong rule would take give other pixels
+  // The poses a wrong rule would take
   std::vector<bat_pose_t> wrong = latched;
   wrong[0] = a.pose;
-  FrameConfig config = bench.frame_config(0);
-  config.slice_pose = wrong;
-  bench.check(bench.model().render(config).eye[0].pixels != want.eye[0].pixels,
-              "pose A in slice 0 gives the frame of pose B");
+  expect_other_frame(bench, want, wrong, "pose A in slice 0 gives the frame of pose B");
   wrong = latched;
   std::fill(wrong.begin() + 1, wrong.end(), c.pose);
-  config.slice_pose = wrong;
-  bench.check(bench.model().render(config).eye[0].pixels != want.eye[0].pixels,
-              "pose C from slice 1 gives the frame of pose D");
+  expect_other_frame(bench, want, wrong, "pose C from slice 1 gives the frame of pose D");
   bench.check_protocol();
-  expect_reg(bench, BAT_LATCHES_OFFSET, slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, slices - 2, "STALE_LATCHES");
+  expect_latches(bench, slices, slices - 2);
   expect_reg(bench, BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS");
 }
 
@@ -788,40 +809,26 @@ uint32_t read_time(Bench& bench, uint64_t time_zero, const std::string& when, ui
 }
 
 void test_time_lo(Bench& bench, Scenario sc) {
-  const PanelTiming& timing = sc.timing;
-  sc.pose_mode = PoseMode::POSE_SET;
-  sc.frames = 1;
-  const uint64_t time_zero = start(bench, sc);
+  const uint64_t time_zero = start_pose_set(bench, sc);
   const uint32_t slices = slices_of(sc);
   bench.steps(TIME_READ_DELAY);
   uint64_t access = 0;
   const uint32_t value = read_time(bench, time_zero, "after the first reset", access);
 
   // Poses stamped from the reading
-  const uint64_t latch0 = vsync_cycle(bench, 0) + latch_delay(timing.first_active_line, 0,
-                                                              sc.slice_lines, timing.line_cycles,
-                                                              sc.latch_lead0);
-  const uint64_t stamp = value + (latch0 - access);
+  const uint64_t stamp = value + (latch_cycle(bench, sc, 0) - access);
   const bat_pose_t due = bench.pose_set()[7];
   const bat_pose_t later = bench.pose_set()[11];
-  bench.stage_pose(due, stamp);
-  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
-  bench.stage_pose(later, stamp + STAMP_AHEAD);
-  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  push_pose(bench, due, stamp);
+  push_pose(bench, later, stamp + STAMP_AHEAD);
   bench.check(bench.cycle() + 20 < vsync_cycle(bench, 0), "poses pushed too close to the vsync");
   std::vector<bat_pose_t> latched(slices, later);
   latched[0] = due;
-  bench.set_frame_poses({latched});
-  bench.run_to_vsyncs(2);
-  FrameResult want = bench.model_frame(0);
-  for (int eye = 0; eye < NUM_EYES; ++eye) compare_frame(bench, 0, eye, want.eye[eye]);
-  FrameConfig config = bench.frame_config(0);
-  config.slice_pose.assign(slices, later);
-  bench.check(bench.model().render(config).eye[0].pixels != want.eye[0].pixels,
-              "the later stamped pose in slice 0 gives the same frame");
+  FrameResult want = run_latched_frame(bench, latched);
+  expect_other_frame(bench, want, std::vector<bat_pose_t>(slices, later),
+                     "the later stamped pose in slice 0 gives the same frame");
   bench.check_protocol();
-  expect_reg(bench, BAT_LATCHES_OFFSET, slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, slices - 2, "STALE_LATCHES");
+  expect_latches(bench, slices, slices - 2);
   bench.check(pose_entries(bench) == 0, "a pose is left in the queue");
 
   // Zero again after a second reset
@@ -845,23 +852,11 @@ void test_time_lo(Bench& bench, Scenario sc) {
 // latch, so a latch that saw them would take them.
 constexpr uint64_t FAR_STAMP = uint64_t(1) << 40;
 
-void push_pose(Bench& bench, const bat_pose_t& pose, uint64_t timestamp) {
-  bench.stage_pose(pose, timestamp);
-  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
-}
-
 void test_pose_full_latch(Bench& bench, Scenario sc) {
-  const PanelTiming& timing = sc.timing;
-  sc.pose_mode = PoseMode::POSE_SET;
-  sc.frames = 1;
-  const uint64_t time_zero = start(bench, sc);
+  const uint64_t time_zero = start_pose_set(bench, sc);
   const uint32_t slices = slices_of(sc);
   const std::vector<bat_pose_t>& set = bench.pose_set();
-  auto latch = [&](uint32_t slice) {
-    return vsync_cycle(bench, 0) +
-           latch_delay(timing.first_active_line, slice, sc.slice_lines, timing.line_cycles,
-                       slice == 0 ? sc.latch_lead0 : sc.latch_lead);
-  };
+  auto latch = [&](uint32_t slice) { return latch_cycle(bench, sc, slice); };
   const uint64_t time0 = latch(0) - time_zero;
   const uint64_t time2 = latch(2) - time_zero;
   auto expect_entries = [&](uint32_t want, const std::string& when) {
@@ -869,18 +864,23 @@ void test_pose_full_latch(Bench& bench, Scenario sc) {
     bench.check(got == want, std::to_string(got) + " poses queued " + when + ", expected " +
                                  std::to_string(want));
   };
+  auto push_at_latch = [&](uint32_t slice, const bat_pose_t& pose, uint64_t timestamp,
+                           uint32_t entries_after, uint32_t drops_after) {
+    const std::string slice_name = "slice " + std::to_string(slice);
+    expect_entries(8, "before " + slice_name);
+    bench.stage_pose(pose, timestamp);
+    write_in_cycle(bench, latch(slice), BAT_POSE_PUSH_OFFSET, 1);
+    bench.steps(20);
+    expect_entries(entries_after, "after " + slice_name);
+    expect_reg(bench, BAT_POSE_DROPS_OFFSET, drops_after, "POSE_DROPS after " + slice_name);
+  };
 
   // Slice 0: three due entries under five far ones, and a push in its cycle
   push_pose(bench, set[1], time0 - 100);
   push_pose(bench, set[2], time0 - 50);
   push_pose(bench, set[3], time0);
   for (uint32_t i = 0; i < 5; ++i) push_pose(bench, set[4 + i], FAR_STAMP + i);
-  expect_entries(8, "before slice 0");
-  bench.stage_pose(set[10], time0 - 200);
-  write_in_cycle(bench, latch(0), BAT_POSE_PUSH_OFFSET, 1);
-  bench.steps(20);
-  expect_entries(6, "after slice 0");
-  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 0, "POSE_DROPS after slice 0");
+  push_at_latch(0, set[10], time0 - 200, 6, 0);
 
   // Slice 1 takes the pose pushed at slice 0 and empties the queue
   advance_to(bench, latch(1) + 20, false);
@@ -888,12 +888,7 @@ void test_pose_full_latch(Bench& bench, Scenario sc) {
 
   // Slice 2: eight entries not due, and a push in its cycle
   for (uint32_t i = 0; i < 8; ++i) push_pose(bench, set[11 + i], FAR_STAMP + 10 + i);
-  expect_entries(8, "before slice 2");
-  bench.stage_pose(set[20], time2 - 100);
-  write_in_cycle(bench, latch(2), BAT_POSE_PUSH_OFFSET, 1);
-  bench.steps(20);
-  expect_entries(8, "after slice 2");
-  expect_reg(bench, BAT_POSE_DROPS_OFFSET, 1, "POSE_DROPS after slice 2");
+  push_at_latch(2, set[20], time2 - 100, 8, 1);
   expect_reg(bench, BAT_STALE_LATCHES_OFFSET, 1, "STALE_LATCHES after slice 2");
 
   // Slice 3 takes the pose pushed at slice 2 and leaves nothing
@@ -904,26 +899,19 @@ void test_pose_full_latch(Bench& bench, Scenario sc) {
   latched[0] = set[3];
   latched[1] = set[10];
   latched[2] = set[10];
-  bench.set_frame_poses({latched});
-  bench.run_to_vsyncs(2);
-  FrameResult want = bench.model_frame(0);
-  for (int eye = 0; eye < NUM_EYES; ++eye) compare_frame(bench, 0, eye, want.eye[eye]);
+  FrameResult want = run_latched_frame(bench, latched);
 
-  // Latches that saw the pushes of their own cycle would give other pixels
-  FrameConfig config = bench.frame_config(0);
+  // Latches that saw the pushes of their own cycle
   std::vector<bat_pose_t> wrong = latched;
   wrong[0] = set[10];
-  config.slice_pose = wrong;
-  bench.check(bench.model().render(config).eye[0].pixels != want.eye[0].pixels,
-              "the pose pushed at slice 0 gives the frame of the third entry");
+  expect_other_frame(bench, want, wrong,
+                     "the pose pushed at slice 0 gives the frame of the third entry");
   wrong = latched;
   wrong[2] = set[20];
-  config.slice_pose = wrong;
-  bench.check(bench.model().render(config).eye[0].pixels != want.eye[0].pixels,
-              "the pose pushed at slice 2 gives the frame of the kept pose");
+  expect_other_frame(bench, want, wrong,
+                     "the pose pushed at slice 2 gives the frame of the kept pose");
   bench.check_protocol();
-  expect_reg(bench, BAT_LATCHES_OFFSET, slices, "LATCHES");
-  expect_reg(bench, BAT_STALE_LATCHES_OFFSET, slices - 3, "STALE_LATCHES");
+  expect_latches(bench, slices, slices - 3);
   expect_reg(bench, BAT_POSE_DROPS_OFFSET, 1, "POSE_DROPS");
   const uint32_t irq_status = bench.read_reg(BAT_IRQ_STATUS_OFFSET);
   bench.check((irq_status & BAT_IRQ_POSE_DROP) != 0, "POSE_DROP not set");
