@@ -182,7 +182,9 @@ void report_counts(Bench& bench) {
   }
 }
 
-void check_window(Bench& bench, const PortBlock& block, bool mesh_first) {
+// Reads of the window, none of them accepted while ARREADY was low, and the
+// first in the release cycle
+std::vector<AxiMem::ReadRecord> window_reads(Bench& bench, const PortBlock& block) {
   std::vector<AxiMem::ReadRecord> drain;
   for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
     if (read.cycle >= block.from && read.cycle < block.release) {
@@ -191,18 +193,23 @@ void check_window(Bench& bench, const PortBlock& block, bool mesh_first) {
     }
     if (read.cycle >= block.release && read.cycle < block.window_end) drain.push_back(read);
   }
-  std::set<uint64_t> beat_cycles;
-  for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
-    if (beat.cycle >= block.release && beat.cycle < block.window_end) {
-      beat_cycles.insert(beat.cycle);
-    }
-  }
   std::printf("ARREADY low from cycle %llu to %llu, %u reads in flight at its end\n",
               (unsigned long long)block.from, (unsigned long long)block.release,
               block.in_flight);
   if (drain.empty() || drain.front().cycle != block.release) {
     bench.fail("no read waited through the block, " + std::to_string(drain.size()) +
                " reads in the window");
+  }
+  return drain;
+}
+
+void check_window(Bench& bench, const PortBlock& block, bool mesh_first) {
+  const std::vector<AxiMem::ReadRecord> drain = window_reads(bench, block);
+  std::set<uint64_t> beat_cycles;
+  for (const AxiMem::BeatRecord& beat : bench.mem().beat_log()) {
+    if (beat.cycle >= block.release && beat.cycle < block.window_end) {
+      beat_cycles.insert(beat.cycle);
+    }
   }
 
   std::string order;
@@ -296,8 +303,7 @@ void test_read_turns(Bench& bench, Scenario sc) {
 // bands of frame 0, and the mesh reads of frame 1 are due. The walkers of
 // frame 1 wait for their mesh, so for one latency the reads are the ones that
 // waited and any that the returning beats of frame 0 release.
-void test_read_mesh_first(Bench& bench, Scenario sc) {
-  const auto started = std::chrono::steady_clock::now();
+PortBlock start_frame_block(Bench& bench, Scenario& sc) {
   const uint64_t line = sc.timing.line_cycles;
   sc.frames = 3;
   start(bench, sc);
@@ -309,7 +315,12 @@ void test_read_mesh_first(Bench& bench, Scenario sc) {
   block.release = vsync1 + 4 * line;
   block.window_end = block.release + sc.memory.latency_min;
   bench.mem().set_ar_block(block.from, block.release);
+  return block;
+}
 
+void test_read_mesh_first(Bench& bench, Scenario sc) {
+  const auto started = std::chrono::steady_clock::now();
+  PortBlock block = start_frame_block(bench, sc);
   advance_to(bench, block.release);
   block.in_flight = bench.mem().outstanding();
   run_to_frames(bench, sc.frames);
@@ -401,16 +412,8 @@ constexpr uint32_t TEXEL_READS_AHEAD = 2;
 void test_read_mesh_order(Bench& bench, Scenario sc) {
   const auto started = std::chrono::steady_clock::now();
   const uint64_t line = sc.timing.line_cycles;
-  sc.frames = 3;
-  start(bench, sc);
-  bench.mem().set_beat_log(true);
-
+  PortBlock block = start_frame_block(bench, sc);
   const uint64_t vsync1 = vsync_cycle(bench, 1);
-  PortBlock block;
-  block.from = vsync1 - 20 * line;
-  block.release = vsync1 + 4 * line;
-  block.window_end = block.release + sc.memory.latency_min;
-  bench.mem().set_ar_block(block.from, block.release);
 
   // Walker start of frame 1 seen in WALK_IDLE
   const uint64_t idle_base_cycle = vsync1 + 64;
@@ -460,21 +463,7 @@ void test_read_mesh_order(Bench& bench, Scenario sc) {
   report_counts(bench);
 
   // Reads of the window
-  std::vector<AxiMem::ReadRecord> drain;
-  for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
-    if (read.cycle >= block.from && read.cycle < block.release) {
-      bench.check(false, "read accepted in cycle " + std::to_string(read.cycle) +
-                             " while ARREADY was low");
-    }
-    if (read.cycle >= block.release && read.cycle < block.window_end) drain.push_back(read);
-  }
-  std::printf("ARREADY low from cycle %llu to %llu, %u reads in flight at its end\n",
-              (unsigned long long)block.from, (unsigned long long)block.release,
-              block.in_flight);
-  if (drain.empty() || drain.front().cycle != block.release) {
-    bench.fail("no read waited through the block, " + std::to_string(drain.size()) +
-               " reads in the window");
-  }
+  const std::vector<AxiMem::ReadRecord> drain = window_reads(bench, block);
   std::string order;
   for (size_t k = 0; k < drain.size() && k < 48; ++k) order += read_label(drain[k].addr) + " ";
   std::printf("%zu reads from cycle %llu\norder: %s\n", drain.size(),
