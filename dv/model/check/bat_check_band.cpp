@@ -43,6 +43,30 @@ struct Display {
   uint64_t active_pulse(uint64_t vsync, uint32_t line) const {
     return vsync + uint64_t(first_active + line) * period;
   }
+
+  uint64_t frame_cycles() const { return uint64_t(lines) * period; }
+
+  // Last beat of a line sent from its start without a stall
+  uint64_t line_end(uint64_t vsync, uint32_t line) const {
+    return active_pulse(vsync, line) + 3 + beats;
+  }
+
+  // Every active line of a frame sent on time
+  void send_frame(uint64_t vsync, uint32_t frame, std::vector<bat::SentLine>& expected) {
+    for (uint32_t line = 0; line < active_height; line++) {
+      line_ends[line_end(vsync, line)]++;
+      expected.push_back({frame, line, false});
+    }
+  }
+
+  // Whole frames one after another from the first vsync
+  void send_frames(uint64_t start, uint32_t count, std::vector<bat::SentLine>& expected) {
+    for (uint32_t index = 0; index < count; index++) {
+      uint64_t vsync = start + index * frame_cycles();
+      frame(vsync);
+      send_frame(vsync, index, expected);
+    }
+  }
 };
 
 struct Outcome {
@@ -156,16 +180,8 @@ void check_bands(Random& random, std::vector<Group>& groups) {
     {
       Display display;
       std::vector<bat::SentLine> expected;
-      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
-      for (uint32_t frame = 0; frame < 3; frame++) {
-        uint64_t vsync = start + frame * frame_cycles;
-        display.frame(vsync);
-        for (uint32_t line = 0; line < display.active_height; line++) {
-          display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
-          expected.push_back({frame, line, false});
-        }
-      }
-      Outcome outcome = run(display, buffers, fill, start + 3 * frame_cycles + 10, lead);
+      display.send_frames(start, 3, expected);
+      Outcome outcome = run(display, buffers, fill, start + 3 * display.frame_cycles() + 10, lead);
       compare(regular, format("regular, %u buffers, fill %u", buffers, fill), outcome, expected,
               0, 0);
     }
@@ -177,12 +193,12 @@ void check_bands(Random& random, std::vector<Group>& groups) {
       Display display;
       uint32_t band = uint32_t(pick(random, 1, display.active_height / 4 - 2));
       std::vector<bat::SentLine> expected;
-      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+      uint64_t frame_cycles = display.frame_cycles();
       for (uint32_t frame = 0; frame < 2; frame++) {
         uint64_t vsync = start + frame * frame_cycles;
         display.frame(vsync);
         for (uint32_t line = 0; line < display.active_height; line++) {
-          uint64_t end = display.active_pulse(vsync, line) + 3 + display.beats;
+          uint64_t end = display.line_end(vsync, line);
           if (frame == 1 && line == 4 * band + 1)
             end = display.active_pulse(vsync, 4 * band + 3) + 3 + 10;
           else if (frame == 1 && line == 4 * band + 2)
@@ -199,53 +215,30 @@ void check_bands(Random& random, std::vector<Group>& groups) {
     }
 
     // Early vsync after the start of active line a (Interface Specification,
-    // section 8.7). Line a is finished and the next frame is whole.
-    {
+    // section 8.7). Line a is finished and the next frame is whole. When line a
+    // is still sent and line a+1 waits, line a+1 is also dropped, and the
+    // pending start and the vsync count one timing error each.
+    for (bool waiting : {false, true}) {
       Display display;
-      uint32_t cut = uint32_t(pick(random, 1, display.active_height - 2));
+      uint32_t cut = uint32_t(pick(random, 1, display.active_height - (waiting ? 3 : 2)));
       std::vector<bat::SentLine> expected;
-      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
-      uint64_t early_vsync = display.active_pulse(start, cut) + display.period / 2;
+      uint64_t early_vsync =
+          display.active_pulse(start, waiting ? cut + 1 : cut) + display.period / 2;
       display.frame(start, early_vsync);
       for (uint32_t line = 0; line <= cut; line++) {
-        display.line_ends[display.active_pulse(start, line) + 3 + display.beats]++;
-        expected.push_back({0, line, false});
-      }
-      display.frame(early_vsync);
-      for (uint32_t line = 0; line < display.active_height; line++) {
-        display.line_ends[display.active_pulse(early_vsync, line) + 3 + display.beats]++;
-        expected.push_back({1, line, false});
-      }
-      Outcome outcome = run(display, buffers, fill, early_vsync + frame_cycles + 10, lead);
-      compare(early, format("early vsync after line %u, %u buffers, fill %u", cut, buffers, fill),
-              outcome, expected, 1, 1);
-    }
-
-    // Early vsync while line a is still sent and line a+1 waits. Line a is
-    // finished, line a+1 is dropped, and the pending start and the vsync
-    // count one timing error each.
-    {
-      Display display;
-      uint32_t cut = uint32_t(pick(random, 1, display.active_height - 3));
-      std::vector<bat::SentLine> expected;
-      uint64_t frame_cycles = uint64_t(display.lines) * display.period;
-      uint64_t early_vsync = display.active_pulse(start, cut + 1) + display.period / 2;
-      display.frame(start, early_vsync);
-      for (uint32_t line = 0; line <= cut; line++) {
-        uint64_t end = line == cut ? early_vsync + 10
-                                   : display.active_pulse(start, line) + 3 + display.beats;
+        uint64_t end = waiting && line == cut ? early_vsync + 10 : display.line_end(start, line);
         display.line_ends[end]++;
         expected.push_back({0, line, false});
       }
       display.frame(early_vsync);
-      for (uint32_t line = 0; line < display.active_height; line++) {
-        display.line_ends[display.active_pulse(early_vsync, line) + 3 + display.beats]++;
-        expected.push_back({1, line, false});
-      }
-      Outcome outcome = run(display, buffers, fill, early_vsync + frame_cycles + 10, lead);
-      compare(early, format("early vsync with line %u waiting, %u buffers, fill %u", cut + 1,
-                            buffers, fill),
-              outcome, expected, 2, 1);
+      display.send_frame(early_vsync, 1, expected);
+      Outcome outcome =
+          run(display, buffers, fill, early_vsync + display.frame_cycles() + 10, lead);
+      std::string label =
+          waiting ? format("early vsync with line %u waiting, %u buffers, fill %u", cut + 1,
+                           buffers, fill)
+                  : format("early vsync after line %u, %u buffers, fill %u", cut, buffers, fill);
+      compare(early, label, outcome, expected, waiting ? 2 : 1, 1);
     }
 
     // A frame of ten more blank lines, so its successor's vsync comes late
@@ -255,10 +248,7 @@ void check_bands(Random& random, std::vector<Group>& groups) {
       uint64_t vsync = start;
       for (uint32_t frame = 0; frame < 3; frame++) {
         display.frame(vsync);
-        for (uint32_t line = 0; line < display.active_height; line++) {
-          display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
-          expected.push_back({frame, line, false});
-        }
+        display.send_frame(vsync, frame, expected);
         uint32_t lines = display.lines + (frame == 0 ? 10 : 0);
         if (frame == 0)
           for (uint32_t line = display.lines; line < lines; line++)
@@ -280,16 +270,8 @@ void check_bands(Random& random, std::vector<Group>& groups) {
     uint32_t short_by = trial / 2;
     uint64_t start = 1000 + uint64_t(pick(random, 0, 99));
     std::vector<bat::SentLine> expected;
-    uint64_t frame_cycles = uint64_t(display.lines) * display.period;
-    for (uint32_t frame = 0; frame < 2; frame++) {
-      uint64_t vsync = start + frame * frame_cycles;
-      display.frame(vsync);
-      for (uint32_t line = 0; line < display.active_height; line++) {
-        display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
-        expected.push_back({frame, line, false});
-      }
-    }
-    Outcome outcome = run(display, buffers, fill, start + 2 * frame_cycles + 10,
+    display.send_frames(start, 2, expected);
+    Outcome outcome = run(display, buffers, fill, start + 2 * display.frame_cycles() + 10,
                           display.first_active * display.period + short_by);
     compare(short_lead, format("lead short by %u, %u buffers, fill %u", short_by, buffers, fill),
             outcome, expected, 2 * short_by, 0);
@@ -307,12 +289,12 @@ void check_bands(Random& random, std::vector<Group>& groups) {
     uint64_t start = 1000 + uint64_t(pick(random, 0, 99));
     uint32_t band = uint32_t(pick(random, 1, display.active_height / 4 - 3));
     std::vector<bat::SentLine> expected[2];
-    uint64_t frame_cycles = uint64_t(display.lines) * display.period;
+    uint64_t frame_cycles = display.frame_cycles();
     for (uint32_t frame = 0; frame < 2; frame++) {
       uint64_t vsync = start + frame * frame_cycles;
       display.frame(vsync);
       for (uint32_t line = 0; line < display.active_height; line++) {
-        display.line_ends[display.active_pulse(vsync, line) + 3 + display.beats]++;
+        display.line_ends[display.line_end(vsync, line)]++;
         bool black = frame == 1 && (abandon ? line / 4 == band || line / 4 == band + 1
                                             : line == 4 * band || line == 4 * band + 1);
         expected[0].push_back({frame, line, black});
