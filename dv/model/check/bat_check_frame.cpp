@@ -429,6 +429,14 @@ std::string pixel_text(uint32_t pixel) {
   return format("(%u, %u, %u)", pixel >> 20 & 1023, pixel >> 10 & 1023, pixel & 1023);
 }
 
+void expect_pixels(Group& group, const std::string& label, const std::vector<uint32_t>& got,
+                   const std::vector<uint32_t>& expected, uint32_t width) {
+  for (size_t p = 0; p < expected.size(); p++)
+    group.expect(got[p] == expected[p],
+                 format("%s pixel (%zu, %zu): spec %s model %s", label.c_str(), p % width,
+                        p / width, pixel_text(expected[p]).c_str(), pixel_text(got[p]).c_str()));
+}
+
 }  // namespace
 
 // =============================================================================
@@ -473,22 +481,13 @@ void check_frames(Random& random, std::vector<Group>& groups, bool exact_slices,
                          format("%s: %zu pixels, expected %zu", label.c_str(), got.pixels.size(),
                                 expected.pixels.size())))
         continue;
-      for (size_t p = 0; p < expected.pixels.size(); p++)
-        pixels.expect(got.pixels[p] == expected.pixels[p],
-                      format("%s pixel (%zu, %zu): spec %s model %s", label.c_str(),
-                             p % config.active_width, p / config.active_width,
-                             pixel_text(expected.pixels[p]).c_str(),
-                             pixel_text(got.pixels[p]).c_str()));
+      expect_pixels(pixels, label, got.pixels, expected.pixels, config.active_width);
       if (!scenario.error_tiles.empty() &&
           failed_fills.expect(got.pixels_alt.size() == expected.pixels_alt.size(),
                               format("%s: %zu pixels with failed fills", label.c_str(),
                                      got.pixels_alt.size())))
-        for (size_t p = 0; p < expected.pixels_alt.size(); p++)
-          failed_fills.expect(got.pixels_alt[p] == expected.pixels_alt[p],
-                              format("%s pixel (%zu, %zu): spec %s model %s", label.c_str(),
-                                     p % config.active_width, p / config.active_width,
-                                     pixel_text(expected.pixels_alt[p]).c_str(),
-                                     pixel_text(got.pixels_alt[p]).c_str()));
+        expect_pixels(failed_fills, label, got.pixels_alt, expected.pixels_alt,
+                      config.active_width);
       if (!config.eye[eye].mesh_valid || !config.buffer.valid) continue;
       if (!samples.expect(got.samples.size() == expected.samples.size(),
                           format("%s: %zu samples", label.c_str(), got.samples.size())))
