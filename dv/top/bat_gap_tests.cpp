@@ -14,6 +14,7 @@
 
 #include "bat_reg_map.h"
 #include "bat_regs.h"
+#include "bat_test_steps.h"
 
 namespace bat {
 
@@ -22,25 +23,6 @@ namespace {
 // ===========================================================================
 // Common steps
 // ===========================================================================
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
-  return text;
-}
-
-void expect_reg(Bench& bench, uint32_t addr, uint32_t want, const std::string& name) {
-  uint32_t got = bench.read_reg(addr);
-  bench.check(got == want, name + " is " + hex(got) + ", expected " + hex(want));
-}
-
-uint32_t status_field(Bench& bench, uint32_t mask, uint32_t shift) {
-  return (bench.read_reg(BAT_STATUS_OFFSET) & mask) >> shift;
-}
-
-uint32_t slices_of(const Scenario& sc) {
-  return (sc.timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
-}
-
 // Pose pushes stop 64 cycles ahead of the target, so that an access can be
 // placed in an exact cycle
 constexpr uint64_t QUIET_CYCLES = 64;
@@ -54,10 +36,6 @@ void advance_to(Bench& bench, uint64_t cycle) {
     bench.fail("bench ran past cycle " + std::to_string(cycle) + " to " +
                std::to_string(bench.cycle()));
   }
-}
-
-uint64_t vsync_cycle(Bench& bench, uint32_t frame) {
-  return bench.first_vsync_cycle() + uint64_t(frame) * bench.frame_cycles();
 }
 
 // The access phase of the transfer is the cycle given, and it takes no wait state

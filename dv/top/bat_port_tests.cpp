@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "bat_regs.h"
+#include "bat_test_steps.h"
 
 namespace bat {
 
@@ -21,12 +22,6 @@ namespace {
 // ===========================================================================
 // Common steps
 // ===========================================================================
-std::string eye_name(int eye) { return "eye " + std::to_string(eye) + " "; }
-
-uint64_t vsync_cycle(Bench& bench, uint32_t frame) {
-  return bench.first_vsync_cycle() + uint64_t(frame) * bench.frame_cycles();
-}
-
 void expect_value(Bench& bench, uint32_t addr, uint64_t want, const std::string& name) {
   uint32_t got = bench.read_reg(addr);
   bench.check(got == want,

@@ -14,6 +14,7 @@
 
 #include "bat_reg_map.h"
 #include "bat_regs.h"
+#include "bat_test_steps.h"
 
 namespace bat {
 
@@ -22,35 +23,8 @@ namespace {
 // ===========================================================================
 // Common steps
 // ===========================================================================
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", (unsigned long long)value);
-  return text;
-}
-
-std::string eye_name(int eye) { return "eye " + std::to_string(eye) + " "; }
-
-uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
-
-void expect_reg(Bench& bench, uint32_t addr, uint32_t want, const std::string& name) {
-  uint32_t got = bench.read_reg(addr);
-  bench.check(got == want, name + " is " + hex(got) + ", expected " + hex(want));
-}
-
-uint32_t status_field(Bench& bench, uint32_t mask, uint32_t shift) {
-  return field(bench.read_reg(BAT_STATUS_OFFSET), mask, shift);
-}
-
 uint32_t pose_entries(Bench& bench) {
   return status_field(bench, BAT_STATUS_POSE_ENTRIES_MASK, BAT_STATUS_POSE_ENTRIES_SHIFT);
-}
-
-uint32_t slices_of(const Scenario& sc) {
-  return (sc.timing.active_height + sc.slice_lines - 1) / sc.slice_lines;
-}
-
-uint64_t vsync_cycle(Bench& bench, uint32_t frame) {
-  return bench.first_vsync_cycle() + uint64_t(frame) * bench.frame_cycles();
 }
 
 void step_serving(Bench& bench, bool serve) {
