@@ -17,7 +17,8 @@ struct MappedRegister {
   uint32_t field;   // implemented bits of a read-write register
 };
 
-// Every register of the map, in the order of the register tables
+// Every register of the map, global ones first, then the queues, the per-eye
+// registers and the counters
 std::vector<MappedRegister> register_map();
 
 }  // namespace bat
