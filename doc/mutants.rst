@@ -326,8 +326,8 @@ anchoring.
    "M021","bat_regs","rtl/bat_regs_apb.sv:423","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:84","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
    "M023","bat_counters","rtl/bat_counters.sv:132","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
-   "M024","bat_seq","rtl/bat_seq.sv:401","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed","1:91aa30f5"
-   "M025","bat_seq","rtl/bat_seq.sv:277","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed","2:143bb934"
+   "M024","bat_seq","rtl/bat_seq.sv:400","control","if (!rst_n) begin","if (!(!rst_n)) begin","seq_directed","1:91aa30f5"
+   "M025","bat_seq","rtl/bat_seq.sv:280","data",".A_SIGNED(1'b0),",".A_SIGNED(1'b1),","seq_directed","2:143bb934"
    "M026","bat_homography","rtl/bat_homography.sv:94","control","store_pending_q <= '0;","store_pending_q <= '1;","homography_s1","1:0ae31197"
    "M027","bat_homography","rtl/bat_homography.sv:92","data","step_q          <= '0;","step_q          <= '1;","homography_s1","1:5f48bcb3"
    "M028","bat_vxform","rtl/bat_vxform.sv:349","data","numer_q[stage] <= numer_q[stage-1];","numer_q[stage] <= numer_q[stage+1];","vxform_s1",""
@@ -343,7 +343,7 @@ anchoring.
    "M039","bat_unpack","rtl/bat_unpack.sv:67","control","if (sign) begin","if (!(sign)) begin","axi_rd_os512_s1",""
    "M040","bat_unpack","rtl/bat_unpack.sv:60","control","down_amount = (exponent == '0) ? EXP_W'(EXP_SHIFT_DOWN - 1) : EXP_W'(EXP_SHIFT_DOWN) - exponent;","down_amount = (exponent != '0) ? EXP_W'(EXP_SHIFT_DOWN - 1) : EXP_W'(EXP_SHIFT_DOWN) - exponent;","axi_rd_os512_s1",""
    "M041","bat_seq","rtl/bat_seq.sv:182","control","assign active_last_s2 = active_s2 &&","assign active_last_s2 = active_s2 ||","seq_directed",""
-   "M042","bat_seq","rtl/bat_seq.sv:355","data","offset_q       <= '0;","offset_q       <= '1;","seq_directed",""
+   "M042","bat_seq","rtl/bat_seq.sv:354","data","offset_q       <= '0;","offset_q       <= '1;","seq_directed",""
    "M043","bat_filter","rtl/bat_filter.sv:134","data","border_out_q <= '0;","border_out_q <= '1;","filter_s1",""
    "M044","bat_rob","rtl/bat_rob.sv:586","control","line_read_q <= start_complete && start_buf[buffer];","line_read_q <= start_complete || start_buf[buffer];","rob_p4_s4",""
    "M047","bat_texstore","rtl/bat_texstore_lane.sv:123","control","if (sub_write[sub]) begin","if (!(sub_write[sub])) begin","texstore_s1",""

@@ -256,7 +256,10 @@ module bat_seq
 
   logic [FRAME_LINE_W+CYCLE_W-1:0] first_product;
   logic [           8+CYCLE_W-1:0] step_product;
-  logic                            offset_mul_en;
+
+  // Enables held high: the operands change only at a frame start, so the
+  // stages are idle otherwise, and an enable would put a multiplexer on the
+  // input path from regs_frame_cfg, the unit's worst path.
 
   bat_mul #(
       .A_W     (FRAME_LINE_W),
@@ -265,7 +268,7 @@ module bat_seq
       .B_SIGNED(1'b0)
   ) u_first_mul (
       .clk    (clk),
-      .en     (offset_mul_en),
+      .en     (1'b1),
       .a      (regs_frame_cfg.first_active_line),
       .b      (period_frame_q),
       .product(first_product)
@@ -278,7 +281,7 @@ module bat_seq
       .B_SIGNED(1'b0)
   ) u_step_mul (
       .clk    (clk),
-      .en     (offset_mul_en),
+      .en     (1'b1),
       .a      (regs_frame_cfg.slice_lines),
       .b      (period_frame_q),
       .product(step_product)
@@ -324,12 +327,8 @@ module bat_seq
   logic                            slice_exists;
   logic signed  [      DIFF_W-1:0] target_clamped;
 
-  // The multiplier operands hold from the cycle after the frame start, the
-  // first product cycle, and the products are taken in the last one.
-  assign offset_mul_en = (sched_state_q == SCHED_PRODUCT);
-
-  assign lead_select   = (slice_q == '0) ? regs_frame_cfg.latch_lead0 : regs_frame_cfg.latch_lead;
-  assign slice_exists  = (slice_line_q < FIRST_LINE_W'(regs_frame_cfg.active_height));
+  assign lead_select  = (slice_q == '0) ? regs_frame_cfg.latch_lead0 : regs_frame_cfg.latch_lead;
+  assign slice_exists = (slice_line_q < FIRST_LINE_W'(regs_frame_cfg.active_height));
 
   always_comb begin
     if (diff_q < DIFF_W'(LATCH_MIN_CYCLES)) begin
