@@ -494,7 +494,7 @@ start flop included. A commit is given where the run recorded it.
      - 254.4
      - Input ``regs_frame_cfg[167]`` to
        ``u_step_mul.pp_low_high_s1[21]``, 28 levels
-     - Not recorded
+     - 9eb38a5
    * - ``bat_homography``
      - 57,836
      - Not recorded
@@ -666,6 +666,15 @@ predate the lane copy of the queue head (section 7.4). Before the signed
 select fix of section 5.2, ``bat_homography`` gave 58,242 cells and 708.5 ps
 and ``bat_vxform`` 67,769 cells and 664.0 ps. Section 7 gives the walker, tag
 and read port figures before their latest changes.
+
+The multipliers of ``bat_tag_miss`` and ``bat_walk_fade`` are enabled only
+while they hold an operation. Synthesized alone by ``make synth-unit`` at
+commit 9eb38a5, ``bat_walk_fade`` keeps 300.5 ps on its worst path, from the
+input ``gain`` to a multiplier stage, against 278.8 ps with the enables tied
+high at commit a6c1b5c, and ``bat_tag_miss`` keeps 548.4 ps. The two
+multipliers of ``bat_seq`` stay enabled in every cycle, because the enable
+took its worst path, from ``regs_frame_cfg`` to a multiplier stage, from
+254.4 ps to 207.5 ps. Their operands change only at a frame start.
 
 The next table splits the worst slack by path group, in picoseconds, for
 the rows above whose split was recorded. The 30 percent port budgets leave
