@@ -250,7 +250,7 @@ After the grid is built, ``syn/check_pdn.tcl`` stops the flow when a power
 or ground pin of a macro has no via of its net on the pin's layer, or when
 ``check_power_grid`` finds a supply shape that does not reach the grid. The
 table below gives its results on the tap-cell floorplan of the ``bat_tag``
-trial of section 4.5 with each of the two unit grids.
+trial of section 4.6 with each of the two unit grids.
 
 .. list-table::
    :header-rows: 1
@@ -947,7 +947,7 @@ for its routing. The table below gives the figures.
 
 The worst WC setup path lies inside a multiplier lane. The same RTL gives
 615.7 ps before placement (section 3.2). Most of the hold buffers sit on
-short paths between registers, as in ``bat_regs`` (section 4.4).
+short paths between registers, as in ``bat_regs`` (section 4.5).
 
 4.3 ``bat_axi_rd``
 ------------------
@@ -990,7 +990,52 @@ the figures.
 The worst setup path ends at the output ``tag_axi_miss_ready[1]``, the
 endpoint of the unit's worst path before placement (section 3.2).
 
-4.4 Register Block and Tag Bank Block
+4.4 ``bat_walk``
+----------------
+
+``bat_walk`` was laid out whole at PIX_PER_CLK 1 and MAX_WIDTH 1,280 by
+``make pnr UNIT=bat_walk BAT_PARAMS="PIX_PER_CLK 1 MAX_WIDTH 1280"
+NUM_CORES=4`` on commit a6c1b5c, and checked with ``make pnr-check``. Its
+default size does not fit this machine's memory in routing, and these are
+its smallest swept values. Synthesis gave 64,247 cells, and section 6.2
+estimated 19.6 to 23.2 GB for its routing. The table below gives the
+figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_walk``, PIX_PER_CLK 1, MAX_WIDTH 1,280
+   * - Macros
+     - None
+   * - Area (um\ :sup:`2`), utilisation
+     - 10,092, 46 percent
+   * - Hold buffers
+     - 2,743
+   * - Setup slack WC, BC (ps)
+     - 208.5, 556.8
+   * - Hold slack WC, BC (ps)
+     - 72.6, 11.9
+   * - Recovery slack WC, BC (ps)
+     - 986.9, 1,238.5
+   * - Removal slack WC, BC (ps)
+     - 61.0, 63.8
+   * - DRC violations, unrouted nets
+     - 0, 0 of 78,745
+   * - Inputs without a load, outputs tied
+     - 899, 174
+   * - Run time, peak memory
+     - 158 min, 21.3 GB
+   * - Check
+     - Pass
+
+The worst setup path ends at the output ``walk_mesh_rd_en``, the endpoint
+of the unit's worst path before placement (section 3.2). The tied outputs
+are the second pair lane of ``walk_tag_pair``, which one pixel per clock
+does not use. Detailed routing left 13,665 violations after its first
+iteration and none after its last, and it set the peak memory.
+
+4.5 Register Block and Tag Bank Block
 -------------------------------------
 
 ``bat_regs`` has not been laid out. Both attempts, ``make pnr UNIT=bat_regs
@@ -1039,7 +1084,7 @@ the bank block below the hold margin after its clock tree, and the repair
 stopped at its limit with 5,085 buffers, after 7 minutes and 0.8 GB. The
 unit around the blocks was not reached.
 
-4.5 Hierarchical Trials
+4.6 Hierarchical Trials
 -----------------------
 
 The hierarchical layout of section 2.4 has been run only up to the unit's
@@ -1185,8 +1230,8 @@ gate-reset`` pass means every flag known on all 32 cycles.
      - Pass
    * - ``bat_walk``, eye 0
      - PIX_PER_CLK 1, MAX_WIDTH 1,280
-     - ``make synth-unit`` at commit 81eb8d7 (64,247)
-     - Pass
+     - Layout at commit a6c1b5c (section 4.4)
+     - Pass, 1,475 bursts, 18 min and 2.5 GB
      - Pass
    * - ``bat_texstore``, both eyes
      - PIX_PER_CLK 1, CACHE_LINES 1,024
@@ -1448,6 +1493,11 @@ filling.
      - 4
      - 19.0 GB
      - Commit e2fdbce, whole ``make pnr``
+   * - ``bat_walk``, PIX_PER_CLK 1, MAX_WIDTH 1,280
+     - 79,997 in routing, before filling
+     - 4
+     - 21.3 GB
+     - Commit a6c1b5c, whole ``make pnr``
 
 The two units without macros of the first runs lie on a line of about 0.26
 GB per 1,000 instances above 0.9 GB. Units with macros lie above that line,
@@ -1463,7 +1513,7 @@ then on the line of section 6.1 with 4 threads. The line rests on two runs of
 at most 17,321 instances and is extended here to several times that, so
 only a layout run shows whether a size fits. The table below gives the
 estimate of every unit not laid out at its default size, at the size it
-would be laid out at, and the peak of the two that have since been laid
+would be laid out at, and the peak of those that have since been laid
 out.
 
 .. list-table::
@@ -1492,7 +1542,7 @@ out.
      - 46,086
      - 50,500 to 60,300
      - 14.3 to 16.9 GB
-     - Not routed (section 4.4)
+     - Not routed (section 4.5)
    * - ``bat_vxform``
      - No size parameter
      - 67,769
@@ -1522,7 +1572,7 @@ out.
      - 64,247
      - 70,400 to 84,100
      - 19.6 to 23.2 GB
-     - Not laid out
+     - 21.3 GB (section 4.4)
 
 At their default sizes ``bat_homography``, ``bat_filter`` and
 ``bat_vxform`` (58,242 to 67,769 cells) were estimated at 64,000 to 89,000
@@ -2489,16 +2539,18 @@ timed on its own misses. The table below gives what is missing.
      - Not synthesized again after run 8. Run 9 holds both eyes with the
        texel store change
    * - ``bat_regs``
-     - Not laid out, both attempts stopped in hold repair (section 4.4).
+     - Not laid out, both attempts stopped in hold repair (section 4.5).
        Restructured netlist not run through ``make gate-sim``
-   * - ``bat_vxform``, ``bat_walk``, ``bat_texstore`` and ``bat_tag``
+   * - ``bat_vxform``, ``bat_texstore`` and ``bat_tag``
      - Not laid out, so no figure of theirs includes wires, the clock tree or
        hold timing. Each needs 18 GB or more in routing at its smallest swept
        size (section 6.2), and ``bat_tag`` needs a hierarchical layout
    * - ``bat_axi_rd``
      - Laid out at OUTSTANDING 64 only (section 4.3)
+   * - ``bat_walk``
+     - Laid out at PIX_PER_CLK 1 and MAX_WIDTH 1,280 only (section 4.4)
    * - Hierarchical layout
-     - Run to the unit's power grid only (section 4.5)
+     - Run to the unit's power grid only (section 4.6)
    * - ``bat_tag``, PIX_PER_CLK 2, CACHE_LINES 1,024
      - ``make gate-reset`` only, because the ``make gate-sim`` build needs
        more than 8 GB
