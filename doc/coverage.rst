@@ -357,7 +357,7 @@ current list is in ``build/cov/html/index.html``.
      - A push that bypasses the RAM while a RAM read is in flight
    * - ``bat_mul.sv`` 73, 90, 102
      - A multiplier stage with its enable low
-   * - ``bat_regs.sv`` 750
+   * - ``bat_regs_apb.sv`` 538
      - Default arm of the set-up read region decode
    * - ``bat_rob.sv`` 289
      - A line of zero beats
