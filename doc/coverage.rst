@@ -164,12 +164,12 @@ whether they run.
 4. Measured Coverage
 ====================
 
-The figures below were measured by ``make -k test coverage`` in a fresh clone
-of the integrated design, over the 95 runs of the tests built with coverage
-(every line of ``dv/tests.list`` outside ``COVERAGE_LEFT_OUT``). Every run
-passed except the three runs of ``dv/known_issues.list``, none of which is
-built with coverage, and ``make coverage`` passed. File ``rtl/bat_top.sv``
-carries no points (section 7) and is absent from the table.
+The figures below were measured by ``.ci/run`` in a fresh clone at commit
+932f596, over the 247 runs of the tests built with coverage (every line of
+``dv/tests.list`` outside ``COVERAGE_LEFT_OUT``). Every run passed except
+those of ``dv/known_issues.list``, and ``make coverage`` passed. File
+``rtl/bat_top.sv`` carries no points (section 7) and is absent from the
+table.
 
 .. list-table::
    :header-rows: 1
@@ -180,20 +180,20 @@ carries no points (section 7) and is absent from the table.
      - Branches reached
      - Branch %
    * - ``bat_axi_rd.sv``
-     - 103/103
+     - 105/105
      - 100.0
-     - 402/402
+     - 408/408
      - 100.0
    * - ``bat_axi_tracker.sv``
-     - 45/45
+     - 69/69
      - 100.0
-     - 139/139
+     - 229/229
      - 100.0
    * - ``bat_counters.sv``
-     - 139/139
-     - 100.0
-     - 27/28
-     - 96.4
+     - 140/146
+     - 95.9
+     - 25/27
+     - 92.6
    * - ``bat_eye.sv``
      - 12/12
      - 100.0
@@ -202,33 +202,33 @@ carries no points (section 7) and is absent from the table.
    * - ``bat_fifo.sv``
      - 64/64
      - 100.0
-     - 976/979
-     - 99.7
+     - 1,248/1,260
+     - 99.0
    * - ``bat_fifo_banks.sv``
      - 15/15
      - 100.0
-     - 168/168
+     - 210/210
      - 100.0
    * - ``bat_filter.sv``
-     - 115/115
+     - 127/127
      - 100.0
-     - 296/296
-     - 100.0
+     - 330/332
+     - 99.4
    * - ``bat_homography.sv``
-     - 133/133
+     - 139/139
      - 100.0
-     - 52/52
+     - 54/54
      - 100.0
    * - ``bat_mesh.sv``
-     - 175/175
+     - 170/170
      - 100.0
      - 73/73
      - 100.0
    * - ``bat_mul.sv``
      - 13/13
      - 100.0
-     - 292/304
-     - 96.1
+     - 298/304
+     - 98.0
    * - ``bat_pose_queue.sv``
      - 44/44
      - 100.0
@@ -237,12 +237,12 @@ carries no points (section 7) and is absent from the table.
    * - ``bat_ram_1r1w.sv``
      - 20/20
      - 100.0
-     - 14/14
+     - 61/61
      - 100.0
    * - ``bat_ram_1rw.sv``
      - 14/14
      - 100.0
-     - 137/137
+     - 144/144
      - 100.0
    * - ``bat_recip.sv``
      - 37/37
@@ -250,9 +250,14 @@ carries no points (section 7) and is absent from the table.
      - 26/26
      - 100.0
    * - ``bat_regs.sv``
-     - 193/194
-     - 99.5
-     - 60/60
+     - 69/69
+     - 100.0
+     - 19/19
+     - 100.0
+   * - ``bat_regs_apb.sv``
+     - 131/132
+     - 99.2
+     - 35/35
      - 100.0
    * - ``bat_reset_sync.sv``
      - 7/7
@@ -260,59 +265,64 @@ carries no points (section 7) and is absent from the table.
      - 2/2
      - 100.0
    * - ``bat_rob.sv``
-     - 134/134
-     - 100.0
-     - 53/54
-     - 98.1
+     - 177/179
+     - 98.9
+     - 70/71
+     - 98.6
    * - ``bat_seq.sv``
      - 159/159
      - 100.0
      - 62/66
      - 93.9
    * - ``bat_sub_queue.sv``
-     - 58/58
+     - 59/59
      - 100.0
      - 30/30
      - 100.0
    * - ``bat_tag.sv``
-     - 98/98
+     - 97/97
      - 100.0
-     - 37/37
+     - 52/52
      - 100.0
    * - ``bat_tag_bank.sv``
-     - 177/177
+     - 171/171
      - 100.0
-     - 1896/1896
+     - 657/657
      - 100.0
    * - ``bat_tag_frontier.sv``
-     - 26/26
+     - 47/47
      - 100.0
-     - 66/66
+     - 120/120
      - 100.0
    * - ``bat_tag_map.sv``
-     - 128/128
+     - 147/147
      - 100.0
-     - 43/43
-     - 100.0
+     - 513/527
+     - 97.3
    * - ``bat_tag_miss.sv``
      - 39/39
      - 100.0
      - 22/22
      - 100.0
    * - ``bat_tag_queue.sv``
-     - 16/16
+     - 58/58
      - 100.0
-     - 46/46
+     - 292/292
+     - 100.0
+   * - ``bat_tag_release.sv``
+     - 45/45
+     - 100.0
+     - 189/189
      - 100.0
    * - ``bat_texstore.sv``
-     - 67/67
+     - 74/74
      - 100.0
-     - 166/166
-     - 100.0
+     - 358/362
+     - 98.9
    * - ``bat_texstore_lane.sv``
-     - 24/24
+     - 29/29
      - 100.0
-     - 62/62
+     - 111/111
      - 100.0
    * - ``bat_unpack.sv``
      - 30/30
@@ -320,25 +330,40 @@ carries no points (section 7) and is absent from the table.
      - 7/7
      - 100.0
    * - ``bat_vxform.sv``
-     - 116/122
+     - 117/123
      - 95.1
      - 78/80
      - 97.5
    * - ``bat_walk.sv``
-     - 191/191
+     - 224/224
      - 100.0
-     - 481/484
-     - 99.4
+     - 1,100/1,108
+     - 99.3
+   * - ``bat_walk_column_queue.sv``
+     - 45/45
+     - 100.0
+     - 122/122
+     - 100.0
    * - ``bat_walk_corner.sv``
      - 69/69
      - 100.0
      - 30/30
      - 100.0
+   * - ``bat_walk_fade.sv``
+     - 40/43
+     - 93.0
+     - 40/41
+     - 97.6
    * - ``bat_walk_interp.sv``
-     - 280/283
-     - 98.9
-     - 151/152
-     - 99.3
+     - 226/226
+     - 100.0
+     - 829/848
+     - 97.8
+   * - ``bat_walk_pair_queue.sv``
+     - 35/35
+     - 100.0
+     - 25/25
+     - 100.0
 
 Every unit meets 90% of its lines and of its branches. The points that no
 run reached in the measurement before the memory and cache changes are listed
