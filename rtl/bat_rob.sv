@@ -310,8 +310,11 @@ module bat_rob
   logic                    start_last_line;
   logic                    abandoned_band;
 
-  // An early vsync drops the waiting line even in the cycle it would be taken
-  assign pending_take = pending_valid_q && !gen_active_q && !seq_rob_early_vsync;
+  // The waiting line is taken once the line before it has been sent, that is
+  // once its last beat has left the output queue, so that until then a
+  // further line start is ignored and an early vsync drops the waiting line.
+  // An early vsync drops it even in the cycle it would be taken.
+  assign pending_take = pending_valid_q && !line_busy && !seq_rob_early_vsync;
   assign start_band = pending_line_q[BAND_W+1:2];
   assign start_last_line = (pending_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
 
