@@ -5,9 +5,18 @@
 # ASAP7 time unit is the picosecond
 set clk_period  2222
 set in_max_pct  0.30
-set in_min_pct  0.05
 set out_max_pct 0.30
-set out_min_pct 0.05
+
+# Minimum budgets. The units are laid out one by one from this file, so what
+# a driving unit guarantees at an output must be at least what the unit it
+# drives assumes at the input. An input is assumed to change no earlier than
+# 5 percent of the period after the clock edge, and an output must therefore
+# not change before that, plus the clock uncertainty of its own side: the
+# output minimum is minus the input minimum. A path between two units that
+# each meet hold alone then meets it joined, with the uncertainty counted once
+# more than needed. syn/budget_check.sh times such a path at the fast corner.
+set in_min_delay  [expr {$clk_period * 0.05}]
+set out_min_delay [expr {-$in_min_delay}]
 
 # =============================================================================
 # Clock
@@ -43,6 +52,6 @@ set data_inputs   [all_inputs -no_clocks]
 set reference_pin [get_pins [port_reference_pin]]
 
 set_input_delay  -max [expr {$clk_period * $in_max_pct}]  -clock clk -reference_pin $reference_pin $data_inputs
-set_input_delay  -min [expr {$clk_period * $in_min_pct}]  -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay  -min $in_min_delay                         -clock clk -reference_pin $reference_pin $data_inputs
 set_output_delay -max [expr {$clk_period * $out_max_pct}] -clock clk -reference_pin $reference_pin [all_outputs]
-set_output_delay -min [expr {$clk_period * $out_min_pct}] -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $out_min_delay                        -clock clk -reference_pin $reference_pin [all_outputs]
