@@ -13,7 +13,14 @@ import sys
 CLOCK = ("clk", 2222.0)
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "recovery", "hold", "removal")
-PORT_DELAY = {"max": 666.6, "min": 111.1}
+# The output minimum is minus the input minimum, so that the units' hold
+# budgets add up (Synthesis Timing, section 2.1)
+PORT_DELAY = {
+    ("input", "max"): 666.6,
+    ("input", "min"): 111.1,
+    ("output", "max"): 666.6,
+    ("output", "min"): -111.1,
+}
 TOLERANCE = 0.01
 
 NUMBER = r"-?\d+(?:\.\d+)?"
@@ -102,7 +109,8 @@ def check_ports(log, sdc, failures):
         failures.append("no ports listed by the timer")
     wrong = {}
     for (kind, port), state in sorted(log["ports"].items()):
-        for delay, value in PORT_DELAY.items():
+        for delay in ("max", "min"):
+            value = PORT_DELAY[(kind, delay)]
             set_value = sdc.get((kind, delay, port))
             if set_value is None or abs(set_value - value) > TOLERANCE:
                 wrong.setdefault(f"{kind} {delay} delay not {value} ps in the SDC", []).append(
