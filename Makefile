@@ -47,7 +47,7 @@ export CCACHE_BASEDIR  ?= $(CURDIR)
 export CCACHE_NOHASHDIR = 1
 endif
 
-.PHONY: all lint test coverage elab model mutants synth synth-unit pnr pnr-check gate-sim \
+.PHONY: all lint test coverage elab model mutants budget synth synth-unit pnr pnr-check gate-sim \
         gate-reset clean FORCE
 
 all: lint test elab
@@ -173,6 +173,14 @@ equiv:
 
 mutants-check:
 	python3 scripts/mutants.py check --table $(MUTANT_TABLE)
+
+# =============================================================================
+# Port budgets, fast corner
+# =============================================================================
+# make budget: hold slack of a driving and a receiving fixture unit, each
+# alone with syn/constraint.sdc and joined, at BC with an ideal clock
+budget:
+	FLOW_HOME=$(FLOW_HOME) $(ELAPSED) budget syn/budget_check.sh
 
 # =============================================================================
 # Synthesis and layout, outside CI
