@@ -25,8 +25,10 @@ constraints are given in the table below.
      - 50 ps
    * - Maximum input and output delay, every port
      - 666.6 ps (30 percent of the period)
-   * - Minimum input and output delay, every port
+   * - Minimum input delay, every input
      - 111.1 ps (5 percent of the period)
+   * - Minimum output delay, every output
+     - -111.1 ps (minus the minimum input delay, section 2.1)
    * - Port delay reference
      - Clock pin of the first flop by instance name whose cell is a DFF
    * - Reset input ``rst_n``
@@ -110,6 +112,84 @@ figure unless noted. The slang frontend gives every instance a module of its
 own, named by its instance path, also where the parameters are equal, so both
 eyes are mapped in full.
 
+The minimum port delays are a budget shared by neighbouring units, because
+every unit is laid out alone from the same constraint file. A unit assumes
+that its inputs change no earlier than 111.1 ps after the clock, so the unit
+that drives them must not change its outputs before that time plus the clock
+uncertainty, which is what a minimum output delay of -111.1 ps asks. The
+budgets add up when the minimum output delay plus the minimum input delay is
+at most the clock uncertainty. The hold slack of a path between two units
+(s_j) is then at least the sum of the slack of its part in the driving unit,
+at the output (s_d), and of its part in the receiving unit, from the input to
+the flop (s_r). With the minimum output delay of +111.1 ps of the first
+layouts, an output hold check asked only for an arrival after -61.1 ps, and
+two units that each met hold alone could miss it joined. The figures of
+sections 3 to 7 were all measured with that value.
+
+``make budget`` checks the rule at the fast corner with
+``syn/budget_check.sh``, in about 10 s. A driving unit, a receiving unit and
+the two joined, from ``dv/tests/cases/budget``, are synthesized with yosys to
+the ASAP7 cells without the platform's don't-use cells. Each is timed by
+OpenSTA with the FF libraries of the flow's BC corner, an ideal clock and
+``syn/constraint.sdc`` (or the SDC file given as the script's argument),
+whose port delays do not reach the path inside the joined top. The driving
+unit has two flops on its outputs. The receiving unit takes one output
+straight into a flop and the other through an inverter. The check reads s_d,
+s_r and s_j of both paths and fails when s_j is below s_d + s_r. It also
+fails when a joined path does not run through the expected cells, or when a
+tool, netlist, report or slack is missing or cannot be read. Its netlists and
+logs are written to ``build/budget``.
+
+The slacks are given in the table below, at the current minimum output delay
+by ``make budget`` and at +111.1 ps by ``syn/budget_check.sh`` on a copy of
+``syn/constraint.sdc`` that differs only in that value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Minimum output delay (ps)
+     - s_d (ps)
+     - s_r (ps)
+     - s_j (ps)
+     - s_d + s_r (ps)
+     - Result
+   * - Flop to flop
+     - -111.1
+     - -117.9
+     - 53.2
+     - -13.3
+     - -64.7
+     - Passes
+   * - Flop, inverter, flop
+     - -111.1
+     - -117.9
+     - 56.9
+     - -7.4
+     - -61.0
+     - Passes
+   * - Flop to flop
+     - +111.1
+     - 104.3
+     - 53.2
+     - -13.3
+     - 157.5
+     - Fails
+   * - Flop, inverter, flop
+     - +111.1
+     - 104.3
+     - 56.9
+     - -7.4
+     - 161.2
+     - Fails
+
+At the current budgets s_j exceeds s_d + s_r by about the 50 ps of clock
+uncertainty, which the two units count once each and the joined path once.
+The check compares slacks only and asks neither the units nor the joined path
+to meet hold, which is left to hold repair in the layout. A flop of the
+driving unit reaches its output 43.2 ps after the clock at BC, so hold repair
+must delay an output driven straight from a flop by about 118 ps.
+
 2.2 Layout
 ----------
 
@@ -152,8 +232,8 @@ The layout passes only when every condition in the table below holds.
    * - A timed path and no negative slack for setup, hold, recovery and
        removal at WC and BC
      - Worst path of each check and corner
-   * - Maximum delay of 666.6 ps and minimum delay of 111.1 ps set on every
-       port
+   * - Maximum delay of 666.6 ps set on every port, minimum delay of
+       111.1 ps on every input and of -111.1 ps on every output
      - Final SDC
    * - Both delays read back with those values at WC and BC on every input
        with a load and every output not driven by a tie cell
