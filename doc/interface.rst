@@ -227,11 +227,13 @@ released.
 
 Registers are 32 bits wide at word-aligned byte addresses. An APB transfer
 completes without wait states once the engine is out of reset, except for one
-wait state in the first cycle after the reset is released. PPROT is ignored. Byte strobes
-apply to read-write registers. A write to a command register acts whatever its
-strobes. A read of a write-only register returns zero. Writes to read-only
-registers are ignored without error. An access to an address that is not
-listed or not word-aligned completes with ``apb_pslverr`` high, and a read
+wait state in the first cycle after the reset is released. PPROT is ignored.
+Byte strobes apply to read-write registers. A write to a command register acts
+whatever its strobes, and so does a write to IRQ_STATUS, which clears every
+bit written as 1. Bits outside the listed fields read as zero and are ignored
+when written. A read of a write-only register returns zero. Writes to
+read-only registers are ignored without error. An access to an address that is
+not listed or not word-aligned completes with ``apb_pslverr`` high, and a read
 of it returns zero.
 
 Read-write registers marked F are frame-shadowed: the value in effect is
@@ -601,7 +603,7 @@ any bit of IRQ_STATUS and IRQ_ENABLE are both set.
      - A band was abandoned
    * - 10
      - SUB_RETIRE
-     - A submission ID entered the retire FIFO
+     - A submission was retired, also when its ID is lost
 
 5.7 Counters
 ------------
@@ -791,8 +793,10 @@ FIRST_ACTIVE + a, counting the vsync line as 0. The first beat is offered in
 the cycle after the pulse at the earliest. Both streams send the same lines
 and are independent in their handshakes.
 
-While the engine is disabled the streams send nothing. While it is enabled
-without a buffer in use every active line is sent black with full framing.
+While the engine is disabled the streams send nothing, except the lines of the
+previous frame that are still sent after the frame start that clears the
+enable (section 8.7). While it is enabled without a buffer in use every active
+line is sent black with full framing.
 
 8. Frame, Slice and Band Timing
 ===============================
@@ -804,8 +808,9 @@ A ``disp_vsync`` pulse starts a frame and is treated as the line-start pulse
 of display line 0, whether or not ``disp_line_start`` is high in the same
 cycle. Each further ``disp_line_start`` pulse starts the next display line.
 LINE_PERIOD is measured between consecutive line starts of any kind and is
-updated two cycles after the pulse. The engine sees a line start three cycles
-after its pulse at the port, and the first beat of a line is offered no
+updated two cycles after the pulse. An APB read that completes three or more
+cycles after the pulse sees the new value. The engine sees a line start three
+cycles after its pulse at the port, and the first beat of a line is offered no
 earlier than that.
 
 8.2 Frame Start
@@ -829,11 +834,15 @@ does the following, in order:
    FRAME_LEAD cycles after the vsync, a timing error is counted when that line
    starts.
 
-While the enable in effect is clear the engine fetches nothing, fires no
-latch and sends nothing. An eye that is enabled without a buffer in use or
-without a valid mesh fetches no mesh rows, renders nothing and sends every active line black with
-full framing, and these lines do not count as underflows. FRAMES counts every
-vsync after reset, whether or not the engine is enabled. Band rendering of a frame
+While the enable in effect is clear the engine fetches nothing, fires no latch
+and sends no line of the frame. The lines of the previous frame that are still
+sent after the frame start go out all the same (section 8.7). The short-lead
+check of step 5 and the early-vsync test of section 8.7 are made, and counted
+in TIMING_ERRORS and FRAME_RESTARTS, also while the enable in effect is clear.
+An eye that is enabled without a buffer in use or without a valid mesh fetches
+no mesh rows, renders nothing and sends every active line black with full
+framing, and these lines do not count as underflows. FRAMES counts every vsync
+after reset, whether or not the engine is enabled. Band rendering of a frame
 starts after its frame start, and the mesh rows of a frame are fetched only
 after its frame start.
 
@@ -841,61 +850,83 @@ after its frame start.
 ---------------------------
 
 The active lines are cut into slices of SLICE_LINES lines (S), so slice k
-holds active lines k x S to min((k+1) x S, ACTIVE_HEIGHT) - 1. The line
-period P used for a frame is the LINE_PERIOD value at its frame start. The
-latch of slice k fires in the cycle
+holds active lines k x S to min((k+1) x S, ACTIVE_HEIGHT) - 1. The latch of
+slice k fires in the cycle
 
   t_vsync + max(9, (FIRST_ACTIVE + k x S) x P - L_k)
 
 where t_vsync is the cycle in which ``disp_vsync`` is high at the port, L_0
-is LATCH_LEAD0 and L_k for k > 0 is LATCH_LEAD, and P is the LINE_PERIOD
-value held at the frame start, which excludes the vsync's own line start. The
-minimum of 9 cycles covers the frame-start copy and the latch arithmetic. Latches fire in slice order, and only while the enable in effect is set.
-At the first frame after reset LINE_PERIOD is still zero, so slice 0 latches
-at t_vsync + 9 and the later slices follow as soon as the homography is free.
+is LATCH_LEAD0 and L_k for k > 0 is LATCH_LEAD, and P is the period between
+the last two line starts before the vsync (zero until two line starts have
+come after reset). The minimum of 9 cycles covers the frame-start copy and
+the latch arithmetic. Latches fire in slice order, and only while the enable
+in effect is set. When P is zero, slice 0 latches at t_vsync + 9 and the
+later slices follow as soon as the homography is free.
+
 A latch fires at the earliest one cycle after the previous homography ends.
 The homography starts one cycle after the latch, so it reads the new pose and
 slice configuration. It takes a fixed time: both eyes' matrices of the slice
 are ready for rendering in cycle t_L + 104, where t_L is the latch cycle, and
 the homography ends in that cycle, so the latches of one frame are at least
-105 cycles apart. The matrix of slice k replaces that of slice k - 2. An eye
-whose most recent band belongs to slice k - 2 in cycle t_L + 103 gets its
-matrix in the cycle after the first cycle in which it has moved on to a band
-of a later slice, and the homography then ends when both eyes have their
-matrices. At most four latches wait for
-their first pixel at a time for the LATCH_LAST measurement, a further latch
-is not measured, and a latch that fires after its slice's first beat has
-been taken is not measured. A latch that falls due while the homography of
-the previous latch is still being computed fires in the cycle after that
-computation ends. A latch that has not fired by the start of the slice's
-first line still fires, late, and is counted normally. A frame start
-abandons a homography computation in progress.
+105 cycles apart. A latch that falls due while the homography of the previous
+latch is still being computed fires in the cycle after that computation ends.
+A latch that has not fired by the start of the slice's first line still
+fires, late, and is counted normally. A frame start abandons a homography
+computation in progress.
+
+Each eye has a band walker, which takes the bands of the frame in order and
+sends the block corners of each band (section 9.6) to the vertex transform
+(section 9.7). The walker is on one slice at a time. When its next band
+belongs to a later slice, it moves on to that slice once every corner of its
+last band of the old slice has returned from the vertex transform, and no
+later than the cycle in which the next band takes a buffer (section 8.5). The
+matrix of slice k replaces that of slice k - 2. An eye whose walker is still
+on slice k - 2 in cycle t_L + 103 gets its matrix in the cycle after the
+walker moves on, and the homography then ends when both eyes have their
+matrices.
 
 An eye renders a frame when, at its frame start, the enable is set, a buffer
 is in use, the eye's mesh is valid and ACTIVE_HEIGHT is at least 4 (section
-8.2). From the frame start until such an eye takes up its first band of the
-frame, its most recent band counts as band 0, which belongs to slice 0. Slice
-0 is therefore held for every eye that renders the frame, whether or not its
-first band has begun, and slice 2 replaces it only once that eye has moved
-on. An eye whose first band lies in a later slice, because bands were
-abandoned before it began (section 8.5), holds that band's slice once it
-takes it up and has then left slice 0. An eye that does not render the frame
-has no most recent band and holds no slice, so the homography never waits for
-it. An eye that renders the frame moves on as its bands are rendered or
-abandoned, which the line starts drive, so every hold ends, at the latest at
-the next frame start, and every later latch fires as given above. A frame
-start, an early vsync included (section 8.7), ends the holds of the old frame
-together with the computation, and the holds of the new frame start again at
-slice 0. After reset no slice is held until the first frame start.
+8.2). The walker of such an eye takes up the frame once the corners of the
+previous frame have drained. It is on the slice of its first band from a cycle
+no later than the one in which that band takes a buffer, and until then the
+eye counts as on slice 0. Slice 0 is therefore held for every eye that renders
+the frame, whether or not its walker has begun, and slice 2 replaces it only
+once that walker has moved on. An eye whose first band lies in a later slice,
+because bands were abandoned before its walker began (section 8.5), leaves
+slice 0 when its walker takes up that band's slice. An eye that does not
+render the frame is on no slice and holds none, so the homography never waits
+for it. The walker of an eye that renders the frame moves on as its bands are
+rendered or abandoned, which the line starts drive, so every hold ends, at the
+latest at the next frame start, and every later latch fires as given above. A
+frame start, an early vsync included (section 8.7), ends the holds of the old
+frame together with the computation, and the holds of the new frame start
+again at slice 0. After reset no slice is held until the first frame start.
 
 For example, with leads that make slices 0, 1 and 2 latch at t_vsync + 9,
 t_vsync + 114 and t_vsync + 219, the matrices of slices 0 and 1 are ready at
 t_vsync + 113 and t_vsync + 218. Slice 2's matrix is ready at t_vsync + 323
-for an eye that does not render the frame or has moved on to slice 1 by
-t_vsync + 322, and otherwise in the cycle after that eye moves on. The latch
-of slice 3 fires at its own time or in the cycle after both eyes have slice
-2's matrix, whichever is later. No line of slices 0 and 1 is sent black
+for an eye that does not render the frame or whose walker is on slice 1 by
+t_vsync + 322, and otherwise in the cycle after that walker moves on. The
+latch of slice 3 fires at its own time or in the cycle after both eyes have
+slice 2's matrix, whichever is later. No line of slices 0 and 1 is sent black
 because its matrix was replaced.
+
+With 8-line slices and two band buffers, bands 0 and 1 take both buffers and
+band 2 takes one only once line 3 has been read. The walker moves on to
+slice 1 once the last corner of band 1 has returned, which does not wait for
+a buffer, so slice 2's matrix is stored then and the latch of slice 3 does not
+wait for line 3 to be read. With leads that latch slices 1 and 2 before
+active line 0, slice 3 latches at its own time whenever that falls after
+both walkers have moved on, and it takes the pose due then.
+
+At most four latches wait for their first pixel at a time for the LATCH_LAST
+measurement (section 8.4), a further latch is not measured, and a latch that
+fires after its slice's first beat has been taken is not measured. A latch
+whose slice's first line is never sent on the left-eye stream, because its
+start was ignored (section 8.6) or cut off by an early vsync (section 8.7),
+is not measured either. Its place is freed when the first beat of a later
+line is taken, and at every frame start.
 
 8.4 Pose Selection
 ------------------
@@ -930,12 +961,12 @@ number. The bands of a slice are rendered only after that slice's latch.
 
 Only active lines have line starts in the sense of this section and section
 8.6. A line begins to be sent at its line start, or, when its start waits
-(section 8.6), once the line before it has been sent. The tests below are
-made at that moment. When active line a begins to be sent and band a >> 2 is
-complete, the line is read from the band buffer. When the band is not
-complete, or has been abandoned, the line is sent black, is counted in
-UNDERFLOW_LINES and sets UNDERFLOW0 or UNDERFLOW1. A band that completes
-later serves its remaining lines normally.
+(section 8.6), once the line before it has been sent, which is when the
+display has taken its last beat. The tests below are made at that moment. When
+active line a begins to be sent and band a >> 2 is complete, the line is read
+from the band buffer. When the band is not complete, or has been abandoned,
+the line is sent black, is counted in UNDERFLOW_LINES and sets UNDERFLOW0 or
+UNDERFLOW1. A band that completes later serves its remaining lines normally.
 
 When the last line of band b begins to be sent and band b is still
 incomplete and not already abandoned, bands b and b+1 are abandoned. The
@@ -963,11 +994,11 @@ A buffer is freed in the following cases:
 8.6 Line Start During a Line
 ----------------------------
 
-When a line-start pulse arrives while the previous line is still being sent,
-that line is finished first, a timing error is counted, and the new line is
-sent right after it. At most one such pending line start is kept; a further
-pulse before the pending line starts is counted as a timing error and
-ignored for sending.
+When a line-start pulse arrives while the previous line is still being sent
+(its last beat not yet taken), that line is finished first, a timing error is
+counted, and the new line is sent right after it. At most one such pending
+line start is kept; a further pulse before the pending line starts is counted
+as a timing error and ignored for sending.
 
 An ignored line is missing from the stream. It is not counted in LINES_SENT
 or UNDERFLOW_LINES. When it is the last line of its band, the band ends. If
@@ -1331,9 +1362,9 @@ A sample reads the eye buffer when it belongs to a valid pixel channel and its
 footprint (section 9.11) holds at least one inside texel of nonzero weight.
 Every sample that reads the eye buffer lies within 0.25 texel of its exact
 position, measured as the distance in the buffer plane. A sample whose
-footprint lies wholly outside the buffer takes the border color, and its
-pixel does not depend on its position, so no limit applies to it. Its position
-still decides the pair split of section 9.11.
+footprint lies wholly outside the buffer takes the border color faded as in
+section 9.10, and no limit applies to its position. Its position still decides
+the pair split of section 9.11.
 
 10. Memory Port
 ===============
@@ -1436,7 +1467,8 @@ The response to each error and mode change is given below.
    * - No buffer submitted yet
      - Black lines with full framing while enabled
    * - Enable or disable
-     - At the next frame start; streams idle while disabled
+     - At the next frame start; streams idle while disabled, once the lines
+       of the previous frame are sent
    * - Mesh swap requested mid-frame
      - New mesh at the next frame start
    * - Register write mid-slice
@@ -1466,6 +1498,9 @@ follows:
   first, so the new submission stays pending for the next frame start.
 * A mesh swap request in the frame-start cycle applies at the next frame
   start.
+* A write to a register marked S, F or M whose access phase falls in the
+  cycle of the slice latch or frame start that copies it: the copy acts first, and
+  the written value takes effect at the next copy.
 * Two reads with the same ARID return in issue order. Reads of different IDs
   return in any order.
 * The order in which the tag unit issues misses is free. The texel data
