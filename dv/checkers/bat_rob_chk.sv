@@ -52,6 +52,7 @@ module bat_rob_chk
     input logic                               pending_valid_q,
     input logic [     LINE_W-1:0]             pending_line_q,
     input logic                               pending_epoch_q,
+    input logic                               pending_take,
     input logic                               gen_read,
     input logic                               write_owned,
     input logic                               ram_wr_en,
@@ -309,34 +310,71 @@ module bat_rob_chk
   end
 
   // ===========================================================================
+  // Line take
+  // ===========================================================================
+  // A line is in the formatter from its take until its last beat is taken on
+  // the stream. The waiting line is due once no line is in the formatter.
+  logic line_sending_q;
+  logic take_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_sending_q <= 1'b0;
+    end else if (pending_take) begin
+      line_sending_q <= 1'b1;
+    end else if (vid_tvalid && vid_tready && vid_tlast) begin
+      line_sending_q <= 1'b0;
+    end
+  end
+
+  assign take_due = pending_valid_q && !line_sending_q;
+
+  a_take_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_take |-> !line_sending_q);
+
+  a_take_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_due && !seq_rob_early_vsync |-> pending_take);
+
+  a_generator_starts_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_take |=> gen_active_q);
+
+  a_generator_idle_between_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_sending_q |-> !gen_active_q);
+
+  // ===========================================================================
   // Lines across a frame start
   // ===========================================================================
   // A waiting line of the old frame, taken after a frame start, abandons no
   // band of the new frame
   a_abandon_current_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pending_valid_q && !gen_active_q && pending_epoch_q != frame_epoch_q |=> !rob_walk_abandon);
+    pending_take && pending_epoch_q != frame_epoch_q |=> !rob_walk_abandon);
 
-  // An early vsync drops the waiting line, also in the cycle it would be taken
+  // An early vsync drops the waiting line, also in the cycle it is due
   a_no_take_at_early_vsync :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_rob_early_vsync && !gen_active_q |=> !gen_active_q);
+    seq_rob_early_vsync && !line_sending_q |=> !gen_active_q);
 
-  // Early vsyncs in the cycle a waiting line would be taken, counted for the
-  // test that needs them
+  a_early_vsync_drops_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_early_vsync && !(seq_rob_line_start && enable) |=> !pending_valid_q);
+
+  // Early vsyncs in the cycle a waiting line is due, counted for the test
+  // that needs them
   longint unsigned vsync_take_count = 0;
 
   always @(posedge clk) begin
-    if (rst_n && seq_rob_early_vsync && pending_valid_q && !gen_active_q) begin
+    if (rst_n && seq_rob_early_vsync && take_due) begin
       vsync_take_count <= vsync_take_count + 1;
     end
   end
 
   final begin
     if ($test$plusargs("need_vsync_take") && vsync_take_count == 0) begin
-      $error("bat_rob_chk: no early vsync came in the cycle a waiting line would be taken");
+      $error("bat_rob_chk: no early vsync came in the cycle a waiting line was due");
     end else if ($test$plusargs("need_vsync_take")) begin
-      $display("bat_rob_chk: %0d early vsyncs in the cycle a waiting line would be taken",
+      $display("bat_rob_chk: %0d early vsyncs in the cycle a waiting line was due",
                vsync_take_count);
     end
   end
@@ -517,6 +555,7 @@ bind bat_rob bat_rob_chk #(
     .pending_valid_q        (pending_valid_q),
     .pending_line_q         (pending_line_q),
     .pending_epoch_q        (pending_epoch_q),
+    .pending_take           (pending_take),
     .gen_read               (gen_read),
     .write_owned            (write_owned),
     .ram_wr_en              (ram_wr_en),

@@ -17,6 +17,8 @@ module bat_rob_cov
     input logic                                        seq_rob_early_vsync,
     input logic                                        pending_valid_q,
     input logic                                        gen_active_q,
+    input logic                                        line_busy,
+    input logic                                        seq_rob_line_start,
     input logic                                        gen_black_q,
     input logic           [    LINE_W-1:0]             gen_line_q,
     input logic                                        claim_accept,
@@ -50,7 +52,19 @@ module bat_rob_cov
 
   c_early_vsync_at_take :
   cover property (@(posedge clk) disable iff (!rst_n)
-    seq_rob_early_vsync && pending_valid_q && !gen_active_q);
+    seq_rob_early_vsync && pending_valid_q && !line_busy);
+
+  // ===========================================================================
+  // Beats of the previous line left in the output stage
+  // ===========================================================================
+  c_early_vsync_beats_left :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_early_vsync && pending_valid_q && !gen_active_q && line_busy);
+
+  c_start_ignored_beats_left :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_line_start && regs_rob_frame_cfg.enable && pending_valid_q && !gen_active_q
+      && line_busy);
 
   // ===========================================================================
   // Ended bands

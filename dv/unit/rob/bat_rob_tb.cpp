@@ -117,8 +117,15 @@ struct FrameSetup {
   bool end_waiting;           // the next vsync comes while the burst's lines wait
   bool expect_clean;          // no black line and no abandonment in this frame
   bool end_waiting_last;      // the next vsync comes while the last line waits
-  bool vsync_take;            // the early vsync comes about when a waiting line is taken
+  bool vsync_take;            // the early vsync comes about when a waiting line is due
+  int overrun_left;           // beats of the held line left at two further starts, or 0
+  bool vsync_sweep;           // early vsync placed around the held line's last beat
+  int sweep_left;             // beats of the held line left while the next start waits
+  int sweep_offset;           // vsync cycle less the cycle its last beat is due
 };
+
+// Line held in the directed cases, the first of its band
+constexpr uint32_t kHeldLine = 4;
 
 // Full display rate, every band rendered at once, no timing fault
 void calm(FrameSetup& setup) {
@@ -163,7 +170,7 @@ struct LineRecord {
   uint64_t pulse;
   bool buffer;
   uint32_t width;
-  bool optional = false;  // waiting at an early vsync, sent only if taken first
+  bool waited = false;    // started while another line was being sent
 };
 
 class RobTest {
@@ -178,10 +185,13 @@ class RobTest {
   ~RobTest() { top_->final(); }
 
   int run(int frames);
+  int run_directed();
   void args(int argc, char** argv) { context_->commandArgs(argc, argv); }
   bool drop_last_ = false;  // bursts leave a band's last line unsent
   bool end_waiting_last_late_ = false;  // late frames end with their last line waiting
   bool early_vsync_at_take_ = false;    // early vsyncs meet a waiting line
+  bool line_overrun_ = false;           // directed starts while a held line has beats left
+  bool vsync_at_last_beat_ = false;     // directed early vsyncs around a held line's last beat
 
  private:
   static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
@@ -191,7 +201,9 @@ class RobTest {
 
   void fail(const char* what) {
     ++errors_;
-    if (errors_ < 12) std::printf("FAIL: cycle %llu %s\n", (unsigned long long)cycle_, what);
+    if (errors_ - print_base_ < 12) {
+      std::printf("FAIL: cycle %llu %s\n", (unsigned long long)cycle_, what);
+    }
   }
 
   // ===========================================================================
@@ -424,15 +436,6 @@ class RobTest {
 
   void end_band(uint64_t band_key) { ended_.insert(band_key); }
 
-  // A line that waited at an early vsync and has sent no beat by the next
-  // frame's lines was dropped. Called at least a frame lead after the vsync.
-  void drop_untaken() {
-    if (lines_.size() == 1 && lines_.front().optional && beats_in_line_ == 0) {
-      lines_.pop_front();
-      ++vsync_lines_dropped_;
-    }
-  }
-
   // An ignored start of a band's last line abandons the band when it is not
   // complete at that start. A band completes two cycles after its last write,
   // so a start within three cycles of that write is not judged.
@@ -517,6 +520,12 @@ class RobTest {
   void cycle(bool band_start_allowed = true);
   void do_reset();
   void run_frame(const FrameSetup& setup, bool reset_inside);
+  bool directed_start(uint32_t line);
+  void hold_line(uint32_t left);
+  void line_overrun(uint32_t line);
+  void vsync_at_last_beat(uint32_t line);
+  void early_vsync_drop();
+  FrameSetup directed_setup(uint32_t width);
 
   std::mt19937 rng_;
   BatLayout wr_;
@@ -576,6 +585,20 @@ class RobTest {
   uint64_t kept_abandons_ = 0;
   uint64_t kept_data_lines_ = 0;
 
+  // Directed cases
+  int print_base_ = 0;               // errors before the current case
+  int ready_force_ = -1;             // tready forced low (0) or high (1), else random
+  uint64_t ready_low_until_ = 0;     // tready low before this cycle
+  uint64_t line_end_cycle_ = kNever;  // cycle in which the latest last beat was taken
+  static constexpr uint32_t kNoLine = ~0u;
+  uint32_t stray_beats_ = 0;         // beats of a line sent with none started
+  uint32_t watch_line_ = kNoLine;    // line whose first beat is looked for
+  bool watch_seen_ = false;
+  uint32_t sweep_frame_ = 0;
+  uint64_t sweep_vsync_ = kNever;    // cycle of the swept early vsync
+  uint64_t held_end_cycle_ = kNever;  // cycle in which the held line's last beat was taken
+  bool watch_expect_sent_ = false;   // the watched line is to be sent
+
   // Lines
   std::deque<LineRecord> lines_;  // accepted, not finished
   std::vector<uint32_t> beat_pixels_;
@@ -607,7 +630,11 @@ void RobTest::sink_sample() {
   if (top_->rob_regs_underflow_line) ++seen_underflows_;
   if (top_->rob_regs_band_abandoned) ++seen_band_abandoned_;
   if (top_->rob_regs_line_sent) ++seen_lines_sent_;
-  if (top_->rob_seq_first_beat) ++seen_first_beats_;
+  if (top_->rob_seq_first_beat) {
+    ++seen_first_beats_;
+    if (top_->rob_seq_first_beat_line == watch_line_) watch_seen_ = true;
+    if (top_->rob_seq_first_beat_line == 0) watch_line_ = kNoLine;
+  }
   if (top_->rob_walk_abandon) {
     // A band already abandoned in this frame never starts a new abandonment
     if (abandoned_.count(key(frame_, top_->rob_walk_abandon_band))) {
@@ -642,12 +669,9 @@ void RobTest::sink_sample() {
   // Stream handshake
   if (!top_->vid_tvalid || !top_->vid_tready) return;
   if (lines_.empty()) {
-    fail("beat with no line started");
+    if (stray_beats_ == 0) fail("beat with no line started");
+    stray_beats_ = top_->vid_tlast ? 0 : stray_beats_ + 1;
     return;
-  }
-  if (lines_.front().optional) {
-    lines_.front().optional = false;
-    ++vsync_lines_sent_;
   }
   const LineRecord& record = lines_.front();
   if (beats_in_line_ == 0) line_first_beat_ = cycle_;
@@ -667,6 +691,8 @@ void RobTest::sink_sample() {
     if (record.line % kBandLines == kBandLines - 1) {
       release_by(key(record.frame, record.line / kBandLines), cycle_);
     }
+    line_end_cycle_ = cycle_;
+    if (record.frame == sweep_frame_ && record.line == kHeldLine) held_end_cycle_ = cycle_;
     lines_.pop_front();
     beat_pixels_.clear();
     beats_in_line_ = 0;
@@ -738,7 +764,10 @@ void RobTest::cycle(bool band_start_allowed) {
   }
   render_step(band_start_allowed);
   deliver_write();
-  top_->vid_tready = chance(setup_.ready_pct) ? 1 : 0;
+  bool ready = chance(setup_.ready_pct);
+  if (ready_force_ >= 0) ready = ready_force_ != 0;
+  if (cycle_ < ready_low_until_) ready = false;
+  top_->vid_tready = ready ? 1 : 0;
   top_->eval();
   sink_sample();
   free_check();
@@ -763,6 +792,7 @@ void RobTest::do_reset() {
   lines_.clear();
   beat_pixels_.clear();
   beats_in_line_ = 0;
+  stray_beats_ = 0;
   delay_.clear();
   held_.clear();
   must_free_.clear();
@@ -877,8 +907,6 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
       return;
     }
 
-    drop_untaken();
-
     // Line start, with the line-start-during-a-line rule
     bool busy = !lines_.empty();
     if (setup.enable) {
@@ -928,6 +956,19 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
       }
     }
 
+    // Two further starts while the line is held with beats left
+    if (setup.overrun_left > 0 && setup.enable && line == kHeldLine) {
+      line_overrun(line);
+      line += 2;
+    }
+
+    // The next start waits behind the held line, and the early vsync comes
+    // around that line's last beat
+    if (setup.vsync_sweep && setup.enable && line == kHeldLine) {
+      vsync_at_last_beat(line);
+      return;
+    }
+
     // Two starts in a row on the frame's last two lines, and the vsync while
     // the last one waits
     if (setup.end_waiting_last && setup.enable && line + 2 == last_line && !busy && beats > 4) {
@@ -956,9 +997,8 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
 
   // Early vsync, with no line waiting behind the one being sent, or, in the
   // vsync-take mode, with a line waiting and the vsync placed around the
-  // cycle in which that line would be taken
+  // cycle in which that line is due
   if (early && setup.vsync_take && setup.enable && beats > 4) {
-    drop_untaken();
     while (!lines_.empty()) cycle();
     for (uint32_t line = last_line; line < last_line + 2; ++line) {
       if (line % kBandLines == kBandLines - 1) release_band(line / kBandLines);
@@ -970,14 +1010,27 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     top_->seq_rob_line_start = 1;
     top_->seq_rob_line = last_line + 1;
     LineRecord waiting{last_line + 1, frame_, cycle_, setup.buffer, width_};
-    waiting.optional = true;
+    waiting.waited = true;
     lines_.push_back(waiting);
     ++expect_timing_errors_;
     cycle();
-    // Most delays lie within a cycle of the take, which comes one line of
-    // beats after the second start
-    uint32_t delay = chance(60) ? beats - 1 + rand(2) : beats - 6 + rand(14);
-    for (uint32_t i = 0; i < delay; ++i) cycle();
+    // Most vsyncs come in the cycle the waiting line is due, the first cycle
+    // after the last beat of the line before it was taken
+    if (chance(60)) {
+      for (uint32_t i = 0; lines_.size() == 2; ++i) {
+        cycle();
+        if (i > 200000) {
+          fail("watchdog: line never finished");
+          return;
+        }
+      }
+    } else {
+      uint32_t delay = beats - 6 + rand(14);
+      for (uint32_t i = 0; i < delay; ++i) cycle();
+    }
+    size_t waiting_lines = lines_.size();
+    early_vsync_drop();
+    ++(lines_.size() == waiting_lines ? vsync_lines_sent_ : vsync_lines_dropped_);
     early_pending_ = true;
     return;
   }
@@ -989,7 +1042,6 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
 
   // Drain the frame
   uint64_t start = cycle_;
-  drop_untaken();
   while (!lines_.empty()) {
     cycle();
     if (cycle_ - start > 400000) {
@@ -998,6 +1050,196 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     }
   }
   end_frame_checks();
+}
+
+// =============================================================================
+// Directed cases
+// =============================================================================
+// A line start as section 8.6 treats it: the line is sent at once, waits
+// behind the line being sent, or is ignored while another line waits.
+// Returns whether the line is kept for sending.
+bool RobTest::directed_start(uint32_t line) {
+  bool busy = !lines_.empty();
+  bool ignored = lines_.size() >= 2;
+  if (busy) ++expect_timing_errors_;
+  if (line % kBandLines == kBandLines - 1) fail("directed start on the last line of a band");
+  if (ignored) {
+    ++dropped_lines_;
+  } else {
+    LineRecord record{line, frame_, cycle_, setup_.buffer, width_};
+    record.waited = busy;
+    lines_.push_back(record);
+  }
+  top_->seq_rob_line_start = 1;
+  top_->seq_rob_line = line;
+  return !ignored;
+}
+
+// Beats of the front line are taken until left remain, then tready is held
+// low, with the remaining beats offered
+void RobTest::hold_line(uint32_t left) {
+  uint32_t beats = width_ / kPix;
+  ready_force_ = 1;
+  for (int i = 0; lines_.empty() || beats_in_line_ + left < beats; ++i) {
+    cycle();
+    if (i > 10000) {
+      fail("watchdog: held line never reached its beat count");
+      return;
+    }
+  }
+  ready_force_ = 0;
+  for (int i = 0; i < 12; ++i) cycle();
+  if (lines_.empty() || lines_.front().line != kHeldLine || beats_in_line_ + left != beats) {
+    fail("held line not at its beat count");
+  }
+  if (!top_->vid_tvalid) fail("held line offers no beat");
+}
+
+// Line overrun: the starts of lines a+1 and a+2 arrive while line a is held
+// with overrun_left beats not yet taken
+void RobTest::line_overrun(uint32_t line) {
+  hold_line(uint32_t(setup_.overrun_left));
+  bool next_kept = directed_start(line + 1);
+  cycle();
+  for (int i = 0; i < 6; ++i) cycle();
+  bool third_kept = directed_start(line + 2);
+  watch_line_ = line + 2;
+  watch_seen_ = false;
+  cycle();
+  for (int i = 0; i < 6; ++i) cycle();
+  std::printf("rob: expected line %u %s, line %u %s\n", line + 1, next_kept ? "sent" : "ignored",
+              line + 2, third_kept ? "sent" : "ignored");
+  watch_expect_sent_ = third_kept;
+  ready_force_ = -1;
+}
+
+// An early vsync drops the waiting line, also in the cycle in which it
+// would begin to be sent, the first cycle after the last beat of the line
+// before it was taken. Called in the vsync cycle, before its handshake.
+void RobTest::early_vsync_drop() {
+  if (lines_.size() == 2) {
+    lines_.pop_back();
+  } else if (lines_.size() == 1 && lines_.front().waited && beats_in_line_ == 0 &&
+             line_end_cycle_ + 1 == cycle_) {
+    lines_.pop_front();
+  }
+}
+
+// Early vsync at the last beat: the start of line a+1 waits behind line a,
+// held with sweep_left beats left. tready then stays high from cycle R, so the last beat of line a
+// is due in cycle L = R + sweep_left - 1, and the early vsync comes in cycle
+// L + sweep_offset.
+void RobTest::vsync_at_last_beat(uint32_t line) {
+  hold_line(uint32_t(setup_.sweep_left));
+  directed_start(line + 1);
+  watch_line_ = line + 1;
+  watch_seen_ = false;
+  sweep_frame_ = frame_;
+  held_end_cycle_ = kNever;
+  cycle();
+  for (int i = 0; i < 4; ++i) cycle();
+
+  uint64_t rise = cycle_ + 8;
+  uint64_t last_due = rise + uint64_t(setup_.sweep_left) - 1;
+  sweep_vsync_ = uint64_t(int64_t(last_due) + setup_.sweep_offset);
+  ready_low_until_ = rise;
+  ready_force_ = 1;
+  while (cycle_ < sweep_vsync_) cycle();
+
+  early_vsync_drop();
+  watch_expect_sent_ = false;
+  for (const LineRecord& record : lines_) {
+    if (record.line == line + 1 && record.frame == frame_) watch_expect_sent_ = true;
+  }
+  early_pending_ = true;
+}
+
+FrameSetup RobTest::directed_setup(uint32_t width) {
+  FrameSetup setup{};
+  calm(setup);
+  setup.width = width;
+  setup.height = 16;
+  setup.line_period = 2 * width / kPix + 16;
+  setup.hold_band = -1;
+  return setup;
+}
+
+// Each case runs from a reset, so that a failure stays with its case
+int RobTest::run_directed() {
+  top_->clk = 0;
+  top_->rst_n = 0;
+  clear_pulses();
+  top_->vid_tready = 0;
+  top_->filter_rob_write_valid = 0;
+  top_->walk_rob_band_start = 0;
+  top_->eval();
+  int cases = 0;
+  int failed = 0;
+
+  auto finish_case = [&](uint32_t watched, int start_errors, bool seen_sent) {
+    ++cases;
+    bool pass = errors_ == start_errors;
+    failed += pass ? 0 : 1;
+    std::printf("rob: line %u expected %s, seen %s: %s\n", watched,
+                watch_expect_sent_ ? "sent" : "not sent", seen_sent ? "sent" : "not sent",
+                pass ? "PASS" : "FAIL");
+  };
+
+  if (line_overrun_) {
+    for (int left = 1; left <= 4; ++left) {
+      int start_errors = errors_;
+      print_base_ = errors_;
+      do_reset();
+      std::printf("rob: line overrun, line %u held with %d beats left when lines %u and %u start\n",
+                  kHeldLine, left, kHeldLine + 1, kHeldLine + 2);
+      run_frame(directed_setup(16 * kPix), false);
+      FrameSetup setup = directed_setup(16 * kPix);
+      setup.overrun_left = left;
+      setup.expect_clean = true;
+      run_frame(setup, false);
+      watch_line_ = kNoLine;
+      run_frame(directed_setup(16 * kPix), false);
+      finish_case(kHeldLine + 2, start_errors, watch_seen_);
+    }
+  }
+
+  if (vsync_at_last_beat_) {
+    for (int left : {1, 8}) {
+      for (int offset = -3; offset <= 2; ++offset) {
+        int start_errors = errors_;
+        print_base_ = errors_;
+        do_reset();
+        std::printf("rob: vsync at last beat, line %u held with %d beats left, line %u "
+                    "waiting, early vsync at L%+d\n",
+                    kHeldLine, left, kHeldLine + 1, offset);
+        run_frame(directed_setup(64), false);
+        FrameSetup setup = directed_setup(64);
+        setup.vsync_sweep = true;
+        setup.sweep_left = left;
+        setup.sweep_offset = offset;
+        run_frame(setup, false);
+        run_frame(directed_setup(64), false);
+        ready_force_ = -1;
+        ready_low_until_ = 0;
+        // The held line's last beat is taken in its planned cycle, else the
+        // vsync did not land where the case places it
+        if (held_end_cycle_ == kNever ||
+            int64_t(sweep_vsync_) - int64_t(held_end_cycle_) != offset) {
+          char text[160];
+          std::snprintf(text, sizeof(text), "vsync at cycle %llu, held line's last beat at %llu",
+                        (unsigned long long)sweep_vsync_, (unsigned long long)held_end_cycle_);
+          fail(text);
+        }
+        finish_case(kHeldLine + 1, start_errors, watch_seen_);
+      }
+    }
+  }
+
+  std::printf("rob: %d directed cases, %d failed\n", cases, failed);
+  if (cases == 0) fail("no directed case selected");
+  top_->final();
+  if (context_->gotError()) fail("checker reported an error at the end of the run");
+  return errors_ == 0 ? 0 : 1;
 }
 
 int RobTest::run(int frames) {
@@ -1025,6 +1267,8 @@ int RobTest::run(int frames) {
     setup.expect_clean = false;
     setup.end_waiting_last = false;
     setup.vsync_take = false;
+    setup.overrun_left = 0;
+    setup.vsync_sweep = false;
 
     // Directed frames first, then random mixes
     switch (frame) {
@@ -1189,7 +1433,12 @@ int main(int argc, char** argv) {
   test->end_waiting_last_late_ = arg && *arg;
   arg = Verilated::commandArgsPlusMatch("early_vsync_at_take");
   test->early_vsync_at_take_ = arg && *arg;
-  int result = test->run(frames);
+  arg = Verilated::commandArgsPlusMatch("line_overrun");
+  test->line_overrun_ = arg && *arg;
+  arg = Verilated::commandArgsPlusMatch("vsync_at_last_beat");
+  test->vsync_at_last_beat_ = arg && *arg;
+  bool directed = test->line_overrun_ || test->vsync_at_last_beat_;
+  int result = directed ? test->run_directed() : test->run(frames);
   std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
   return result;
 }
