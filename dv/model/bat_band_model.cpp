@@ -46,6 +46,17 @@ void BandModel::step(uint64_t cycle, bool vsync, bool line_start, const bool lin
   // Registered frame start
   if (frame_start_due_ == cycle) frame_start(cycle);
 
+  // Waiting lines begin in the cycle after the line ahead was sent, so an
+  // early frame start in that cycle drops them first
+  for (Eye& eye : eye_) {
+    if (eye.pending_begin != cycle) continue;
+    eye.pending_begin = NEVER;
+    if (!eye.pending.valid) continue;
+    Line next = eye.pending;
+    eye.pending.valid = false;
+    start_line(eye, next, cycle);
+  }
+
   // Line starts as the engine sees them
   while (!delayed_.empty() && delayed_.front().seen == cycle) {
     seen_line_start(delayed_.front(), cycle);
@@ -172,7 +183,7 @@ void BandModel::seen_line_start(const PortLine& port, uint64_t cycle) {
   line.frame = frame_;
   line.line = active;
   for (Eye& eye : eye_) {
-    if (!eye.sending.valid) {
+    if (!eye.sending.valid && !eye.pending.valid) {
       start_line(eye, line, cycle);
       continue;
     }
@@ -228,11 +239,7 @@ void BandModel::end_line(Eye& eye, uint64_t cycle) {
       if (eye.buffers[index].frame != frame_) release(eye, index);
     }
   }
-  if (eye.pending.valid) {
-    Line next = eye.pending;
-    eye.pending.valid = false;
-    start_line(eye, next, cycle);
-  }
+  if (eye.pending.valid) eye.pending_begin = cycle + 1;
 }
 
 // ===========================================================================

@@ -98,6 +98,7 @@ class BandModel {
     uint64_t walker_free = 0;
     Line sending;
     Line pending;
+    uint64_t pending_begin = NEVER;
     std::vector<SentLine> sent;
     BandEyeCounts counts;
   };

@@ -241,6 +241,36 @@ void check_bands(Random& random, std::vector<Group>& groups) {
       compare(early, label, outcome, expected, waiting ? 2 : 1, 1);
     }
 
+    // Early vsync d cycles after the last beat of line a is taken while line
+    // a+1 waits. Line a+1 would begin to be sent in the cycle after that beat,
+    // and the frame start acts in the cycle after the pulse, so line a+1 is
+    // dropped for d <= 0 and sent right after line a for d >= 1.
+    for (int offset = -4; offset <= 3; offset++) {
+      Display display;
+      uint32_t cut = uint32_t(pick(random, 1, display.active_height - 3));
+      std::vector<bat::SentLine> expected;
+      uint64_t last_beat = display.active_pulse(start, cut + 1) + display.period / 2;
+      uint64_t early_vsync = uint64_t(int64_t(last_beat) + offset);
+      display.frame(start, early_vsync);
+      for (uint32_t line = 0; line <= cut; line++) {
+        display.line_ends[line == cut ? last_beat : display.line_end(start, line)]++;
+        expected.push_back({0, line, false});
+      }
+      if (offset >= 1) {
+        display.line_ends[last_beat + display.beats]++;
+        expected.push_back({0, cut + 1, false});
+      }
+      display.frame(early_vsync);
+      display.send_frame(early_vsync, 1, expected);
+      Outcome outcome =
+          run(display, buffers, fill, early_vsync + display.frame_cycles() + 10, lead);
+      compare(early,
+              format("early vsync %d cycles after the last beat of line %u, line %u waiting, %u "
+                     "buffers, fill %u",
+                     offset, cut, cut + 1, buffers, fill),
+              outcome, expected, 2, 1);
+    }
+
     // A frame of ten more blank lines, so its successor's vsync comes late
     {
       Display display;
