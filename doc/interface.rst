@@ -1033,13 +1033,15 @@ started is an early vsync. For this test a line has started once its line
 start has arrived, whether the line is sent at once, waits or is ignored
 (section 8.6). The line being sent is finished. A pending line start (section
 8.6) is dropped without sending, also when the vsync comes in the cycle in
-which that line would begin to be sent. The rendering of the old frame stops
-and its queued work drains without output. Every band buffer is freed at
-once, or, when the line being sent reads a buffer, once that line has been
-read. Band numbering restarts at 0, FRAME_RESTARTS and a timing error are
-counted, and the new frame starts as in section 8.2. A vsync that arrives
-later than usual needs no action, because the previous frame has then sent all
-its lines.
+which that line would begin to be sent. The frame start acts in the cycle
+after the pulse (section 8.2), so the waiting line is dropped when the pulse
+comes no later than the cycle in which the last beat of the line before it is
+taken. The rendering of the old frame stops and its queued work drains without
+output. Every band buffer is freed at once, or, when the line being sent reads
+a buffer, once that line has been read. Band numbering restarts at 0,
+FRAME_RESTARTS and a timing error are counted, and the new frame starts as in
+section 8.2. A vsync that arrives later than usual needs no action, because
+the previous frame has then sent all its lines.
 
 At a vsync that is not early, a line of the old frame may still be waiting or
 being sent. The vsync and the starts of blanking lines are not line starts of

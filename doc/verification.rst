@@ -401,6 +401,29 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        vsync. The model gives no black line, UNDERFLOW_LINES and
        ABANDONED_BANDS 0, LINES_SENT 191, TIMING_ERRORS 2 (the vsync during
        line 61 is not a line start), FRAME_RESTARTS 0, LATCHES 24
+   * - top_wait_third_start, top_p1_wait_third_start,
+       top_p4_wait_third_start
+     - 121
+     - 32-pixel lines of 152 cycles, one pose, latency 100, and the band
+       model. In one frame both streams hold six lines (4, 12 to 44) with
+       1, 2, 3, 4, half and all but one of their beats left while the starts
+       of the next two lines arrive, and resume 40 cycles after the second.
+       The next frame runs whole
+     - The second start of each hold is ignored and the first waits and is
+       sent once the held line's last beat is taken (Interface
+       Specification, section 8.6). Line lists, LINES_SENT, TIMING_ERRORS
+       two per hold, no underflow, every line bit-exact
+   * - top_wait_vsync_behind_wait, top_p1_wait_vsync_behind_wait,
+       top_p4_wait_vsync_behind_wait
+     - 122
+     - 64-pixel lines, line 20 held from 9 cycles after its pulse until the
+       start of line 21 waits. The first frame measures the cycle L in which
+       the last beat of line 20 is taken, and each later cut frame forces an
+       early vsync in cycle L + d for d from -4 to +3, followed by a whole
+       frame
+     - Line 21 is dropped for d up to 0, because the frame start acts in the
+       cycle after the pulse, and sent for d from 1 (section 8.7).
+       FRAME_RESTARTS, TIMING_ERRORS, LINES_SENT, every line bit-exact
    * - top_format_srgb, top_format_10a2, top_format_16f
      - 6, 7, 8
      - As top_first_proof in RGBA8 sRGB, RGB10A2 and RGBA16F
@@ -2203,8 +2226,14 @@ and runs, and fails on a point that was never hit unless
    * - ``bat_rob_cov.c_early_vsync_line_pending``
      - An early vsync arrives with a line start queued
    * - ``bat_rob_cov.c_early_vsync_at_take``
-     - An early vsync arrives in the cycle in which the queued line start
-       would be taken
+     - An early vsync arrives in the cycle in which the queued line start is
+       due, the first cycle with no beat of the line before it left
+   * - ``bat_rob_cov.c_early_vsync_beats_left``
+     - An early vsync arrives while a line start is queued and beats of the
+       line before it are still in the output stage
+   * - ``bat_rob_cov.c_start_ignored_beats_left``
+     - A line start is ignored while beats of the line before it are still
+       in the output stage
    * - ``bat_rob_cov.c_ignored_last_abandon``
      - An ignored start of a band's last line abandons the band, which is
        still incomplete
