@@ -25,6 +25,7 @@
 #include "bat_tag_stress_tests.h"
 #include "bat_regs.h"
 #include "bat_timing_tests.h"
+#include "bat_width_tests.h"
 
 using namespace bat;
 
@@ -2038,6 +2039,7 @@ int main(int argc, char** argv) {
   } else if (run_feature_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_port_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_spec_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_width_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {
