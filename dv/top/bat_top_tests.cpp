@@ -26,6 +26,7 @@
 #include "bat_regs.h"
 #include "bat_timing_tests.h"
 #include "bat_wait_tests.h"
+#include "bat_width_tests.h"
 
 using namespace bat;
 
@@ -2040,6 +2041,7 @@ int main(int argc, char** argv) {
   } else if (run_port_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_spec_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_wait_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_width_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {
