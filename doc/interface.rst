@@ -563,7 +563,9 @@ Each eye has the registers below at base 0x100 (eye 0) and 0x180 (eye 1).
 IRQ_STATUS has one bit per event in the table below. A bit is set when its
 event occurs and cleared by writing 1 to it. When an event occurs in the same
 cycle as a write of 1 to its bit, the bit stays set. ``irq`` is high while
-any bit of IRQ_STATUS and IRQ_ENABLE are both set.
+any bit of IRQ_STATUS and IRQ_ENABLE are both set. A read of IRQ_STATUS that
+completes eight or more cycles after an event at the ports, as defined in
+section 5.7, returns its bit set.
 
 .. list-table::
    :header-rows: 1
@@ -613,7 +615,16 @@ by reset and by COUNTER_CLEAR, which also clears LATCH_LAST, LATCH_MAX and
 FIRST_ERR_ADDR. COUNTER_CLEAR also empties the byte counts of the frame in
 progress, so the next snapshot holds only the beats that reach their counter
 after the cycle of the clear. Byte counts are 64 bits as a LO and HI pair,
-read LO first. The global counters are listed below.
+read LO first.
+
+An APB read that completes eight or more cycles after an event at the ports
+sees it in the counters, LATCH_LAST, LATCH_MAX and FIRST_ERR_ADDR. The event
+is the accepted read beat for FILL_ERRORS, MESH_ERRORS and FIRST_ERR_ADDR, the
+last beat of the line taken for LINES_SENT, the first beat of the slice's
+first line taken on the left-eye stream for LATCH_LAST and LATCH_MAX, the
+first beat of the line offered for UNDERFLOW_LINES and ABANDONED_BANDS, and
+the line-start pulse when a band is abandoned at an ignored line start
+(section 8.6). The global counters are listed below.
 
 .. list-table::
    :header-rows: 1
