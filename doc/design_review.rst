@@ -658,6 +658,46 @@ run of ``dv/tests.list``.
      - ``bat_rob_chk`` asserts both cases above and compares the epoch in
        the keep-flag check, and the rob bench has both modes.
      - The six runs of rows B17 and B18
+   * - B20
+     - The formatter took a waiting line once its generator had issued the
+       last beat of the line before it, while up to three beats of that line
+       were still in the output stage. A further line start in that window
+       became the new waiting line and was sent, and an early vsync in that
+       window no longer dropped the waiting line.
+     - major
+     - A waiting line is taken only once no beat of the line before it is
+       left in the formatter. The band model begins it in the cycle after
+       that last beat is taken.
+     - top_wait_third_start, top_p1_wait_third_start,
+       top_p4_wait_third_start, top_wait_vsync_behind_wait,
+       top_p1_wait_vsync_behind_wait, top_p4_wait_vsync_behind_wait;
+       rob_line_overrun_s16, rob_p1_line_overrun_s17,
+       rob_p4_line_overrun_s18, rob_vsync_last_beat_s19,
+       rob_p1_vsync_last_beat_s20, rob_p4_vsync_last_beat_s21;
+       a_take_after_last_beat in bat_rob_chk. Each fails on the formatter
+       before the fix
+   * - B21
+     - The top checker took the length of every line from the ACTIVE_WIDTH
+       in effect at its first beat, so an old line sent after a frame start
+       with the old frame's width stopped the run, although the design
+       followed the rule.
+     - minor
+     - The checker keeps its own waiting slot and gives each line the
+       width in effect when its line start was accepted.
+     - The twelve top_width_old_line runs at PIX_PER_CLK 1, 2 and 4 (32 to
+       64, 64 to 32, 120 to 32, and with a new buffer), which fail with the
+       checker before the fix
+   * - B22
+     - Every output of a unit had a minimum delay of plus 5 percent of the
+       period, so a driving unit was asked for an output arrival of minus
+       that, while a receiving unit assumed its inputs change no earlier
+       than 5 percent after the clock. Units that met hold alone could miss
+       it joined.
+     - major
+     - The output minimum is minus the input minimum in the SDC, and the
+       layout check reads both back.
+     - ``make budget`` (fails on the old SDC); ``make pnr UNIT=bat_rob``,
+       ``bat_seq`` and ``bat_recip`` under the present SDC
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that
