@@ -1221,6 +1221,87 @@ macro and built the power grid, and the timer at the floorplan timed setup
 and hold on the block's pins at both corners. The unit was not placed,
 routed or checked, because the machine did not have the memory free for it.
 
+4.7 Layouts Under the Present Port Budgets
+------------------------------------------
+
+The layouts of sections 4.1 to 4.4 were made with an output minimum delay of
++111.1 ps. The output minimum is now -111.1 ps (section 2.1), so their output
+hold at BC was checked against a budget that does not add up, and they fail
+``make pnr-check`` as it stands. The units below were laid out again under
+the present SDC by ``make pnr UNIT=<unit>``, ``bat_rob`` at commit 80468a3
+with NUM_CORES 4 and ``bat_seq``, ``bat_recip`` and ``bat_mesh`` at commit
+edfefce with NUM_CORES 3, 3 and 2, all at their default sizes. The RTL of the
+four units is that of the present main. The table gives the figures of
+``make pnr-check``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``bat_rob``
+     - ``bat_seq``
+     - ``bat_recip``
+     - ``bat_mesh``
+   * - Instances, macros
+     - 28,667, 12
+     - 12,463, none
+     - 17,625, none
+     - Not finished
+   * - Area (um\ :sup:`2`)
+     - 42,191.2
+     - 1,455.8
+     - 2,143.9
+     - Not finished
+   * - Hold buffers
+     - 4,442
+     - 774
+     - 116
+     - 2,687 when the repair stopped
+   * - Setup slack WC, BC (ps)
+     - 657.6, 1,089.6
+     - 73.3, 833.9
+     - 529.6, 1,165.1
+     - Not routed
+   * - Hold slack WC, BC (ps)
+     - 72.3, 30.2
+     - 58.4, 10.6
+     - 82.9, 15.3
+     - -44.3 at BC before routing
+   * - Recovery slack WC, BC (ps)
+     - 1,237.0, 1,365.6
+     - 981.9, 1,273.6
+     - 1,397.9, 1,456.2
+     - Not routed
+   * - Removal slack WC, BC (ps)
+     - 30.5, 37.5
+     - 58.1, 58.8
+     - 42.6, 46.3
+     - Not routed
+   * - DRC violations, unrouted nets
+     - 0, 0 of 10,177
+     - 0, 0 of 12,181
+     - 0, 0 of 16,856
+     - Not routed
+   * - Run time, peak memory
+     - 47 min, 14.1 GB
+     - 11 min, 3.9 GB
+     - 15 min, 5.5 GB
+     - 5 min to the stop
+   * - Check
+     - Pass
+     - Pass
+     - Pass
+     - Stopped in clock tree synthesis
+
+The ``bat_rob`` netlist of this layout passes ``make gate-reset`` and ``make
+gate-sim`` (first_proof, 102,683 cycles, 1,475 bursts). ``bat_mesh`` stopped
+in the hold repair after the clock tree on the resizer's buffer limit
+(RSZ-0060), with 1,246 endpoints short of hold, nearly all of them outputs
+(``mesh_axi_req``, ``mesh_walk_rd_vertex``, ``mesh_walk_ready_rows``) that a
+flop drives and that now need an arrival of 161.1 ps at BC. ``bat_filter``,
+``bat_homography``, ``bat_axi_rd`` and ``bat_walk`` have not been laid out
+again.
+
 5. Netlist Checks
 =================
 
