@@ -345,5 +345,5 @@ anchoring.
    "M041","bat_seq","rtl/bat_seq.sv:182","control","assign active_last_s2 = active_s2 &&","assign active_last_s2 = active_s2 ||","seq_directed",""
    "M042","bat_seq","rtl/bat_seq.sv:354","data","offset_q       <= '0;","offset_q       <= '1;","seq_directed",""
    "M043","bat_filter","rtl/bat_filter.sv:134","data","border_out_q <= '0;","border_out_q <= '1;","filter_s1",""
-   "M044","bat_rob","rtl/bat_rob.sv:586","control","line_read_q <= start_complete && start_buf[buffer];","line_read_q <= start_complete || start_buf[buffer];","rob_p4_s4",""
+   "M044","bat_rob","rtl/bat_rob.sv:589","control","line_read_q <= start_complete && start_buf[buffer];","line_read_q <= start_complete || start_buf[buffer];","rob_p4_s4",""
    "M047","bat_texstore","rtl/bat_texstore_lane.sv:123","control","if (sub_write[sub]) begin","if (!(sub_write[sub])) begin","texstore_s1",""
