@@ -401,6 +401,20 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        vsync. The model gives no black line, UNDERFLOW_LINES and
        ABANDONED_BANDS 0, LINES_SENT 191, TIMING_ERRORS 2 (the vsync during
        line 61 is not a line start), FRAME_RESTARTS 0, LATCHES 24
+   * - top_width_old_line_32_64, top_width_old_line_64_32,
+       top_width_old_line_range, top_width_old_line_buffer, and the same
+       on top_p1 and top_p4
+     - 121 to 132
+     - Frame 0 at an ACTIVE_WIDTH of 32, 64 or 120 pixels, and a new width
+       (64 or 32) written 1,000 cycles into it, in the last run with a new
+       buffer submitted as well. Both streams stop after the first beat of
+       line 62, so line 63 waits across a vsync that is not early, and resume
+       50 cycles after it
+     - Line 63 is sent after the frame start with the old width and tlast on
+       its last beat, bit-exact from the old buffer (framing only at 120
+       pixels), and frame 1 bit-exact at the new width (Interface
+       Specification, section 8.7). TIMING_ERRORS 1, FRAME_RESTARTS 0,
+       LINES_SENT 128 per eye
    * - top_wait_third_start, top_p1_wait_third_start,
        top_p4_wait_third_start
      - 121
