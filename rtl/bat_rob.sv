@@ -298,6 +298,7 @@ module bat_rob
   logic                    gen_black_q;
   logic [BAND_BUFFERS-1:0] gen_buf_q;
   logic [      LINE_W-1:0] gen_line_q;
+  logic                    gen_epoch_q;
   logic                    gen_done;
   logic                    gen_issue;
 
@@ -422,17 +423,21 @@ module bat_rob
     end
   end
 
-  // A zero width still sends one beat per line so framing never stalls
+  // A zero width still sends one beat per line so framing never stalls.
+  // A line is taken only once the line before it has left the output queue,
+  // and every beat in flight therefore belongs to the line held here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_black_q     <= 1'b1;
       gen_buf_q       <= '0;
       gen_line_q      <= '0;
+      gen_epoch_q     <= 1'b0;
       gen_last_beat_q <= '0;
     end else if (pending_take) begin
       gen_black_q     <= !start_complete;
       gen_buf_q       <= start_buf;
       gen_line_q      <= pending_line_q;
+      gen_epoch_q     <= pending_epoch_q;
       gen_last_beat_q <= pending_last_beat_q;
     end
   end
@@ -735,7 +740,13 @@ module bat_rob
   // ===========================================================================
   // Events
   // ===========================================================================
+  // Only a first beat of a line of the current frame is reported, because
+  // the sequencer compares its line number with slices of that frame. A beat
+  // taken in the frame start cycle still belongs to the old frame.
   logic abandon_second_q;
+  logic line_current;
+
+  assign line_current = (gen_epoch_q == epoch_q) && !seq_rob_frame_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -750,7 +761,7 @@ module bat_rob
       rob_walk_abandon_keep   <= 1'b0;
       abandon_second_q        <= 1'b0;
     end else begin
-      rob_seq_first_beat      <= out_take && out_beat.first;
+      rob_seq_first_beat      <= out_take && out_beat.first && line_current;
       rob_seq_first_beat_line <= out_beat.line;
       rob_regs_timing_error   <= timing_error;
       rob_regs_underflow_line <= pending_take && start_underflow;

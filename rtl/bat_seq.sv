@@ -421,9 +421,11 @@ module bat_seq
   // ===========================================================================
   // Each latch queues its slice's first line and time stamp. The newest first
   // beat is held, and the queue head is compared with it one entry per cycle.
-  // Only a beat taken after the head's latch is compared, so a late beat of
-  // the previous frame cannot discard an entry. A newer beat of a later line
-  // discards the head. The queue drains at each frame start.
+  // A beat taken before the head's latch is not compared, and a beat taken
+  // after it on a later line discards the head. The eye reports only first
+  // beats of lines of the current frame, because a line of the previous
+  // frame sent after the frame start would otherwise discard the entries of
+  // the new frame. The queue drains at each frame start.
   localparam int MEASURE_W = LINE_W + CYCLE_W;
 
   cycle_t                 stamp_q;
