@@ -122,6 +122,11 @@ struct FrameSetup {
   bool vsync_sweep;           // early vsync placed around the held line's last beat
   int sweep_left;             // beats of the held line left while the next start waits
   int sweep_offset;           // vsync cycle less the cycle its last beat is due
+  bool old_line;              // the last line waits behind the held line at the vsync
+  bool old_line_early;        // an early vsync comes while the held line's first beat waits
+  bool old_first_offered;     // the last line's first beat is offered before the vsync
+  int old_left;               // beats of the held line left at the last line's start
+  int old_rise;               // tready rise less the vsync cycle
 };
 
 // Line held in the directed cases, the first of its band
@@ -192,6 +197,8 @@ class RobTest {
   bool early_vsync_at_take_ = false;    // early vsyncs meet a waiting line
   bool line_overrun_ = false;           // directed starts while a held line has beats left
   bool vsync_at_last_beat_ = false;     // directed early vsyncs around a held line's last beat
+  bool old_frame_first_beat_ = false;   // directed old lines sent after a vsync that is not early
+  bool early_old_first_beat_ = false;   // directed first beats held across an early vsync
 
  private:
   static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
@@ -497,6 +504,7 @@ class RobTest {
   // Stream sink and scoreboard
   // ===========================================================================
   void sink_sample();
+  void first_beat_report();
   void check_line(const LineRecord& record, bool black, uint64_t first_beat);
   void end_frame_checks();
 
@@ -521,9 +529,13 @@ class RobTest {
   void do_reset();
   void run_frame(const FrameSetup& setup, bool reset_inside);
   bool directed_start(uint32_t line);
-  void hold_line(uint32_t left);
+  void hold_line(uint32_t line, uint32_t left);
   void line_overrun(uint32_t line);
   void vsync_at_last_beat(uint32_t line);
+  void old_line_across_vsync(uint32_t line);
+  bool old_line_case(const FrameSetup& setup, uint32_t watched);
+  void early_vsync_first_beat(uint32_t line);
+  void place_vsync(uint64_t vsync, int rise);
   void early_vsync_drop();
   FrameSetup directed_setup(uint32_t width);
 
@@ -593,8 +605,15 @@ class RobTest {
   static constexpr uint32_t kNoLine = ~0u;
   uint32_t stray_beats_ = 0;         // beats of a line sent with none started
   uint32_t watch_line_ = kNoLine;    // line whose first beat is looked for
+  uint32_t watch_frame_ = 0;
   bool watch_seen_ = false;
+  uint64_t watch_take_ = kNever;     // cycle in which its first beat was taken
+  bool watch_reported_ = false;      // that first beat was reported to the sequencer
+  uint64_t zero_take_ = kNever;      // first beat of line 0 of the frame after the watched one
+  bool zero_reported_ = false;
+  uint64_t vsync_cycle_ = kNever;    // frame start cycle of a directed vsync
   uint32_t sweep_frame_ = 0;
+  uint32_t sweep_line_ = kHeldLine;
   uint64_t sweep_vsync_ = kNever;    // cycle of the swept early vsync
   uint64_t held_end_cycle_ = kNever;  // cycle in which the held line's last beat was taken
   bool watch_expect_sent_ = false;   // the watched line is to be sent
@@ -615,7 +634,13 @@ class RobTest {
   uint32_t seen_band_abandoned_ = 0;
   uint32_t seen_lines_sent_ = 0;
   uint32_t expect_lines_sent_ = 0;
-  uint32_t seen_first_beats_ = 0;
+  struct FirstBeat {
+    uint64_t due;
+    uint32_t line;
+  };
+  std::deque<FirstBeat> first_beats_due_;  // reports the sequencer must see
+  uint64_t first_beats_reported_ = 0;
+  uint64_t old_first_beats_ = 0;           // first beats of old-frame lines, never reported
   uint64_t lines_checked_ = 0;
   uint64_t black_lines_ = 0;
   uint64_t data_lines_ = 0;
@@ -624,17 +649,40 @@ class RobTest {
   uint64_t abandons_ = 0;
 };
 
+// Every first beat of a current-frame line is reported in the cycle after
+// its take with its line number, and no other report is seen
+void RobTest::first_beat_report() {
+  char text[160];
+  bool report = top_->rob_seq_first_beat;
+  uint32_t line = top_->rob_seq_first_beat_line;
+  if (!first_beats_due_.empty() && first_beats_due_.front().due <= cycle_) {
+    const FirstBeat& due = first_beats_due_.front();
+    if (!report || due.due != cycle_) {
+      std::snprintf(text, sizeof(text), "no first beat report for line %u", due.line);
+      fail(text);
+    } else if (line != due.line) {
+      std::snprintf(text, sizeof(text), "first beat report of line %u, expected line %u", line,
+                    due.line);
+      fail(text);
+    }
+    first_beats_due_.pop_front();
+    if (report) ++first_beats_reported_;
+  } else if (report) {
+    std::snprintf(text, sizeof(text), "first beat report of line %u with no current-frame line "
+                  "taken", line);
+    fail(text);
+  }
+  if (report && watch_take_ + 1 == cycle_) watch_reported_ = true;
+  if (report && zero_take_ + 1 == cycle_ && line == 0) zero_reported_ = true;
+}
+
 void RobTest::sink_sample() {
   // Registered event pulses
   if (top_->rob_regs_timing_error) ++seen_timing_errors_;
   if (top_->rob_regs_underflow_line) ++seen_underflows_;
   if (top_->rob_regs_band_abandoned) ++seen_band_abandoned_;
   if (top_->rob_regs_line_sent) ++seen_lines_sent_;
-  if (top_->rob_seq_first_beat) {
-    ++seen_first_beats_;
-    if (top_->rob_seq_first_beat_line == watch_line_) watch_seen_ = true;
-    if (top_->rob_seq_first_beat_line == 0) watch_line_ = kNoLine;
-  }
+  first_beat_report();
   if (top_->rob_walk_abandon) {
     // A band already abandoned in this frame never starts a new abandonment
     if (abandoned_.count(key(frame_, top_->rob_walk_abandon_band))) {
@@ -674,7 +722,22 @@ void RobTest::sink_sample() {
     return;
   }
   const LineRecord& record = lines_.front();
-  if (beats_in_line_ == 0) line_first_beat_ = cycle_;
+  if (beats_in_line_ == 0) {
+    line_first_beat_ = cycle_;
+    // Only a line of the current frame is later than the slices of that
+    // frame, so only its first beat is reported, one cycle after the take.
+    // A beat taken in the frame start cycle belongs to the old frame.
+    if (record.frame == frame_) {
+      first_beats_due_.push_back({cycle_ + 1, record.line});
+    } else {
+      ++old_first_beats_;
+    }
+    if (record.frame == watch_frame_ && record.line == watch_line_) {
+      watch_seen_ = true;
+      watch_take_ = cycle_;
+    }
+    if (record.frame == watch_frame_ + 1 && record.line == 0) zero_take_ = cycle_;
+  }
   bool expect_user = (record.line == 0) && beats_in_line_ == 0;
   if (bool(top_->vid_tuser) != expect_user) fail("tuser");
   for (int pix = 0; pix < kPix; ++pix) {
@@ -692,7 +755,7 @@ void RobTest::sink_sample() {
       release_by(key(record.frame, record.line / kBandLines), cycle_);
     }
     line_end_cycle_ = cycle_;
-    if (record.frame == sweep_frame_ && record.line == kHeldLine) held_end_cycle_ = cycle_;
+    if (record.frame == sweep_frame_ && record.line == sweep_line_) held_end_cycle_ = cycle_;
     lines_.pop_front();
     beat_pixels_.clear();
     beats_in_line_ = 0;
@@ -810,7 +873,7 @@ void RobTest::do_reset() {
   seen_underflows_ = expect_underflows_ = 0;
   seen_band_abandoned_ = expect_abandons_ = 0;
   seen_lines_sent_ = expect_lines_sent_ = 0;
-  seen_first_beats_ = 0;
+  first_beats_due_.clear();
   ++resets_;
 }
 
@@ -838,9 +901,9 @@ void RobTest::end_frame_checks() {
                   expect_lines_sent_);
     fail(text);
   }
-  if (seen_first_beats_ != expect_lines_sent_) {
-    std::snprintf(text, sizeof(text), "first beat events %u, lines %u", seen_first_beats_,
-                  expect_lines_sent_);
+  if (!first_beats_due_.empty()) {
+    std::snprintf(text, sizeof(text), "%zu first beat reports still due after the frame",
+                  first_beats_due_.size());
     fail(text);
   }
   for (uint32_t clean : clean_pending_) {
@@ -858,7 +921,6 @@ void RobTest::end_frame_checks() {
   seen_timing_errors_ = expect_timing_errors_ = 0;
   seen_band_abandoned_ = 0;
   seen_lines_sent_ = expect_lines_sent_ = 0;
-  seen_first_beats_ = 0;
   abandon_pulses_.clear();
 }
 
@@ -922,7 +984,20 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
     if (late_valid_ && int(line) == setup.hold_band * kBandLines + kBandLines - 1) {
       late_.due = cycle_ + 20;
     }
+    if (setup.old_line_early && line == kHeldLine) ready_force_ = 0;
     cycle();
+
+    // The last line waits behind the held line at a vsync that is not early
+    if (setup.old_line && setup.enable && line + 2 == last_line) {
+      old_line_across_vsync(line);
+      return;
+    }
+
+    // Early vsync while the line's first beat waits
+    if (setup.old_line_early && setup.enable && line == kHeldLine) {
+      early_vsync_first_beat(line);
+      return;
+    }
 
     // Three starts in a row: the third finds the pending slot full. A burst
     // that drops a band's last line moves on past it, since the display
@@ -1077,7 +1152,7 @@ bool RobTest::directed_start(uint32_t line) {
 
 // Beats of the front line are taken until left remain, then tready is held
 // low, with the remaining beats offered
-void RobTest::hold_line(uint32_t left) {
+void RobTest::hold_line(uint32_t line, uint32_t left) {
   uint32_t beats = width_ / kPix;
   ready_force_ = 1;
   for (int i = 0; lines_.empty() || beats_in_line_ + left < beats; ++i) {
@@ -1089,7 +1164,7 @@ void RobTest::hold_line(uint32_t left) {
   }
   ready_force_ = 0;
   for (int i = 0; i < 12; ++i) cycle();
-  if (lines_.empty() || lines_.front().line != kHeldLine || beats_in_line_ + left != beats) {
+  if (lines_.empty() || lines_.front().line != line || beats_in_line_ + left != beats) {
     fail("held line not at its beat count");
   }
   if (!top_->vid_tvalid) fail("held line offers no beat");
@@ -1098,12 +1173,13 @@ void RobTest::hold_line(uint32_t left) {
 // Line overrun: the starts of lines a+1 and a+2 arrive while line a is held
 // with overrun_left beats not yet taken
 void RobTest::line_overrun(uint32_t line) {
-  hold_line(uint32_t(setup_.overrun_left));
+  hold_line(line, uint32_t(setup_.overrun_left));
   bool next_kept = directed_start(line + 1);
   cycle();
   for (int i = 0; i < 6; ++i) cycle();
   bool third_kept = directed_start(line + 2);
   watch_line_ = line + 2;
+  watch_frame_ = frame_;
   watch_seen_ = false;
   cycle();
   for (int i = 0; i < 6; ++i) cycle();
@@ -1130,11 +1206,13 @@ void RobTest::early_vsync_drop() {
 // is due in cycle L = R + sweep_left - 1, and the early vsync comes in cycle
 // L + sweep_offset.
 void RobTest::vsync_at_last_beat(uint32_t line) {
-  hold_line(uint32_t(setup_.sweep_left));
+  hold_line(line, uint32_t(setup_.sweep_left));
   directed_start(line + 1);
   watch_line_ = line + 1;
+  watch_frame_ = frame_;
   watch_seen_ = false;
   sweep_frame_ = frame_;
+  sweep_line_ = line;
   held_end_cycle_ = kNever;
   cycle();
   for (int i = 0; i < 4; ++i) cycle();
@@ -1154,6 +1232,76 @@ void RobTest::vsync_at_last_beat(uint32_t line) {
   early_pending_ = true;
 }
 
+// The next frame start comes in cycle vsync, and tready is high from cycle
+// vsync + rise on
+void RobTest::place_vsync(uint64_t vsync, int rise) {
+  vsync_cycle_ = vsync;
+  ready_low_until_ = uint64_t(int64_t(vsync) + rise);
+  ready_force_ = 1;
+  while (cycle_ < vsync) cycle();
+}
+
+// Old line across a vsync that is not early: the frame's last line starts
+// while line a is held with old_left beats left, and the vsync comes before
+// that last line is sent. With old_first_offered the held line ends first
+// and the last line's first beat is offered with tready low, so that the
+// rise places its take around the frame start.
+void RobTest::old_line_across_vsync(uint32_t line) {
+  hold_line(line, uint32_t(setup_.old_left));
+  uint32_t last = line + 1;
+  LineRecord waiting{last, frame_, cycle_, setup_.buffer, width_};
+  waiting.waited = true;
+  lines_.push_back(waiting);
+  if (last % kBandLines == kBandLines - 1) release_band(last / kBandLines);
+  ++expect_timing_errors_;
+  top_->seq_rob_line_start = 1;
+  top_->seq_rob_line = last;
+  watch_line_ = last;
+  watch_frame_ = frame_;
+  sweep_frame_ = frame_;
+  sweep_line_ = line;
+  cycle();
+  for (int i = 0; i < 4; ++i) cycle();
+
+  if (setup_.old_first_offered) {
+    ready_force_ = 1;
+    for (int i = 0; lines_.size() > 1; ++i) {
+      cycle();
+      if (i > 10000) {
+        fail("watchdog: held line never finished");
+        return;
+      }
+    }
+    ready_force_ = 0;
+    for (int i = 0; !top_->vid_tvalid; ++i) {
+      cycle();
+      if (i > 10000) {
+        fail("watchdog: last line never offered its first beat");
+        return;
+      }
+    }
+  }
+  place_vsync(cycle_ + 8, setup_.old_rise);
+}
+
+// Early vsync while the first beat of line a waits with tready low. Line a
+// is the line being sent, so it is finished after the frame start.
+void RobTest::early_vsync_first_beat(uint32_t line) {
+  watch_line_ = line;
+  watch_frame_ = frame_;
+  for (int i = 0; !top_->vid_tvalid; ++i) {
+    cycle();
+    if (i > 10000) {
+      fail("watchdog: line never offered its first beat");
+      return;
+    }
+  }
+  for (int i = 0; i < 4; ++i) cycle();
+  place_vsync(cycle_ + 4, setup_.old_rise);
+  early_vsync_drop();
+  early_pending_ = true;
+}
+
 FrameSetup RobTest::directed_setup(uint32_t width) {
   FrameSetup setup{};
   calm(setup);
@@ -1162,6 +1310,48 @@ FrameSetup RobTest::directed_setup(uint32_t width) {
   setup.line_period = 2 * width / kPix + 16;
   setup.hold_band = -1;
   return setup;
+}
+
+// One frame that ends with an old line still to send, then a frame after
+// it. The old line's first beat is reported only when it is taken before
+// the frame start, and line 0 of the next frame is reported. Returns whether
+// the old line's first beat was seen.
+bool RobTest::old_line_case(const FrameSetup& setup, uint32_t watched) {
+  watch_take_ = kNever;
+  watch_reported_ = false;
+  zero_take_ = kNever;
+  zero_reported_ = false;
+  held_end_cycle_ = kNever;
+  vsync_cycle_ = kNever;
+  uint32_t old_frame = frame_ + 1;
+  run_frame(setup, false);
+  run_frame(directed_setup(64), false);
+  ready_force_ = -1;
+  ready_low_until_ = 0;
+  watch_line_ = kNoLine;
+
+  char text[200];
+  if (watch_frame_ != old_frame || watch_take_ == kNever || vsync_cycle_ == kNever) {
+    std::snprintf(text, sizeof(text), "line %u of frame %u never sent or the vsync never placed",
+                  watched, old_frame);
+    fail(text);
+    return false;
+  }
+  int64_t offset = int64_t(watch_take_) - int64_t(vsync_cycle_);
+  bool expect_report = offset < 0;
+  if (watch_reported_ != expect_report) {
+    std::snprintf(text, sizeof(text), "first beat of old line %u taken at vsync%+lld %s",
+                  watched, (long long)offset, watch_reported_ ? "reported" : "not reported");
+    fail(text);
+  }
+  if (zero_take_ == kNever || !zero_reported_) {
+    fail("first beat of line 0 of the next frame not reported");
+  }
+  std::printf("rob: line %u of frame %u first beat at vsync%+lld, report expected %s, seen %s, "
+              "line 0 of frame %u reported %s\n",
+              watched, old_frame, (long long)offset, expect_report ? "yes" : "no",
+              watch_reported_ ? "yes" : "no", old_frame + 1, zero_reported_ ? "yes" : "no");
+  return true;
 }
 
 // Each case runs from a reset, so that a failure stays with its case
@@ -1232,6 +1422,76 @@ int RobTest::run_directed() {
         }
         finish_case(kHeldLine + 1, start_errors, watch_seen_);
       }
+    }
+  }
+
+  // Old line across a vsync that is not early. The rise sweep places the
+  // old line's take after the frame start, as the held line then ends after
+  // it, and with the first beat offered it places that beat's take around
+  // the frame start cycle.
+  struct OldCase {
+    bool offered;
+    int left;
+    int rise;
+  };
+  std::set<int64_t> old_offsets;
+  bool old_taken_late = false;
+  if (old_frame_first_beat_) {
+    std::vector<OldCase> sweep;
+    for (int left : {1, 8}) {
+      for (int rise : {-3, 0, 3, 30}) sweep.push_back({false, left, rise});
+    }
+    for (int rise = -2; rise <= 2; ++rise) sweep.push_back({true, 1, rise});
+    for (const OldCase& old : sweep) {
+      int start_errors = errors_;
+      print_base_ = errors_;
+      do_reset();
+      std::printf("rob: old line across a vsync, line 6 held with %d beats left, line 7 "
+                  "waiting%s, tready rise at vsync%+d\n",
+                  old.left, old.offered ? " with its first beat offered" : "", old.rise);
+      run_frame(directed_setup(64), false);
+      FrameSetup setup = directed_setup(64);
+      setup.height = 8;
+      setup.old_line = true;
+      setup.old_left = old.left;
+      setup.old_rise = old.rise;
+      setup.old_first_offered = old.offered;
+      bool placed = old_line_case(setup, 7);
+      if (old.offered && placed && int64_t(watch_take_) - int64_t(vsync_cycle_) != old.rise) {
+        fail("first beat of the old line not taken at the tready rise");
+      }
+      if (placed) old_offsets.insert(int64_t(watch_take_) - int64_t(vsync_cycle_));
+      if (held_end_cycle_ != kNever && held_end_cycle_ >= vsync_cycle_) old_taken_late = true;
+      ++cases;
+      failed += errors_ == start_errors ? 0 : 1;
+    }
+    if (!old_taken_late || !old_offsets.count(-1) || !old_offsets.count(0) ||
+        !old_offsets.count(1)) {
+      fail("no old line taken after the frame start, or no first beat taken one cycle before, "
+           "at or one cycle after it");
+    }
+  }
+
+  // Early vsync while the first beat of the line being sent waits. The rise
+  // places that beat's take around the frame start cycle.
+  if (early_old_first_beat_) {
+    for (int rise : {-2, -1, 0, 1, 2, 30}) {
+      int start_errors = errors_;
+      print_base_ = errors_;
+      do_reset();
+      std::printf("rob: early vsync with the first beat of line %u waiting, tready rise at "
+                  "vsync%+d\n",
+                  kHeldLine, rise);
+      run_frame(directed_setup(64), false);
+      FrameSetup setup = directed_setup(64);
+      setup.old_line_early = true;
+      setup.old_rise = rise;
+      bool placed = old_line_case(setup, kHeldLine);
+      if (placed && int64_t(watch_take_) - int64_t(vsync_cycle_) != rise) {
+        fail("first beat of the old line not taken at the tready rise");
+      }
+      ++cases;
+      failed += errors_ == start_errors ? 0 : 1;
     }
   }
 
@@ -1392,6 +1652,8 @@ int RobTest::run(int frames) {
       fail("no line waiting at an early vsync was both sent and dropped");
     }
   }
+  std::printf("rob: %llu first beats reported, %llu first beats of old-frame lines not reported\n",
+              (unsigned long long)first_beats_reported_, (unsigned long long)old_first_beats_);
   std::printf("rob: free flag checked on %llu cycles, %llu buffers of ended bands freed, %llu "
               "frames ended with lines waiting, %llu frames checked for no black line\n",
               (unsigned long long)free_checks_, (unsigned long long)ended_frees_,
@@ -1437,7 +1699,12 @@ int main(int argc, char** argv) {
   test->line_overrun_ = arg && *arg;
   arg = Verilated::commandArgsPlusMatch("vsync_at_last_beat");
   test->vsync_at_last_beat_ = arg && *arg;
-  bool directed = test->line_overrun_ || test->vsync_at_last_beat_;
+  arg = Verilated::commandArgsPlusMatch("old_frame_first_beat");
+  test->old_frame_first_beat_ = arg && *arg;
+  arg = Verilated::commandArgsPlusMatch("early_old_first_beat");
+  test->early_old_first_beat_ = arg && *arg;
+  bool directed = test->line_overrun_ || test->vsync_at_last_beat_ ||
+                  test->old_frame_first_beat_ || test->early_old_first_beat_;
   int result = directed ? test->run_directed() : test->run(frames);
   std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
   return result;
