@@ -38,6 +38,9 @@ module bat_rob_chk
     input logic                           vid_tuser,
     input logic                           vid_tlast,
 
+    input logic              rob_seq_first_beat,
+    input logic [LINE_W-1:0] rob_seq_first_beat_line,
+
     // Internal state
     input logic                               out_push_ready,
     input logic                               s1_valid_q,
@@ -45,6 +48,9 @@ module bat_rob_chk
     input logic                               gen_black_q,
     input logic [    BUFFERS-1:0]             gen_buf_q,
     input logic [     LINE_W-1:0]             gen_line_q,
+    input logic                               gen_epoch_q,
+    input logic [     LINE_W-1:0]             s1_line_q,
+    input logic [     LINE_W-1:0]             out_beat_line,
     input logic [    BUFFERS-1:0][       1:0] buf_state_q,
     input logic [    BUFFERS-1:0][BAND_W-1:0] buf_band_q,
     input logic [    BUFFERS-1:0]             buf_epoch_q,
@@ -343,6 +349,116 @@ module bat_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n) !line_sending_q |-> !gen_active_q);
 
   // ===========================================================================
+  // Line in flight
+  // ===========================================================================
+  // Every beat in stage 1 and the output queue belongs to the line taken
+  // last, and the generator keeps the frame parity of that line's start, so
+  // one epoch serves all its beats.
+  logic              pending_parity_q;
+  logic              sending_parity_q;
+  logic [LINE_W-1:0] sending_line_q;
+  logic              line_accept;
+
+  assign line_accept = seq_rob_line_start && enable && (!pending_valid_q || pending_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_parity_q <= 1'b0;
+    end else if (line_accept) begin
+      pending_parity_q <= frame_epoch_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sending_parity_q <= 1'b0;
+      sending_line_q   <= '0;
+    end else if (pending_take) begin
+      sending_parity_q <= pending_parity_q;
+      sending_line_q   <= pending_line_q;
+    end
+  end
+
+  a_stage_beat_of_line :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> s1_line_q == sending_line_q);
+
+  a_queue_beat_of_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vid_tvalid |-> out_beat_line == sending_line_q);
+
+  a_line_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_sending_q |-> gen_epoch_q == sending_parity_q);
+
+  // ===========================================================================
+  // First beat report
+  // ===========================================================================
+  // The sequencer sees the first beat of a line only when the line's start
+  // arrived in the current frame. Frame starts are counted from the line's
+  // start, and a frame start in the cycle of the start or of the take still
+  // ends the line's frame. A line that meets two or more frame starts is not
+  // checked, because the design keeps a one-bit frame parity.
+  localparam logic [1:0] STARTS_MAX = 2'd2;
+
+  logic [       1:0] pending_starts_q;
+  logic [       1:0] sending_starts_q;
+  logic [       1:0] frame_step;
+  logic              first_taken;
+  logic              report_due;
+  logic              report_due_q;
+  logic              report_checked_q;
+  logic [LINE_W-1:0] report_line_q;
+
+  function automatic logic [1:0] add_starts(logic [1:0] starts, logic [1:0] step);
+    return (starts + step > STARTS_MAX) ? STARTS_MAX : starts + step;
+  endfunction
+
+  assign frame_step = {1'b0, seq_rob_frame_start};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_starts_q <= '0;
+    end else if (line_accept) begin
+      pending_starts_q <= frame_step;
+    end else begin
+      pending_starts_q <= add_starts(pending_starts_q, frame_step);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sending_starts_q <= '0;
+    end else if (pending_take) begin
+      sending_starts_q <= add_starts(pending_starts_q, frame_step);
+    end else begin
+      sending_starts_q <= add_starts(sending_starts_q, frame_step);
+    end
+  end
+
+  assign first_taken = vid_tvalid && vid_tready && !line_open_q;
+  assign report_due  = first_taken && (sending_starts_q == '0) && !seq_rob_frame_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_due_q     <= 1'b0;
+      report_checked_q <= 1'b0;
+      report_line_q    <= '0;
+    end else begin
+      report_due_q     <= report_due;
+      report_checked_q <= !(first_taken && (sending_starts_q == STARTS_MAX));
+      report_line_q    <= sending_line_q;
+    end
+  end
+
+  a_first_beat_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report_checked_q |-> rob_seq_first_beat == report_due_q);
+
+  a_first_beat_report_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    report_due_q |-> rob_seq_first_beat_line == report_line_q);
+
+  // ===========================================================================
   // Lines across a frame start
   // ===========================================================================
   // A waiting line of the old frame, taken after a frame start, abandons no
@@ -542,12 +658,17 @@ bind bat_rob bat_rob_chk #(
     .vid_tready             (vid_tready),
     .vid_tuser              (vid_tuser),
     .vid_tlast              (vid_tlast),
+    .rob_seq_first_beat     (rob_seq_first_beat),
+    .rob_seq_first_beat_line(rob_seq_first_beat_line),
     .out_push_ready         (out_push_ready),
     .s1_valid_q             (s1_valid_q),
     .gen_active_q           (gen_active_q),
     .gen_black_q            (gen_black_q),
     .gen_buf_q              (gen_buf_q),
     .gen_line_q             (gen_line_q),
+    .gen_epoch_q            (gen_epoch_q),
+    .s1_line_q              (s1_line_q),
+    .out_beat_line          (out_beat.line),
     .buf_state_q            (buf_state_q),
     .buf_band_q             (buf_band_q),
     .buf_epoch_q            (buf_epoch_q),

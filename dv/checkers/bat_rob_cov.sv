@@ -14,6 +14,7 @@ module bat_rob_cov
     input logic                                        ram_wr_en,
     input bat_rob_write_t [PAIR_LANES-1:0]             filter_rob_write,
     input bat_frame_cfg_t                              regs_rob_frame_cfg,
+    input logic                                        seq_rob_frame_start,
     input logic                                        seq_rob_early_vsync,
     input logic                                        pending_valid_q,
     input logic                                        gen_active_q,
@@ -21,6 +22,9 @@ module bat_rob_cov
     input logic                                        seq_rob_line_start,
     input logic                                        gen_black_q,
     input logic           [    LINE_W-1:0]             gen_line_q,
+    input logic                                        gen_epoch_q,
+    input logic                                        out_take,
+    input logic                                        vid_tlast,
     input logic                                        claim_accept,
     input logic           [    BAND_W-1:0]             walk_rob_band,
     input logic                                        rob_walk_abandon,
@@ -65,6 +69,43 @@ module bat_rob_cov
   cover property (@(posedge clk) disable iff (!rst_n)
     seq_rob_line_start && regs_rob_frame_cfg.enable && pending_valid_q && !gen_active_q
       && line_busy);
+
+  // ===========================================================================
+  // First beats of old lines
+  // ===========================================================================
+  // Old line's first beat after a frame start
+  logic line_open_q;
+  logic start_early_q;
+  logic first_take;
+  logic old_first_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open_q <= 1'b0;
+    end else if (out_take) begin
+      line_open_q <= !vid_tlast;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_early_q <= 1'b0;
+    end else if (seq_rob_frame_start) begin
+      start_early_q <= seq_rob_early_vsync;
+    end
+  end
+
+  assign first_take     = out_take && !line_open_q;
+  assign old_first_take = first_take && (gen_epoch_q != epoch_q) && !seq_rob_frame_start;
+
+  c_old_first_beat_after_vsync :
+  cover property (@(posedge clk) disable iff (!rst_n) old_first_take && !start_early_q);
+
+  c_old_first_beat_after_early_vsync :
+  cover property (@(posedge clk) disable iff (!rst_n) old_first_take && start_early_q);
+
+  c_first_beat_at_frame_start :
+  cover property (@(posedge clk) disable iff (!rst_n) first_take && seq_rob_frame_start);
 
   // ===========================================================================
   // Ended bands
