@@ -20,6 +20,7 @@
 #include "bat_port_tests.h"
 #include "bat_gap_tests.h"
 #include "bat_geom_ref.h"
+#include "bat_latch_tests.h"
 #include "bat_shadow_tests.h"
 #include "bat_spec_tests.h"
 #include "bat_tag_stress_tests.h"
@@ -2042,6 +2043,7 @@ int main(int argc, char** argv) {
   } else if (run_spec_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_wait_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_width_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_latch_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {
