@@ -22,6 +22,7 @@
 #include "bat_geom_ref.h"
 #include "bat_shadow_tests.h"
 #include "bat_spec_tests.h"
+#include "bat_latch_stall_tests.h"
 #include "bat_tag_stress_tests.h"
 #include "bat_regs.h"
 #include "bat_timing_tests.h"
@@ -2040,6 +2041,7 @@ int main(int argc, char** argv) {
   } else if (run_feature_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_port_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_spec_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_latch_stall_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_wait_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_width_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {

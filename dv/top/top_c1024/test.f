@@ -43,6 +43,7 @@ dv/top/bat_tag_stress_tests.cpp
 dv/top/bat_feature_tests.cpp
 dv/top/bat_port_tests.cpp
 dv/top/bat_spec_tests.cpp
+dv/top/bat_latch_stall_tests.cpp
 dv/top/bat_wait_tests.cpp
 dv/top/bat_width_tests.cpp
 dv/top/bat_reg_map.cpp
