@@ -36,8 +36,8 @@ constexpr uint64_t NEVER = ~0ull;
 constexpr size_t BRANCH_LIMIT = 16;
 
 // A line start this close to the last beat of the line ahead may find that
-// line sent or not, because the engine sees the pulse three cycles late and
-// the specification states the rule at the port
+// line sent or not, because the engine sees the pulse three cycles after the
+// port does
 constexpr uint64_t START_BEFORE = 2;
 constexpr uint64_t START_AFTER = 3;
 
