@@ -23,6 +23,7 @@
 #include "bat_latch_tests.h"
 #include "bat_shadow_tests.h"
 #include "bat_spec_tests.h"
+#include "bat_latch_stall_tests.h"
 #include "bat_tag_stress_tests.h"
 #include "bat_regs.h"
 #include "bat_timing_tests.h"
@@ -2041,6 +2042,7 @@ int main(int argc, char** argv) {
   } else if (run_feature_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_port_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_spec_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_latch_stall_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_wait_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_width_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_latch_test(test, bench, sc, seed, argc, argv)) {
