@@ -103,6 +103,7 @@ module bat_rob
   buf_state_e     [BAND_BUFFERS-1:0]             buf_state_q;
   logic           [BAND_BUFFERS-1:0][BAND_W-1:0] buf_band_q;
   logic           [BAND_BUFFERS-1:0]             buf_epoch_q;
+  logic           [BAND_BUFFERS-1:0]             buf_old_q;
   logic           [BAND_BUFFERS-1:0]             buf_free_deferred_q;
   logic           [BAND_BUFFERS-1:0]             buf_ended_q;
   logic           [BAND_BUFFERS-1:0]             buf_free;
@@ -150,9 +151,11 @@ module bat_rob
   assign write_head = filter_rob_write[0];
 
   // Owner of the write's band
+  // A kept buffer of an earlier frame takes no write
   for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_write_match
     assign write_match[index] = (buf_state_q[index] == BUF_CLAIMED) && !buf_complete_q[index]
-        && (buf_band_q[index] == write_head.band) && (buf_epoch_q[index] == write_head.epoch);
+        && !buf_old_q[index] && (buf_band_q[index] == write_head.band)
+        && (buf_epoch_q[index] == write_head.epoch);
   end
 
   assign write_target = write_match & ~(write_match - BAND_BUFFERS'(1));
@@ -226,6 +229,7 @@ module bat_rob
   logic              pending_valid_q;
   logic [LINE_W-1:0] pending_line_q;
   logic              pending_epoch_q;
+  logic              pending_old_q;
   logic              pending_take;
   logic              line_busy;
   logic              line_start;
@@ -291,6 +295,20 @@ module bat_rob
     end
   end
 
+  // Old line flag
+  // Set by every frame start the line meets, including one in the cycle of
+  // its start. The parity alone would call a line current again after two
+  // frame starts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_old_q <= 1'b0;
+    end else if (line_accept) begin
+      pending_old_q <= seq_rob_frame_start;
+    end else if (seq_rob_frame_start) begin
+      pending_old_q <= 1'b1;
+    end
+  end
+
   // ===========================================================================
   // Line decision
   // ===========================================================================
@@ -298,7 +316,7 @@ module bat_rob
   logic                    gen_black_q;
   logic [BAND_BUFFERS-1:0] gen_buf_q;
   logic [      LINE_W-1:0] gen_line_q;
-  logic                    gen_epoch_q;
+  logic                    gen_old_q;
   logic                    gen_done;
   logic                    gen_issue;
 
@@ -320,11 +338,16 @@ module bat_rob
   assign start_last_line = (pending_line_q[1:0] == 2'(LAST_LINE_OF_BAND));
 
   // Buffer of the line's band
-  // The frame epoch is compared as well, so that a buffer left complete by a
-  // dropped last line start is never sent as the same band of the next frame.
+  // The old flags of the line and the buffer must agree, so that a buffer
+  // left complete by a dropped last line start is never sent as the same
+  // band of a later frame. The parity then tells apart the kept buffers of
+  // two old frames.
+  logic [BAND_BUFFERS-1:0] line_frame_match;
+
   for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_start_match
-    assign start_match[index] = (buf_state_q[index] == BUF_COMPLETE)
-        && (buf_band_q[index] == start_band) && (buf_epoch_q[index] == pending_epoch_q);
+    assign line_frame_match[index] = (buf_band_q[index] == start_band)
+        && (buf_epoch_q[index] == pending_epoch_q) && (buf_old_q[index] == pending_old_q);
+    assign start_match[index] = (buf_state_q[index] == BUF_COMPLETE) && line_frame_match[index];
   end
 
   // A line of an abandoned band is black even when a late write completed
@@ -334,7 +357,7 @@ module bat_rob
   // the abandonment registers of the new frame do not apply to it
   logic start_current;
 
-  assign start_current = (pending_epoch_q == epoch_q);
+  assign start_current = !pending_old_q;
   assign abandoned_band = abandon_valid_q && start_current && (start_band <= abandon_through_q);
   assign start_complete = pending_buffered_q && (start_match != '0) && !abandoned_band;
   assign start_underflow = pending_buffered_q && !start_complete;
@@ -353,7 +376,7 @@ module bat_rob
   assign ignored_band = seq_rob_line[BAND_W+1:2];
   for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_ignored_match
     assign ignored_match[index] = (buf_state_q[index] == BUF_COMPLETE)
-        && (buf_band_q[index] == ignored_band) && (buf_epoch_q[index] == epoch_q);
+        && !buf_old_q[index] && (buf_band_q[index] == ignored_band);
   end
 
   assign ignored_abandon = ignored_last && regs_rob_eye_buf.valid && (ignored_match == '0)
@@ -374,7 +397,7 @@ module bat_rob
     assign keep_band = abandon_band + BAND_W'(2);
     for (genvar index = 0; index < BAND_BUFFERS; index++) begin : g_keep_match
       assign keep_match[index] = (buf_state_q[index] != BUF_FREE)
-          && (buf_band_q[index] == keep_band) && (buf_epoch_q[index] == epoch_q);
+          && !buf_old_q[index] && (buf_band_q[index] == keep_band);
     end
     assign start_keep = (keep_match != '0) || (claim_accept && (walk_rob_band == keep_band));
   end else begin : g_no_start_keep
@@ -431,14 +454,22 @@ module bat_rob
       gen_black_q     <= 1'b1;
       gen_buf_q       <= '0;
       gen_line_q      <= '0;
-      gen_epoch_q     <= 1'b0;
       gen_last_beat_q <= '0;
     end else if (pending_take) begin
       gen_black_q     <= !start_complete;
       gen_buf_q       <= start_buf;
       gen_line_q      <= pending_line_q;
-      gen_epoch_q     <= pending_epoch_q;
       gen_last_beat_q <= pending_last_beat_q;
+    end
+  end
+
+  // The old flag goes on with the line and is set by every frame start
+  // until the next take
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_old_q <= 1'b0;
+    end else if (pending_take || seq_rob_frame_start) begin
+      gen_old_q <= (pending_take && pending_old_q) || seq_rob_frame_start;
     end
   end
 
@@ -487,11 +518,10 @@ module bat_rob
 
     assign held = (buf_state_q[index] != BUF_FREE);
     assign reading = gen_active_q && !gen_black_q && gen_buf_q[index] && !gen_done;
-    assign pending_band = pending_valid_q && (buf_band_q[index] == start_band)
-        && (buf_epoch_q[index] == pending_epoch_q);
+    assign pending_band = pending_valid_q && line_frame_match[index];
     assign needed = reading || pending_band;
     assign ended_now = buf_ended_q[index] || (seq_rob_frame_start && held);
-    assign abandoned = rob_walk_abandon && held && (buf_epoch_q[index] == epoch_q)
+    assign abandoned = rob_walk_abandon && held && !buf_old_q[index]
         && ((buf_band_q[index] == rob_walk_abandon_band)
             || (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(1)));
     assign release_req = seq_rob_early_vsync || abandoned;
@@ -518,8 +548,8 @@ module bat_rob
       end else if (buf_free_now[index]) begin
         buf_ended_q[index] <= 1'b0;
       end else if (held) begin
-        buf_ended_q[index] <= ended_now || (ended_valid_q
-            && (buf_epoch_q[index] == epoch_q) && (buf_band_q[index] <= ended_through_q));
+        buf_ended_q[index] <= ended_now || (ended_valid_q && !buf_old_q[index]
+            && (buf_band_q[index] <= ended_through_q));
       end
     end
 
@@ -542,6 +572,22 @@ module bat_rob
       end else if (buf_claim[index]) begin
         buf_band_q[index]  <= walk_rob_band;
         buf_epoch_q[index] <= epoch_q;
+      end
+    end
+
+    // Old buffer flag
+    // Set on every buffer that a frame start leaves held. Tests for a buffer
+    // of the current frame use it instead of the parity, which matches again
+    // two frame starts later.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_old_q[index] <= 1'b0;
+      end else if (buf_free_now[index]) begin
+        buf_old_q[index] <= 1'b0;
+      end else if (buf_claim[index]) begin
+        buf_old_q[index] <= seq_rob_frame_start;
+      end else if (seq_rob_frame_start && held) begin
+        buf_old_q[index] <= 1'b1;
       end
     end
   end
@@ -746,7 +792,7 @@ module bat_rob
   logic abandon_second_q;
   logic line_current;
 
-  assign line_current = (gen_epoch_q == epoch_q) && !seq_rob_frame_start;
+  assign line_current = !gen_old_q && !seq_rob_frame_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

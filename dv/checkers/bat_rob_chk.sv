@@ -48,7 +48,7 @@ module bat_rob_chk
     input logic                               gen_black_q,
     input logic [    BUFFERS-1:0]             gen_buf_q,
     input logic [     LINE_W-1:0]             gen_line_q,
-    input logic                               gen_epoch_q,
+    input logic                               gen_old_q,
     input logic [     LINE_W-1:0]             s1_line_q,
     input logic [     LINE_W-1:0]             out_beat_line,
     input logic [    BUFFERS-1:0][       1:0] buf_state_q,
@@ -352,10 +352,7 @@ module bat_rob_chk
   // Line in flight
   // ===========================================================================
   // Every beat in stage 1 and the output queue belongs to the line taken
-  // last, and the generator keeps the frame parity of that line's start, so
-  // one epoch serves all its beats.
-  logic              pending_parity_q;
-  logic              sending_parity_q;
+  // last, so one old flag in the generator serves all its beats
   logic [LINE_W-1:0] sending_line_q;
   logic              line_accept;
 
@@ -363,19 +360,9 @@ module bat_rob_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_parity_q <= 1'b0;
-    end else if (line_accept) begin
-      pending_parity_q <= frame_epoch_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sending_parity_q <= 1'b0;
-      sending_line_q   <= '0;
+      sending_line_q <= '0;
     end else if (pending_take) begin
-      sending_parity_q <= pending_parity_q;
-      sending_line_q   <= pending_line_q;
+      sending_line_q <= pending_line_q;
     end
   end
 
@@ -385,10 +372,6 @@ module bat_rob_chk
   a_queue_beat_of_line :
   assert property (@(posedge clk) disable iff (!rst_n)
     vid_tvalid |-> out_beat_line == sending_line_q);
-
-  a_line_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    line_sending_q |-> gen_epoch_q == sending_parity_q);
 
   // ===========================================================================
   // First beat report
@@ -449,6 +432,10 @@ module bat_rob_chk
       report_line_q    <= sending_line_q;
     end
   end
+
+  a_line_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_sending_q |-> gen_old_q == (sending_starts_q != '0));
 
   a_first_beat_report :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -666,7 +653,7 @@ bind bat_rob bat_rob_chk #(
     .gen_black_q            (gen_black_q),
     .gen_buf_q              (gen_buf_q),
     .gen_line_q             (gen_line_q),
-    .gen_epoch_q            (gen_epoch_q),
+    .gen_old_q              (gen_old_q),
     .s1_line_q              (s1_line_q),
     .out_beat_line          (out_beat.line),
     .buf_state_q            (buf_state_q),

@@ -22,7 +22,7 @@ module bat_rob_cov
     input logic                                        seq_rob_line_start,
     input logic                                        gen_black_q,
     input logic           [    LINE_W-1:0]             gen_line_q,
-    input logic                                        gen_epoch_q,
+    input logic                                        gen_old_q,
     input logic                                        out_take,
     input logic                                        vid_tlast,
     input logic                                        claim_accept,
@@ -96,7 +96,7 @@ module bat_rob_cov
   end
 
   assign first_take     = out_take && !line_open_q;
-  assign old_first_take = first_take && (gen_epoch_q != epoch_q) && !seq_rob_frame_start;
+  assign old_first_take = first_take && gen_old_q && !seq_rob_frame_start;
 
   c_old_first_beat_after_vsync :
   cover property (@(posedge clk) disable iff (!rst_n) old_first_take && !start_early_q);
