@@ -53,11 +53,9 @@ module bat_rob_chk
     input logic [     LINE_W-1:0]             out_beat_line,
     input logic [    BUFFERS-1:0][       1:0] buf_state_q,
     input logic [    BUFFERS-1:0][BAND_W-1:0] buf_band_q,
-    input logic [    BUFFERS-1:0]             buf_epoch_q,
     input logic [    BUFFERS-1:0]             buf_free_deferred_q,
     input logic                               pending_valid_q,
     input logic [     LINE_W-1:0]             pending_line_q,
-    input logic                               pending_epoch_q,
     input logic                               pending_take,
     input logic                               gen_read,
     input logic                               write_owned,
@@ -167,22 +165,62 @@ module bat_rob_chk
   // ===========================================================================
   // Band ownership
   // ===========================================================================
-  // Frame parity and the latest line start of the frame, taken or ignored
-  logic              frame_epoch_q;
-  logic              line_seen_q;
-  logic [LINE_W-1:0] line_latest_q;
+  // Frame count and the latest line start of the frame, taken or ignored
+  localparam int FRAME_W = 32;
+
+  logic [FRAME_W-1:0] frame_q;
+  logic               line_seen_q;
+  logic [ LINE_W-1:0] line_latest_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_epoch_q <= 1'b0;
+      frame_q       <= '0;
       line_seen_q   <= 1'b0;
       line_latest_q <= '0;
     end else if (seq_rob_frame_start) begin
-      frame_epoch_q <= !frame_epoch_q;
-      line_seen_q   <= 1'b0;
+      frame_q     <= frame_q + 1'b1;
+      line_seen_q <= 1'b0;
     end else if (seq_rob_line_start && enable) begin
       line_seen_q   <= 1'b1;
       line_latest_q <= seq_rob_line;
+    end
+  end
+
+  // Frame of each line and buffer
+  // A line takes the count at its start and a buffer the count at its
+  // claim, so a start or claim in the frame start cycle belongs to the old
+  // frame. The count never aliases, however many frame starts a line or a
+  // buffer is held across.
+  logic [FRAME_W-1:0]              pending_frame_q;
+  logic [FRAME_W-1:0]              sending_frame_q;
+  logic [BUFFERS-1:0][FRAME_W-1:0] buf_frame_q;
+  logic                            line_accept;
+
+  assign line_accept = seq_rob_line_start && enable && (!pending_valid_q || pending_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_frame_q <= '0;
+    end else if (line_accept) begin
+      pending_frame_q <= frame_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sending_frame_q <= '0;
+    end else if (pending_take) begin
+      sending_frame_q <= pending_frame_q;
+    end
+  end
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_buf_frame
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_frame_q[index] <= '0;
+      end else if (buf_claim[index]) begin
+        buf_frame_q[index] <= frame_q;
+      end
     end
   end
 
@@ -220,17 +258,24 @@ module bat_rob_chk
         buf_claim[index] |-> free_now[index-1:0] == '0);
     end
 
-    // A write lands only in the buffer its own band has claimed
+    // A write lands only in the buffer its own band has claimed in the
+    // current frame
     a_write_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
       ram_wr_en && write_target[index]
-      |-> buf_state_q[index] == BUF_CLAIMED && buf_band_q[index] == write_band);
+      |-> buf_state_q[index] == BUF_CLAIMED && buf_band_q[index] == write_band
+        && buf_frame_q[index] == frame_q);
 
     // The generator reads only the complete buffer of its line's band
     a_read_complete_buffer :
     assert property (@(posedge clk) disable iff (!rst_n)
       gen_active_q && !gen_black_q && gen_buf_q[index]
       |-> buf_state_q[index] == BUF_COMPLETE && buf_band_q[index] == gen_line_q[BAND_W+1:2]);
+
+    // Buffer claimed in the frame of the line's start
+    a_read_buffer_of_line_frame :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gen_active_q && !gen_black_q && gen_buf_q[index] |-> buf_frame_q[index] == sending_frame_q);
 
     a_deferred_while_reading :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -239,7 +284,7 @@ module bat_rob_chk
     // Abandonment of b and b+1 frees their buffers and keeps that of b+2
     a_abandon_frees :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rob_walk_abandon && buf_state_q[index] != BUF_FREE && buf_epoch_q[index] == frame_epoch_q
+      rob_walk_abandon && buf_state_q[index] != BUF_FREE && buf_frame_q[index] == frame_q
         && (buf_band_q[index] == rob_walk_abandon_band
             || buf_band_q[index] == rob_walk_abandon_band + BAND_W'(1))
       |=> buf_state_q[index] == BUF_FREE || buf_free_deferred_q[index]);
@@ -257,7 +302,7 @@ module bat_rob_chk
       a_band_single_owner :
       assert property (@(posedge clk) disable iff (!rst_n)
         buf_state_q[index] != BUF_FREE && buf_state_q[other] != BUF_FREE
-          && buf_epoch_q[index] == buf_epoch_q[other]
+          && buf_frame_q[index] == buf_frame_q[other]
         |-> buf_band_q[index] != buf_band_q[other]);
     end
   end
@@ -268,7 +313,7 @@ module bat_rob_chk
 
     for (genvar index = 0; index < BUFFERS; index++) begin : g_held
       assign third_held[index] = (buf_state_q[index] != BUF_FREE)
-          && (buf_epoch_q[index] == frame_epoch_q)
+          && (buf_frame_q[index] == frame_q)
           && (buf_band_q[index] == rob_walk_abandon_band + BAND_W'(2));
     end
 
@@ -295,11 +340,10 @@ module bat_rob_chk
     logic [       2:0] unneeded_cycles_q;
 
     assign last_line = LINE_W'({buf_band_q[index], 2'(BAND_LINES - 1)});
-    assign ended = (buf_epoch_q[index] != frame_epoch_q)
-        || (line_seen_q && (line_latest_q >= last_line));
+    assign ended = (buf_frame_q[index] != frame_q) || (line_seen_q && (line_latest_q >= last_line));
     assign needed = (gen_active_q && !gen_black_q && gen_buf_q[index])
         || (pending_valid_q && (pending_line_q[BAND_W+1:2] == buf_band_q[index])
-            && (pending_epoch_q == buf_epoch_q[index]));
+            && (pending_frame_q == buf_frame_q[index]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -354,9 +398,6 @@ module bat_rob_chk
   // Every beat in stage 1 and the output queue belongs to the line taken
   // last, so one old flag in the generator serves all its beats
   logic [LINE_W-1:0] sending_line_q;
-  logic              line_accept;
-
-  assign line_accept = seq_rob_line_start && enable && (!pending_valid_q || pending_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,73 +414,36 @@ module bat_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     vid_tvalid |-> out_beat_line == sending_line_q);
 
+  a_line_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_sending_q |-> gen_old_q == (sending_frame_q != frame_q));
+
   // ===========================================================================
   // First beat report
   // ===========================================================================
   // The sequencer sees the first beat of a line only when the line's start
-  // arrived in the current frame. Frame starts are counted from the line's
-  // start, and a frame start in the cycle of the start or of the take still
-  // ends the line's frame. A line that meets two or more frame starts is not
-  // checked, because the design keeps a one-bit frame parity.
-  localparam logic [1:0] STARTS_MAX = 2'd2;
-
-  logic [       1:0] pending_starts_q;
-  logic [       1:0] sending_starts_q;
-  logic [       1:0] frame_step;
+  // arrived in the current frame. A frame start in the cycle of the start,
+  // of the take or of the beat still ends the line's frame.
   logic              first_taken;
   logic              report_due;
   logic              report_due_q;
-  logic              report_checked_q;
   logic [LINE_W-1:0] report_line_q;
 
-  function automatic logic [1:0] add_starts(logic [1:0] starts, logic [1:0] step);
-    return (starts + step > STARTS_MAX) ? STARTS_MAX : starts + step;
-  endfunction
-
-  assign frame_step = {1'b0, seq_rob_frame_start};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_starts_q <= '0;
-    end else if (line_accept) begin
-      pending_starts_q <= frame_step;
-    end else begin
-      pending_starts_q <= add_starts(pending_starts_q, frame_step);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sending_starts_q <= '0;
-    end else if (pending_take) begin
-      sending_starts_q <= add_starts(pending_starts_q, frame_step);
-    end else begin
-      sending_starts_q <= add_starts(sending_starts_q, frame_step);
-    end
-  end
-
   assign first_taken = vid_tvalid && vid_tready && !line_open_q;
-  assign report_due  = first_taken && (sending_starts_q == '0) && !seq_rob_frame_start;
+  assign report_due  = first_taken && (sending_frame_q == frame_q) && !seq_rob_frame_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_due_q     <= 1'b0;
-      report_checked_q <= 1'b0;
-      report_line_q    <= '0;
+      report_due_q  <= 1'b0;
+      report_line_q <= '0;
     end else begin
-      report_due_q     <= report_due;
-      report_checked_q <= !(first_taken && (sending_starts_q == STARTS_MAX));
-      report_line_q    <= sending_line_q;
+      report_due_q  <= report_due;
+      report_line_q <= sending_line_q;
     end
   end
-
-  a_line_old :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    line_sending_q |-> gen_old_q == (sending_starts_q != '0));
 
   a_first_beat_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    report_checked_q |-> rob_seq_first_beat == report_due_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rob_seq_first_beat == report_due_q);
 
   a_first_beat_report_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -448,11 +452,10 @@ module bat_rob_chk
   // ===========================================================================
   // Lines across a frame start
   // ===========================================================================
-  // A waiting line of the old frame, taken after a frame start, abandons no
-  // band of the new frame
-  a_abandon_current_frame :
+  // A line of an earlier frame, taken after a frame start, abandons no band
+  a_old_line_no_abandon :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pending_take && pending_epoch_q != frame_epoch_q |=> !rob_walk_abandon);
+    pending_take && pending_frame_q != frame_q |=> !rob_walk_abandon);
 
   // An early vsync drops the waiting line, also in the cycle it is due
   a_no_take_at_early_vsync :
@@ -658,11 +661,9 @@ bind bat_rob bat_rob_chk #(
     .out_beat_line          (out_beat.line),
     .buf_state_q            (buf_state_q),
     .buf_band_q             (buf_band_q),
-    .buf_epoch_q            (buf_epoch_q),
     .buf_free_deferred_q    (buf_free_deferred_q),
     .pending_valid_q        (pending_valid_q),
     .pending_line_q         (pending_line_q),
-    .pending_epoch_q        (pending_epoch_q),
     .pending_take           (pending_take),
     .gen_read               (gen_read),
     .write_owned            (write_owned),

@@ -17,6 +17,7 @@ module bat_rob_cov
     input logic                                        seq_rob_frame_start,
     input logic                                        seq_rob_early_vsync,
     input logic                                        pending_valid_q,
+    input logic                                        pending_old_q,
     input logic                                        gen_active_q,
     input logic                                        line_busy,
     input logic                                        seq_rob_line_start,
@@ -32,6 +33,7 @@ module bat_rob_cov
     input logic           [   BUFFERS-1:0][       1:0] buf_state_q,
     input logic           [   BUFFERS-1:0][BAND_W-1:0] buf_band_q,
     input logic           [   BUFFERS-1:0]             buf_epoch_q,
+    input logic           [   BUFFERS-1:0]             buf_old_q,
     input logic                                        epoch_q,
     input logic                                        ignored_abandon,
     input logic           [   BUFFERS-1:0]             buf_ended_q,
@@ -39,6 +41,7 @@ module bat_rob_cov
 );
 
   localparam logic [1:0] LAST_LINE = 2'(BAND_LINES - 1);
+  localparam logic [1:0] BUF_FREE = 2'd0;
 
   // ===========================================================================
   // Early vsync inside a band
@@ -108,6 +111,35 @@ module bat_rob_cov
   cover property (@(posedge clk) disable iff (!rst_n) first_take && seq_rob_frame_start);
 
   // ===========================================================================
+  // Lines and buffers held across two frame starts
+  // ===========================================================================
+  // A frame start that meets a line or buffer already old is its second
+  logic [BUFFERS-1:0] kept_again;
+  logic [BUFFERS-1:0] kept_same_band;
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_kept
+    assign kept_again[index] = buf_old_q[index] && (buf_state_q[index] != BUF_FREE)
+        && !buf_free_now[index];
+    assign kept_same_band[index] = buf_old_q[index] && (buf_state_q[index] != BUF_FREE)
+        && (buf_band_q[index] == walk_rob_band) && (buf_epoch_q[index] == epoch_q);
+  end
+
+  c_waiting_line_two_starts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_frame_start && pending_valid_q && pending_old_q);
+
+  c_sent_line_two_starts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    seq_rob_frame_start && line_busy && gen_old_q);
+
+  c_buffer_kept_two_starts :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_rob_frame_start && (kept_again != '0));
+
+  // Claim of a band whose number and parity a kept buffer still holds
+  c_claim_band_of_kept_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) claim_accept && (kept_same_band != '0));
+
+  // ===========================================================================
   // Ended bands
   // ===========================================================================
   c_ignored_last_abandon :
@@ -120,7 +152,6 @@ module bat_rob_cov
   // Third band buffer
   // ===========================================================================
   if (BUFFERS > 2) begin : g_third
-    localparam logic [1:0] BUF_FREE = 2'd0;
     localparam logic [1:0] BUF_CLAIMED = 2'd1;
 
     logic [BUFFERS-1:0] two_back_claimed;

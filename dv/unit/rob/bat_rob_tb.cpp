@@ -126,11 +126,15 @@ struct FrameSetup {
   bool old_line_early;        // an early vsync comes while the held line's first beat waits
   bool old_first_offered;     // the last line's first beat is offered before the vsync
   int old_left;               // beats of the held line left at the last line's start
-  int old_rise;               // tready rise less the vsync cycle
+  int old_rise;               // tready rise less the vsync cycle, or kHoldThrough
+  bool held_through;          // every line start meets two held lines, tready stays low
 };
 
 // Line held in the directed cases, the first of its band
 constexpr uint32_t kHeldLine = 4;
+
+// tready rise placed by the next frame instead of this one
+constexpr int kHoldThrough = 1 << 30;
 
 // Full display rate, every band rendered at once, no timing fault
 void calm(FrameSetup& setup) {
@@ -199,6 +203,7 @@ class RobTest {
   bool vsync_at_last_beat_ = false;     // directed early vsyncs around a held line's last beat
   bool old_frame_first_beat_ = false;   // directed old lines sent after a vsync that is not early
   bool early_old_first_beat_ = false;   // directed first beats held across an early vsync
+  bool two_frames_held_ = false;        // directed old lines held across two frame starts
 
  private:
   static uint64_t key(uint32_t frame, uint32_t band) { return (uint64_t(frame) << 16) | band; }
@@ -529,6 +534,7 @@ class RobTest {
   void do_reset();
   void run_frame(const FrameSetup& setup, bool reset_inside);
   bool directed_start(uint32_t line);
+  void display_start(uint32_t line);
   void hold_line(uint32_t line, uint32_t left);
   void line_overrun(uint32_t line);
   void vsync_at_last_beat(uint32_t line);
@@ -536,6 +542,7 @@ class RobTest {
   bool old_line_case(const FrameSetup& setup, uint32_t watched);
   void early_vsync_first_beat(uint32_t line);
   void place_vsync(uint64_t vsync, int rise);
+  void two_frames_case(bool incomplete, int left, int rise);
   void early_vsync_drop();
   FrameSetup directed_setup(uint32_t width);
 
@@ -609,6 +616,7 @@ class RobTest {
   bool watch_seen_ = false;
   uint64_t watch_take_ = kNever;     // cycle in which its first beat was taken
   bool watch_reported_ = false;      // that first beat was reported to the sequencer
+  bool watch_black_ = false;         // the watched line was sent black
   uint64_t zero_take_ = kNever;      // first beat of line 0 of the frame after the watched one
   bool zero_reported_ = false;
   uint64_t vsync_cycle_ = kNever;    // frame start cycle of a directed vsync
@@ -751,6 +759,7 @@ void RobTest::sink_sample() {
     bool black = true;
     for (uint32_t value : beat_pixels_) black = black && value == 0;
     check_line(record, black, line_first_beat_);
+    if (record.frame == watch_frame_ && record.line == watch_line_) watch_black_ = black;
     if (record.line % kBandLines == kBandLines - 1) {
       release_by(key(record.frame, record.line / kBandLines), cycle_);
     }
@@ -963,6 +972,18 @@ void RobTest::run_frame(const FrameSetup& setup, bool reset_inside) {
 
   uint32_t reset_line = reset_inside ? rand(setup.height) : ~0u;
   uint32_t last_line = early ? uint32_t(setup.early_after) : setup.height;
+
+  // Every start of the frame comes while two lines of the previous frame are
+  // held, and the next vsync places the tready rise
+  if (setup.held_through) {
+    for (uint32_t line = 0; line < setup.height; ++line) {
+      display_start(line);
+      for (uint32_t i = 1; i < setup.line_period; ++i) cycle();
+    }
+    place_vsync(cycle_ + setup.line_period, setup.old_rise);
+    return;
+  }
+
   for (uint32_t line = 0; line < last_line; ++line) {
     if (line == reset_line) {
       do_reset();
@@ -1150,6 +1171,30 @@ bool RobTest::directed_start(uint32_t line) {
   return !ignored;
 }
 
+// Any line start of a frame as section 8.6 treats it. An ignored start of a
+// band's last line ends the band, and abandons it when it is incomplete.
+void RobTest::display_start(uint32_t line) {
+  bool busy = !lines_.empty();
+  uint32_t band = line / kBandLines;
+  bool last = line % kBandLines == kBandLines - 1;
+  if (busy) ++expect_timing_errors_;
+  if (last) release_band(band);
+  if (lines_.size() >= 2) {
+    ++dropped_lines_;
+    if (last) {
+      end_band(key(frame_, band));
+      expect_ignored_abandon(band);
+    }
+  } else {
+    LineRecord record{line, frame_, cycle_, setup_.buffer, width_};
+    record.waited = busy;
+    lines_.push_back(record);
+  }
+  top_->seq_rob_line_start = 1;
+  top_->seq_rob_line = line;
+  cycle();
+}
+
 // Beats of the front line are taken until left remain, then tready is held
 // low, with the remaining beats offered
 void RobTest::hold_line(uint32_t line, uint32_t left) {
@@ -1236,7 +1281,7 @@ void RobTest::vsync_at_last_beat(uint32_t line) {
 // vsync + rise on
 void RobTest::place_vsync(uint64_t vsync, int rise) {
   vsync_cycle_ = vsync;
-  ready_low_until_ = uint64_t(int64_t(vsync) + rise);
+  ready_low_until_ = rise == kHoldThrough ? kNever : uint64_t(int64_t(vsync) + rise);
   ready_force_ = 1;
   while (cycle_ < vsync) cycle();
 }
@@ -1352,6 +1397,77 @@ bool RobTest::old_line_case(const FrameSetup& setup, uint32_t watched) {
               watched, old_frame, (long long)offset, expect_report ? "yes" : "no",
               watch_reported_ ? "yes" : "no", old_frame + 1, zero_reported_ ? "yes" : "no");
   return true;
+}
+
+// Old lines held across two frame starts that are not early. Line 6 of an
+// 8-line frame is held with left beats to go and line 7 waits behind it.
+// tready stays low through the whole next frame, whose starts are all
+// ignored, and rises rise cycles after the vsync of the frame after that,
+// which has the parity of the old frame. With incomplete the last write of
+// band 1 never comes, so line 7 is black. Either way the old lines abandon
+// no band, line 7's first beat is not reported, and the frame after is
+// sent exactly.
+void RobTest::two_frames_case(bool incomplete, int left, int rise) {
+  watch_take_ = kNever;
+  watch_reported_ = false;
+  watch_black_ = false;
+  watch_seen_ = false;
+  vsync_cycle_ = kNever;
+  uint64_t abandons_before = abandons_;
+  uint32_t old_frame = frame_ + 1;
+
+  FrameSetup first = directed_setup(64);
+  first.height = 8;
+  first.old_line = true;
+  first.old_left = left;
+  first.old_rise = kHoldThrough;
+  first.hold_band = incomplete ? 1 : -1;
+  run_frame(first, false);
+
+  FrameSetup through = directed_setup(64);
+  through.height = 8;
+  through.held_through = true;
+  through.old_rise = rise;
+  through.expect_clean = true;
+  run_frame(through, false);
+
+  FrameSetup next = directed_setup(64);
+  next.expect_clean = true;
+  run_frame(next, false);
+  uint64_t last_vsync = vsync_cycle_;
+  ready_force_ = -1;
+  ready_low_until_ = 0;
+  watch_line_ = kNoLine;
+
+  char text[200];
+  if (!watch_seen_ || watch_take_ == kNever || last_vsync == kNever) {
+    std::snprintf(text, sizeof(text), "line 7 of frame %u never sent or the vsync never placed",
+                  old_frame);
+    fail(text);
+    return;
+  }
+  int64_t offset = int64_t(watch_take_) - int64_t(last_vsync);
+  if (offset < rise) fail("first beat of old line 7 taken before the tready rise");
+  if (watch_reported_) fail("first beat of old line 7 reported to the sequencer");
+  if (watch_black_ != incomplete) {
+    fail(incomplete ? "old line 7 of an incomplete band sent with data"
+                    : "old line 7 of a complete band sent black");
+  }
+  if (abandons_ != abandons_before) fail("abandonment while old lines were held");
+
+  // With three buffers the new frame's band 1 claims a buffer while the old
+  // frame's band 1 still holds its own with the same parity
+  auto claim = claimed_.find(1);
+  bool claimed = claim != claimed_.end();
+  int64_t claim_offset = claimed ? int64_t(claim->second) - int64_t(last_vsync) : 0;
+  if (kBuffers > 2 && incomplete && rise > 100 && (!claimed || claim_offset >= rise)) {
+    fail("band 1 of the last frame not claimed while the old band 1 held its buffer");
+  }
+  std::printf("rob: line 7 of frame %u first beat at vsync%+lld %s, reported %s, band 1 of "
+              "frame %u %s at vsync%+lld, %llu abandonments\n",
+              old_frame, (long long)offset, watch_black_ ? "black" : "with data",
+              watch_reported_ ? "yes" : "no", old_frame + 2, claimed ? "claimed" : "not claimed",
+              (long long)claim_offset, (unsigned long long)(abandons_ - abandons_before));
 }
 
 // Each case runs from a reset, so that a failure stays with its case
@@ -1492,6 +1608,26 @@ int RobTest::run_directed() {
       }
       ++cases;
       failed += errors_ == start_errors ? 0 : 1;
+    }
+  }
+
+  // Old lines held across two frame starts that are not early
+  if (two_frames_held_) {
+    for (bool incomplete : {false, true}) {
+      for (int left : {1, 8}) {
+        for (int rise : {30, 150}) {
+          int start_errors = errors_;
+          print_base_ = errors_;
+          do_reset();
+          std::printf("rob: two frame starts, line 6 held with %d beats left, line 7 waiting, "
+                      "band 1 %s, tready rise at vsync%+d of the second frame after\n",
+                      left, incomplete ? "incomplete" : "complete", rise);
+          run_frame(directed_setup(64), false);
+          two_frames_case(incomplete, left, rise);
+          ++cases;
+          failed += errors_ == start_errors ? 0 : 1;
+        }
+      }
     }
   }
 
@@ -1703,8 +1839,11 @@ int main(int argc, char** argv) {
   test->old_frame_first_beat_ = arg && *arg;
   arg = Verilated::commandArgsPlusMatch("early_old_first_beat");
   test->early_old_first_beat_ = arg && *arg;
+  arg = Verilated::commandArgsPlusMatch("two_frames_held");
+  test->two_frames_held_ = arg && *arg;
   bool directed = test->line_overrun_ || test->vsync_at_last_beat_ ||
-                  test->old_frame_first_beat_ || test->early_old_first_beat_;
+                  test->old_frame_first_beat_ || test->early_old_first_beat_ ||
+                  test->two_frames_held_;
   int result = directed ? test->run_directed() : test->run(frames);
   std::printf("%s: rob pix_per_clk %d seed %u\n", result == 0 ? "PASS" : "FAIL", kPix, seed);
   return result;
