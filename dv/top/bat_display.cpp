@@ -35,6 +35,7 @@ void Display::reset_stream_state() {
   for (int eye = 0; eye < EYES; ++eye) {
     in_frame_[eye] = false;
     pulsed_[eye] = false;
+    offering_[eye] = false;
     line_in_frame_[eye] = 0;
     beat_in_line_[eye] = 0;
     tokens_[eye] = 0;
@@ -61,8 +62,10 @@ void Display::drive(bool& vsync, bool& line_start, VideoPins (&video)[EYES]) {
   vsync = false;
   line_start = false;
   if (running_) {
+    uint32_t cut = timing_.frame_lines;
     if (force_vsync_) {
       force_vsync_ = false;
+      cut = line_;
       line_ = 0;
       line_cycle_ = 0;
     }
@@ -72,6 +75,8 @@ void Display::drive(bool& vsync, bool& line_start, VideoPins (&video)[EYES]) {
         vsync = true;
         line_start = !vsync_alone_;
         ++vsync_count_;
+        vsync_cycle_ = cycle_;
+        cut_line_ = cut;
         for (int eye = 0; eye < EYES; ++eye) pulsed_[eye] = in_frame_[eye];
       }
     }
@@ -103,7 +108,7 @@ void Display::sample(const VideoPins (&video)[EYES]) {
   for (int eye = 0; eye < EYES; ++eye) {
     const VideoPins& pins = video[eye];
 
-    // Idle sideband and early offer, checked in every cycle
+    // Idle sideband, checked in every cycle
     if (!pins.tvalid) {
       if ((pins.tuser || pins.tlast) && cycle_ != 0) {
         char text[64];
@@ -111,18 +116,30 @@ void Display::sample(const VideoPins (&video)[EYES]) {
                       pins.tlast);
         violation(eye, text);
       }
+      offering_[eye] = false;
       continue;
     }
-    if (beat_in_line_[eye] == 0 && !(pulsed_[eye] && !pins.tuser)) {
+
+    // Early offer, judged in the first cycle of the offer. A beat first offered
+    // up to the vsync cycle belongs to the frame before, because the frame
+    // start acts one cycle later, and it stays that frame's beat however late
+    // it is taken.
+    const bool new_offer = !offering_[eye];
+    if (new_offer) offer_cycle_[eye] = cycle_;
+    const bool old_frame = vsync_count_ != 0 && offer_cycle_[eye] <= vsync_cycle_;
+    if (new_offer && beat_in_line_[eye] == 0 && !(pulsed_[eye] && !pins.tuser)) {
       uint32_t line = pins.tuser ? 0 : line_in_frame_[eye];
       uint32_t display_line = timing_.first_active_line + line;
-      if (running_ && (line_ < display_line || (line_ == display_line && line_cycle_ == 0))) {
+      bool early = line_ < display_line || (line_ == display_line && line_cycle_ == 0);
+      if (old_frame) early = cut_line_ < display_line;
+      if (running_ && early) {
         char text[96];
         std::snprintf(text, sizeof text, "active line %u offered in display line %u cycle %u",
-                      line, line_, line_cycle_);
+                      line, old_frame ? cut_line_ : line_, old_frame ? 0 : line_cycle_);
         violation(eye, text);
       }
     }
+    offering_[eye] = !pins.tready;
     if (!pins.tready) continue;
     --tokens_[eye];
     ++beats_[eye];
@@ -145,7 +162,7 @@ void Display::sample(const VideoPins (&video)[EYES]) {
         violation(eye, text);
       }
       in_frame_[eye] = true;
-      pulsed_[eye] = false;
+      pulsed_[eye] = old_frame;
       line_in_frame_[eye] = 0;
       beat_in_line_[eye] = 0;
       clear_frame(eye);
@@ -174,7 +191,8 @@ void Display::sample(const VideoPins (&video)[EYES]) {
     }
 
     if (beat_in_line_[eye] == 0) {
-      first_beats_[eye].push_back(LineBeat{frames_done_[eye], line_in_frame_[eye], cycle_});
+      first_beats_[eye].push_back(
+          LineBeat{frames_done_[eye], line_in_frame_[eye], cycle_, offer_cycle_[eye], pins.tuser});
     }
 
     // Store pixels

@@ -40,9 +40,11 @@ struct Frame {
 
 // Cycle in which the first beat of a line was taken
 struct LineBeat {
-  uint64_t frame = 0;   // frames completed on the stream before this line
+  uint64_t frame = 0;     // frames completed on the stream before this line
   uint32_t line = 0;
   uint64_t cycle = 0;
+  uint64_t offered = 0;   // cycle in which the beat was first offered
+  bool tuser = false;
 };
 
 // ===========================================================================
@@ -123,6 +125,8 @@ class Display {
   uint32_t line_ = 0;         // display line within the frame
   uint32_t line_cycle_ = 0;   // cycle within the line
   uint64_t vsync_count_ = 0;
+  uint64_t vsync_cycle_ = 0;
+  uint32_t cut_line_ = 0;     // display line the latest vsync cut, frame_lines when none
   uint32_t line_starts_in_frame_ = 0;
 
   // Pull rate
@@ -134,6 +138,8 @@ class Display {
   bool in_frame_[EYES] = {};
   bool restart_allowed_[EYES] = {};
   bool pulsed_[EYES] = {};   // a vsync came during the frame, so its lines have had their pulses
+  bool offering_[EYES] = {};  // a beat was offered and not taken in the last cycle
+  uint64_t offer_cycle_[EYES] = {};
   uint32_t line_in_frame_[EYES] = {};
   uint32_t beat_in_line_[EYES] = {};
   uint64_t frames_done_[EYES] = {};

@@ -1,13 +1,15 @@
 // =============================================================================
-// bat_latch_tests.cpp: top-level runs of the latch measurement
+// bat_latch_tests.cpp: top-level runs of held old lines and latches
 // =============================================================================
 
 #include "bat_latch_tests.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -23,13 +25,34 @@ constexpr uint32_t FIRST_ACTIVE   = 5;
 constexpr uint32_t ACTIVE_LINES   = 8;
 constexpr uint32_t FRAME_LINES    = 14;
 constexpr uint32_t ACTIVE_WIDTH   = 32;
-constexpr uint32_t FRAMES         = 3;
+constexpr uint32_t BAND_LINES     = 4;
 constexpr uint32_t HELD_FRAME     = 1;
 constexpr uint32_t HELD_LINE      = 6;
 constexpr uint64_t HOLD_AFTER     = 9;
 constexpr uint64_t READ_AFTER     = 8;
-constexpr uint64_t STATUS_BEFORE  = 16;
+constexpr uint64_t STATUS_BEFORE  = 64;
+constexpr uint64_t SUBMIT_BEFORE  = 2 * LINE_CYCLES + 64;
 constexpr uint64_t NOT_SEEN       = 0;
+
+// Buffers of the held and the measured frame, and the read holds
+constexpr uint64_t BUFFER_STEP       = 0x4000000ull;
+constexpr uint32_t HELD_BUFFER_ID    = 0x5678;
+constexpr uint32_t NEXT_BUFFER_ID    = 0x9ABC;
+constexpr uint64_t FRAME_READ_HOLD   = 500;
+constexpr uint64_t BAND_READ_HOLD    = 200;
+constexpr uint32_t HELD_BAND         = 1;
+constexpr uint32_t WATCHED_IRQ       = BAT_IRQ_UNDERFLOW0 | BAT_IRQ_UNDERFLOW1 |
+                                       BAT_IRQ_BAND_ABANDON | BAT_IRQ_TIMING_ERROR;
+
+// Texel reads held back from the held frame
+enum class ReadHold { NONE, FRAME, BAND };
+
+struct HeldLineCase {
+  uint32_t spans = 1;          // frame starts that the held line meets
+  uint64_t release = 30;       // tready released this long after the last of them
+  bool new_buffers = false;    // a buffer of its own for the held and the measured frame
+  ReadHold reads = ReadHold::NONE;
+};
 
 // ===========================================================================
 // Panel
@@ -37,7 +60,7 @@ constexpr uint64_t NOT_SEEN       = 0;
 // One slice a frame and one blanking line after the active lines. The display
 // takes a beat in every cycle unless it holds tready low. LATCH_LEAD0 puts
 // slice 0 due before the vsync, so it latches in cycle 9 of every frame.
-Scenario old_line_panel(Scenario sc) {
+Scenario old_line_panel(Scenario sc, uint32_t frames) {
   sc.timing.active_width = ACTIVE_WIDTH;
   sc.timing.active_height = ACTIVE_LINES;
   sc.timing.first_active_line = FIRST_ACTIVE;
@@ -52,20 +75,36 @@ Scenario old_line_panel(Scenario sc) {
   sc.memory.latency_min = 100;
   sc.memory.latency_max = 100;
   sc.pose_mode = PoseMode::RENDER;
-  sc.frames = FRAMES;
+  sc.frames = frames;
   return sc;
+}
+
+// One pose, due at every latch
+void start_panel(Bench& bench, const Scenario& sc) {
+  bench.build(sc);
+  bench.release_reset();
+  bench.steps(4);
+  bench.program();
+  const bat_pose_t pose = bench.frame_config(0).buffer.render_pose;
+  bench.stage_pose(pose, 0);
+  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
+  bench.set_frame_poses(std::vector<std::vector<bat_pose_t>>(
+      sc.frames, std::vector<bat_pose_t>(slices_of(sc), pose)));
+  bench.start_display();
+  bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
+  if (bench.display().cycle() != bench.cycle()) bench.fail("display and bench count cycles apart");
 }
 
 void run_to(Bench& bench, uint64_t cycle) {
   while (bench.cycle() < cycle) bench.step();
 }
 
-// Cycle of the first beat of an active line, NOT_SEEN until it is taken
-uint64_t first_beat(Bench& bench, int eye, uint32_t frame, uint32_t line) {
+// First beat of an active line in a frame as the stream counts them
+const LineBeat* first_beat(Bench& bench, int eye, uint64_t stream_frame, uint32_t line) {
   for (const LineBeat& beat : bench.display().first_beats(eye)) {
-    if (beat.frame == frame && beat.line == line) return beat.cycle;
+    if (beat.frame == stream_frame && beat.line == line) return &beat;
   }
-  return NOT_SEEN;
+  return nullptr;
 }
 
 void expect_count(Bench& bench, uint32_t addr, uint64_t want, const std::string& name) {
@@ -75,37 +114,135 @@ void expect_count(Bench& bench, uint32_t addr, uint64_t want, const std::string&
                                std::to_string(want));
 }
 
+void expect_irq(Bench& bench, uint32_t want) {
+  const uint32_t got = bench.read_reg(BAT_IRQ_STATUS_OFFSET) & WATCHED_IRQ;
+  std::printf("  %-26s %8s  expected %s\n", "IRQ_STATUS underflow, abandon, timing",
+              hex(got).c_str(), hex(want).c_str());
+  bench.check(got == want, "IRQ_STATUS underflow, abandon and timing bits are " + hex(got) +
+                               ", expected " + hex(want));
+}
+
+void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
+  bench.write_reg(BAT_SUB_ID_OFFSET, id);
+  bench.write_reg(BAT_SUB_FORMAT_OFFSET, buffer.format);
+  bench.write_reg(BAT_SUB_WIDTH_OFFSET, buffer.width);
+  bench.write_reg(BAT_SUB_HEIGHT_OFFSET, buffer.height);
+  bench.write_reg(BAT_SUB_PITCH_OFFSET, buffer.pitch);
+  bench.write_reg(BAT_SUB_BASE0_LO_OFFSET, uint32_t(buffer.base[0]));
+  bench.write_reg(BAT_SUB_BASE0_HI_OFFSET, uint32_t(buffer.base[0] >> 32));
+  bench.write_reg(BAT_SUB_BASE1_LO_OFFSET, uint32_t(buffer.base[1]));
+  bench.write_reg(BAT_SUB_BASE1_HI_OFFSET, uint32_t(buffer.base[1] >> 32));
+  const uint32_t pose_regs[7] = {BAT_SUB_QW_OFFSET, BAT_SUB_QX_OFFSET, BAT_SUB_QY_OFFSET,
+                                 BAT_SUB_QZ_OFFSET, BAT_SUB_TX_OFFSET, BAT_SUB_TY_OFFSET,
+                                 BAT_SUB_TZ_OFFSET};
+  for (int i = 0; i < 4; ++i) bench.write_reg(pose_regs[i], uint32_t(buffer.render_pose.q[i]));
+  for (int i = 0; i < 3; ++i) bench.write_reg(pose_regs[4 + i], uint32_t(buffer.render_pose.t[i]));
+  bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
+}
+
+// Tiles of a band that no earlier band of the frame reads, by the bilinear
+// footprint of every valid sample
+std::vector<uint64_t> band_first_tiles(const FrameConfig& config, const EyeResult& result,
+                                       int eye, uint32_t band) {
+  std::vector<std::set<uint64_t>> tiles(band + 1);
+  for (uint32_t y = 0; y < std::min(result.height, (band + 1) * BAND_LINES); ++y) {
+    for (uint32_t x = 0; x < result.width; ++x) {
+      for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
+        const ChannelSample& sample =
+            result.samples[(size_t(y) * result.width + x) * NUM_CHANNELS + channel];
+        if (!sample.valid) continue;
+        const int64_t x0 = int64_t(std::floor(sample.u / 256.0));
+        const int64_t y0 = int64_t(std::floor(sample.v / 256.0));
+        const uint32_t fx = uint32_t(sample.u) & 255;
+        const uint32_t fy = uint32_t(sample.v) & 255;
+        for (uint32_t dy = 0; dy < 2; ++dy) {
+          for (uint32_t dx = 0; dx < 2; ++dx) {
+            const uint32_t weight = (dx ? fx : 256 - fx) * (dy ? fy : 256 - fy);
+            const int64_t tx = x0 + dx, ty = y0 + dy;
+            if (weight == 0 || tx < 0 || ty < 0 || tx >= int64_t(config.buffer.width) ||
+                ty >= int64_t(config.buffer.height)) {
+              continue;
+            }
+            tiles[y / BAND_LINES].insert(
+                FrameModel::tile_address(config.buffer, eye, uint32_t(tx), uint32_t(ty)));
+          }
+        }
+      }
+    }
+  }
+  std::vector<uint64_t> first;
+  for (uint64_t tile : tiles[band]) {
+    bool earlier = false;
+    for (uint32_t b = 0; b < band; ++b) earlier = earlier || tiles[b].count(tile) != 0;
+    if (!earlier) first.push_back(tile);
+  }
+  return first;
+}
+
+// One received line against the model's line, or against black
+uint32_t compare_line(Bench& bench, const Frame& seen, uint32_t row, const EyeResult* want,
+                      uint32_t line, const std::string& where) {
+  uint32_t wrong = 0;
+  uint32_t first_x = 0;
+  for (uint32_t x = 0; x < seen.width; ++x) {
+    const uint32_t expected = want != nullptr ? want->at(x, line) : 0u;
+    if (seen.at(x, row) == expected) continue;
+    if (wrong++ == 0) first_x = x;
+  }
+  if (wrong != 0) {
+    std::printf("%s: %u pixels differ, pixel %u is 0x%08x, expected 0x%08x (%s)\n", where.c_str(),
+                wrong, first_x, seen.at(first_x, row),
+                want != nullptr ? want->at(first_x, line) : 0u,
+                want != nullptr ? "model" : "black");
+  }
+  bench.check(wrong == 0, where + " is not " + (want != nullptr ? "exact" : "black"));
+  return wrong;
+}
+
 // ===========================================================================
-// Old line sent after slice 0 has latched
+// Line held across one or two frame starts
 // ===========================================================================
-// Line 6 of frame 1 is held from 9 cycles after its pulse, so line 7 waits.
-// The counters are cleared one line before the vsync of frame 2, which is not
-// early, and the hold ends the given cycles after that vsync, so the old line
-// 7 is sent after slice 0 of frame 2 has latched. That line is not later than
-// line 0 of frame 2, so slice 0 must still be measured and LATCH_LAST and
-// LATCH_MAX must both read its cycles. Frames 0 and 1 measure slice 0 without
-// an old line.
-void test_old_line(Bench& bench, Scenario sc, uint64_t release) {
-  sc = old_line_panel(sc);
-  if (release <= FIRST_LATCH_CYCLE || release >= LINE_CYCLES) {
-    bench.fail("release " + std::to_string(release) + " is not between the latch and the "
+// Line 6 of frame N (1) is held from 9 cycles after its pulse, so line 7
+// waits. Every later vsync is not early, because the line start of line 7
+// has arrived, and the active line starts of a frame in between are ignored,
+// because the slot for a waiting line is taken. The counters are cleared one
+// line before the last of these vsyncs, and the hold ends the given cycles
+// after it, so the old line 7 is sent after slice 0 of the measured frame has
+// latched. That line is not later than line 0 of the measured frame, so slice
+// 0 must still be measured and LATCH_LAST and LATCH_MAX must both read its
+// cycles. Frames 0 and N measure slice 0 without an old line.
+//
+// With new buffers, frame N takes a buffer of other texels, so its reads miss,
+// and the measured frame takes a third one, so the old line 7 differs from
+// line 7 of the measured frame. The read holds of the held frame are these:
+//   FRAME  every read of its buffer returns at vsync(N+1) + 500, so band 0 is
+//          incomplete at line 3, bands 0 and 1 are abandoned and every line
+//          of frame N is black, the old line 7 included
+//   BAND   the tiles that band 1 is the first to read return 200 cycles after
+//          the last vsync, so band 1 is incomplete, and not abandoned, when
+//          the old line 7 begins
+void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
+  if (hc.spans < 1 || hc.spans > 2) bench.fail("a held line meets one or two frame starts");
+  if (hc.reads != ReadHold::NONE && !hc.new_buffers) {
+    bench.fail("read holds need a buffer of its own for the held frame");
+  }
+  const uint32_t measured = HELD_FRAME + hc.spans;
+  const uint32_t frames = measured + 1;
+  sc = old_line_panel(sc, frames);
+
+  // Reads return out of order, so that a held burst holds back only later
+  // bursts of its own ID
+  if (hc.reads != ReadHold::NONE) sc.memory.reorder = true;
+  if (hc.release <= uint64_t(FIRST_LATCH_CYCLE) || hc.release >= LINE_CYCLES) {
+    bench.fail("release " + std::to_string(hc.release) + " is not between the latch and the "
                "first blanking line of the frame");
   }
+  start_panel(bench, sc);
 
-  // One pose, due at every latch
-  bench.build(sc);
-  bench.release_reset();
-  bench.steps(4);
-  bench.program();
-  const bat_pose_t pose = bench.frame_config(0).buffer.render_pose;
-  bench.stage_pose(pose, 0);
-  bench.write_reg(BAT_POSE_PUSH_OFFSET, 1);
-  bench.set_frame_poses(std::vector<std::vector<bat_pose_t>>(
-      FRAMES, std::vector<bat_pose_t>(slices_of(sc), pose)));
-  bench.start_display();
-  bench.set_watchdog((FRAMES + 3) * bench.frame_cycles() + 20000);
-  if (bench.display().cycle() != bench.cycle()) bench.fail("display and bench count cycles apart");
-
+  // The frames between the held one and the measured one send no line
+  auto stream_frame = [&](uint32_t frame) -> uint32_t {
+    return frame <= HELD_FRAME ? frame : frame - (hc.spans - 1);
+  };
   auto vsync = [&](uint32_t frame) { return vsync_cycle(bench, frame); };
   auto pulse = [&](uint32_t frame, uint32_t line) {
     return vsync(frame) + uint64_t(FIRST_ACTIVE + line) * LINE_CYCLES;
@@ -115,33 +252,86 @@ void test_old_line(Bench& bench, Scenario sc, uint64_t release) {
   };
   if (latch(0) != vsync(0) + FIRST_LATCH_CYCLE) bench.fail("slice 0 is not due in cycle 9");
 
+  // Buffers in use by frame
+  const EyeBuffer first_buffer = bench.frame_config(0).buffer;
+  EyeBuffer held_buffer = first_buffer;
+  EyeBuffer next_buffer = first_buffer;
+  if (hc.new_buffers) {
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      held_buffer.base[eye] += BUFFER_STEP;
+      next_buffer.base[eye] += 2 * BUFFER_STEP;
+      write_buffer(bench.mem(), held_buffer.base[eye], held_buffer.pitch, held_buffer.format,
+                   held_buffer.width, held_buffer.height, Pattern::RANDOM, sc.eye[eye].seed + 1000);
+      write_buffer(bench.mem(), next_buffer.base[eye], next_buffer.pitch, next_buffer.format,
+                   next_buffer.width, next_buffer.height, Pattern::RANDOM, sc.eye[eye].seed + 2000);
+    }
+    bench.set_frame_adjust([=](uint32_t frame, FrameConfig& config) {
+      if (frame >= measured) {
+        config.buffer = next_buffer;
+      } else if (frame >= HELD_FRAME) {
+        config.buffer = held_buffer;
+      }
+    });
+  }
+
+  // Read holds of the held frame
+  if (hc.reads == ReadHold::FRAME) {
+    const uint64_t until = vsync(HELD_FRAME + 1) + FRAME_READ_HOLD;
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      bench.mem().add_hold(AxiHoldRange{held_buffer.base[eye], BUFFER_STEP, until,
+                                        vsync(HELD_FRAME)});
+    }
+    std::printf("reads of the buffer of frame %u held from its vsync to vsync + %llu of frame %u\n",
+                HELD_FRAME, (unsigned long long)FRAME_READ_HOLD, HELD_FRAME + 1);
+  } else if (hc.reads == ReadHold::BAND) {
+    const uint64_t until = vsync(measured) + BAND_READ_HOLD;
+    const FrameConfig config = bench.frame_config(HELD_FRAME);
+    const FrameResult image = bench.model_frame(HELD_FRAME);
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      const std::vector<uint64_t> tiles =
+          band_first_tiles(config, image.eye[eye], eye, HELD_BAND);
+      if (tiles.empty()) bench.fail("band " + std::to_string(HELD_BAND) + " reads no new tile");
+      for (uint64_t tile : tiles) {
+        bench.mem().add_hold(
+            AxiHoldRange{tile, image.eye[eye].tile_bytes, until, vsync(HELD_FRAME)});
+      }
+      std::printf("%s%zu tiles first read by band %u of frame %u held to vsync + %llu of frame "
+                  "%u\n",
+                  eye_name(eye).c_str(), tiles.size(), HELD_BAND, HELD_FRAME,
+                  (unsigned long long)BAND_READ_HOLD, measured);
+    }
+  }
+
   // LATCH_LAST after the first left-eye beat of line 0, section 8.4
   auto measure = [&](uint32_t frame) -> uint32_t {
-    uint64_t beat = NOT_SEEN;
-    while ((beat = first_beat(bench, 0, frame, 0)) == NOT_SEEN) {
+    const LineBeat* beat = nullptr;
+    while ((beat = first_beat(bench, 0, stream_frame(frame), 0)) == nullptr) {
       if (bench.cycle() > pulse(frame, 1)) {
         bench.fail("line 0 of frame " + std::to_string(frame) + " not taken on eye 0");
       }
       bench.step();
     }
-    run_to(bench, beat + READ_AFTER);
+    const uint64_t taken = beat->cycle;
+    run_to(bench, taken + READ_AFTER);
     const uint32_t got = bench.read_reg(BAT_LATCH_LAST_OFFSET);
-    const uint32_t want = uint32_t(beat - latch(frame) + 1);
+    const uint32_t want = uint32_t(taken - latch(frame) + 1);
     std::printf("frame %u: vsync %llu, latch +%llu, first beat of line 0 +%llu, LATCH_LAST %u, "
                 "expected %u\n",
                 frame, (unsigned long long)vsync(frame),
                 (unsigned long long)(latch(frame) - vsync(frame)),
-                (unsigned long long)(beat - vsync(frame)), got, want);
+                (unsigned long long)(taken - vsync(frame)), got, want);
     bench.check(got == want, "frame " + std::to_string(frame) + ": LATCH_LAST " +
                                  std::to_string(got) + ", expected " + std::to_string(want));
     return want;
   };
 
-  // Frames 0 and 1 without an old line
+  // Frames 0 and N without an old line
   const uint32_t first = measure(0);
+  if (hc.new_buffers) submit_buffer(bench, held_buffer, HELD_BUFFER_ID);
+  if (bench.cycle() >= vsync(HELD_FRAME)) bench.fail("the held frame's buffer was submitted late");
   const uint32_t held = measure(HELD_FRAME);
 
-  // Hold line 6 until after the next vsync
+  // Hold line 6 until after the last vsync
   run_to(bench, pulse(HELD_FRAME, HELD_LINE) + HOLD_AFTER);
   bench.display().set_hold(true);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
@@ -154,60 +344,258 @@ void test_old_line(Bench& bench, Scenario sc, uint64_t release) {
                 "hold (" + std::to_string(lines) + " lines and " + std::to_string(beats) +
                 " beats taken)");
   }
+  if (hc.new_buffers) {
+    run_to(bench, vsync(measured) - SUBMIT_BEFORE);
+    submit_buffer(bench, next_buffer, NEXT_BUFFER_ID);
+  }
 
-  // Counters of frames 0 and 1, then the clear
-  const uint32_t next = HELD_FRAME + 1;
-  run_to(bench, vsync(next) - LINE_CYCLES - STATUS_BEFORE);
+  // Counters before the clear. Line 7 of frame N waits, and with two frame
+  // starts every active line start of frame N+1 is ignored. The cached bands
+  // of frame N+1 are complete at its ignored last-line starts, so none is
+  // abandoned. Held reads make lines 0 to 6 of frame N black and abandon its
+  // bands 0 and 1 (FRAME), or make lines 4 to 6 black (BAND), and then band
+  // 1 of frame N+1 is incomplete at the ignored start of line 7.
+  uint32_t underflow_before = 0, abandoned_before = 0;
+  if (hc.reads == ReadHold::FRAME) {
+    underflow_before = HELD_LINE + 1;
+    abandoned_before = 2;
+  } else if (hc.reads == ReadHold::BAND) {
+    underflow_before = HELD_LINE + 1 - HELD_BAND * BAND_LINES;
+    abandoned_before = hc.spans == 2 ? 2 : 0;
+  }
+  run_to(bench, vsync(measured) - LINE_CYCLES - STATUS_BEFORE);
   std::printf("before COUNTER_CLEAR:\n");
-  expect_count(bench, BAT_TIMING_ERRORS_OFFSET, 1, "TIMING_ERRORS");
+  expect_count(bench, BAT_TIMING_ERRORS_OFFSET, 1 + ACTIVE_LINES * (hc.spans - 1),
+               "TIMING_ERRORS");
   expect_count(bench, BAT_LATCH_LAST_OFFSET, held, "LATCH_LAST");
   expect_count(bench, BAT_LATCH_MAX_OFFSET, std::max(first, held), "LATCH_MAX");
-  run_to(bench, vsync(next) - LINE_CYCLES);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
+                 ACTIVE_LINES * HELD_FRAME + HELD_LINE, eye_name(eye) + "LINES_SENT");
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), underflow_before,
+                 eye_name(eye) + "UNDERFLOW_LINES");
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), abandoned_before,
+                 eye_name(eye) + "ABANDONED_BANDS");
+  }
+  if (bench.cycle() > vsync(measured) - LINE_CYCLES) bench.fail("counters read past the clear");
+  run_to(bench, vsync(measured) - LINE_CYCLES);
   bench.write_reg(BAT_COUNTER_CLEAR_OFFSET, 1);
+  bench.write_reg(BAT_IRQ_STATUS_OFFSET, BAT_IRQ_ALL);
 
-  // Release after the latch of frame 2
-  run_to(bench, vsync(next) + release);
+  // Release after the latch of the measured frame
+  run_to(bench, vsync(measured) + hc.release);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     bench.check(bench.display().frame_in_progress(eye).lines_received == HELD_LINE,
                 eye_name(eye) + "line " + std::to_string(HELD_LINE) + " ended before the release");
   }
   bench.display().set_hold(false);
-  std::printf("tready released at vsync + %llu\n", (unsigned long long)release);
+  std::printf("tready released at vsync + %llu of frame %u\n", (unsigned long long)hc.release,
+              measured);
 
-  // Slice 0 of frame 2, measured across the old line
-  const uint32_t after = measure(next);
+  // Slice 0 of the measured frame, across the old line
+  const uint32_t after = measure(measured);
   expect_count(bench, BAT_LATCH_MAX_OFFSET, after, "LATCH_MAX after the clear");
   for (int eye = 0; eye < NUM_EYES; ++eye) {
-    const uint64_t old_beat = first_beat(bench, eye, HELD_FRAME, HELD_LINE + 1);
-    std::printf("%sold line %u first beat at vsync + %lld\n", eye_name(eye).c_str(), HELD_LINE + 1,
-                (long long)old_beat - (long long)vsync(next));
-    bench.check(old_beat != NOT_SEEN && old_beat > latch(next),
+    const LineBeat* old_beat = first_beat(bench, eye, HELD_FRAME, HELD_LINE + 1);
+    std::printf("%sold line %u first beat at vsync + %lld of frame %u\n", eye_name(eye).c_str(),
+                HELD_LINE + 1,
+                old_beat ? (long long)old_beat->cycle - (long long)vsync(measured) : -1ll,
+                measured);
+    bench.check(old_beat != nullptr && old_beat->cycle > latch(measured),
                 eye_name(eye) + "old line " + std::to_string(HELD_LINE + 1) +
-                    " not sent after the latch of frame " + std::to_string(next));
+                    " not sent after the latch of frame " + std::to_string(measured));
+  }
+  if (hc.reads != ReadHold::NONE) {
+    std::printf("%llu bursts held, %llu behind a held one of the same ID\n",
+                (unsigned long long)bench.mem().held_bursts(),
+                (unsigned long long)bench.mem().bursts_behind_hold());
+    bench.check(bench.mem().held_bursts() != 0, "no read was held");
+    bench.check(hc.reads != ReadHold::BAND || bench.mem().bursts_behind_hold() == 0,
+                "a read of another band waited behind a held one");
   }
 
-  // Frame 3 starts disabled
+  // The frame after starts disabled
   bench.stop_engine();
-  while (bench.display().vsync_count() < FRAMES + 1) bench.step();
+  while (bench.display().vsync_count() < frames + 1) bench.step();
   bench.steps(64);
 
-  // Frames whole and exact, and the counters since the clear
+  // Lines against the model, black where the held reads leave a band
+  // incomplete or abandoned
+  auto black = [&](uint32_t frame, uint32_t line) {
+    if (frame != HELD_FRAME) return false;
+    if (hc.reads == ReadHold::FRAME) return true;
+    return hc.reads == ReadHold::BAND && line / BAND_LINES == HELD_BAND;
+  };
+  const bool old_black = black(HELD_FRAME, HELD_LINE + 1);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
-    const size_t whole = bench.display().frames(eye).size();
-    bench.check(whole == FRAMES, eye_name(eye) + "received " + std::to_string(whole) +
-                                     " whole frames, expected " + std::to_string(FRAMES));
+    const std::vector<Frame>& seen = bench.display().frames(eye);
+    const size_t whole = frames - (hc.spans - 1);
+    bench.check(seen.size() == whole, eye_name(eye) + "received " + std::to_string(seen.size()) +
+                                          " whole frames, expected " + std::to_string(whole));
+    for (uint32_t frame = 0; frame < frames; ++frame) {
+      if (frame > HELD_FRAME && frame < measured) continue;
+      if (stream_frame(frame) >= seen.size()) continue;
+      const FrameResult image = bench.model_frame(frame);
+      for (uint32_t line = 0; line < ACTIVE_LINES; ++line) {
+        compare_line(bench, seen[stream_frame(frame)], line,
+                     black(frame, line) ? nullptr : &image.eye[eye], line,
+                     eye_name(eye) + "frame " + std::to_string(frame) + " line " +
+                         std::to_string(line));
+      }
+    }
   }
-  bench.compare_frames(0, FRAMES, false);
-  std::printf("after frame %u:\n", next);
+  std::printf("old line %u of frame %u expected %s\n", HELD_LINE + 1, HELD_FRAME,
+              old_black ? "black" : "with the pixels of its own frame");
+
+  // The old line 7 tells its own frame's image from the measured frame's
+  if (hc.new_buffers && !old_black) {
+    const FrameResult old_image = bench.model_frame(HELD_FRAME);
+    const FrameResult new_image = bench.model_frame(measured);
+    for (int eye = 0; eye < NUM_EYES; ++eye) {
+      bool differs = false;
+      for (uint32_t x = 0; x < ACTIVE_WIDTH; ++x) {
+        differs = differs || old_image.eye[eye].at(x, HELD_LINE + 1) !=
+                                 new_image.eye[eye].at(x, HELD_LINE + 1);
+      }
+      bench.check(differs, eye_name(eye) + "line " + std::to_string(HELD_LINE + 1) +
+                               " is the same in frames " + std::to_string(HELD_FRAME) + " and " +
+                               std::to_string(measured) + " of the model");
+    }
+  }
+
+  // Counters since the clear: the end of line 6, the old line 7 and the
+  // measured frame, with the old line 7 black and abandoning no band when
+  // its band is incomplete or abandoned (section 8.7)
+  std::printf("after frame %u:\n", measured);
   expect_count(bench, BAT_LATCH_LAST_OFFSET, after, "LATCH_LAST");
   expect_count(bench, BAT_LATCH_MAX_OFFSET, after, "LATCH_MAX");
   expect_count(bench, BAT_LATCHES_OFFSET, 1, "LATCHES");
-  expect_count(bench, BAT_FRAMES_OFFSET, FRAMES + 1 - next, "FRAMES");
+  expect_count(bench, BAT_FRAMES_OFFSET, frames + 1 - measured, "FRAMES");
   expect_count(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
   expect_count(bench, BAT_FRAME_RESTARTS_OFFSET, 0, "FRAME_RESTARTS");
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
                  ACTIVE_LINES - HELD_LINE + ACTIVE_LINES, eye_name(eye) + "LINES_SENT");
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), old_black ? 1 : 0,
+                 eye_name(eye) + "UNDERFLOW_LINES");
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0,
+                 eye_name(eye) + "ABANDONED_BANDS");
+  }
+  expect_irq(bench, old_black ? BAT_IRQ_UNDERFLOW0 | BAT_IRQ_UNDERFLOW1 : 0);
+  bench.check_protocol();
+}
+
+// ===========================================================================
+// Old line 0 after an early vsync
+// ===========================================================================
+// Both streams hold tready low from the pulse of line 0 of frame 1, so its
+// first beat, with tuser, waits. The vsync is forced the given cycles after
+// that pulse, before line 1 starts, so it is early. The engine finishes the
+// line being sent, so the old line 0 goes out whole after the frame start,
+// with tuser on its first beat (section 7), and frame 2 follows with its own
+// tuser and every line exact.
+void test_old_line0(Bench& bench, Scenario sc, uint64_t cut_after, uint64_t release) {
+  const uint32_t cut_frame = 1;
+  const uint32_t frames = cut_frame + 2;
+  sc = old_line_panel(sc, frames);
+  if (cut_after < 4 || cut_after >= LINE_CYCLES) {
+    bench.fail("the vsync must come between the offer of line 0 and the pulse of line 1");
+  }
+  if (release == 0 || release >= FIRST_ACTIVE * LINE_CYCLES) {
+    bench.fail("release " + std::to_string(release) + " is not before line 0 of the new frame");
+  }
+  start_panel(bench, sc);
+  const uint64_t line0_pulse = vsync_cycle(bench, cut_frame) + FIRST_ACTIVE * LINE_CYCLES;
+
+  // Line 0 of frame 1 held before its first beat
+  run_to(bench, line0_pulse);
+  bench.display().set_hold(true);
+  run_to(bench, line0_pulse + cut_after);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    bench.check(first_beat(bench, eye, cut_frame, 0) == nullptr,
+                eye_name(eye) + "line 0 of frame 1 taken before the early vsync");
+  }
+
+  // Early vsync, then the release
+  bench.display().expect_restart();
+  bench.display().force_vsync();
+  bench.step();
+  const uint64_t cut = bench.cycle() - 1;
+  if (bench.display().vsync_count() != cut_frame + 2) bench.fail("the early vsync was not driven");
+  run_to(bench, cut + release);
+  bench.display().set_hold(false);
+  std::printf("early vsync %llu cycles after the pulse of line 0, tready released at vsync + "
+              "%llu\n",
+              (unsigned long long)cut_after, (unsigned long long)release);
+
+  // Frame 2 whole, and the frame after starts disabled
+  run_to(bench, cut + bench.frame_cycles() - LINE_CYCLES);
+  bench.stop_engine();
+  while (bench.display().vsync_count() < frames + 1) bench.step();
+  bench.steps(64);
+
+  // The old line 0 and the new frame's line 0, each with tuser on its first beat
+  const FrameResult cut_image = bench.model_frame(cut_frame);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    std::vector<LineBeat> line0;
+    for (const LineBeat& beat : bench.display().first_beats(eye)) {
+      if (beat.line == 0 && beat.cycle > line0_pulse) line0.push_back(beat);
+    }
+    bench.check(line0.size() == 2, eye_name(eye) + std::to_string(line0.size()) +
+                                       " first beats of line 0 after the hold, expected 2");
+    if (line0.size() == 2) {
+      const LineBeat& old_beat = line0[0];
+      const LineBeat& new_beat = line0[1];
+      std::printf("%sold line 0: offered at vsync %+lld, taken at vsync + %llu, tuser %d, "
+                  "expected 1\n",
+                  eye_name(eye).c_str(), (long long)old_beat.offered - (long long)cut,
+                  (unsigned long long)(old_beat.cycle - cut), old_beat.tuser);
+      std::printf("%snew line 0: taken at vsync + %llu, tuser %d, expected 1\n",
+                  eye_name(eye).c_str(), (unsigned long long)(new_beat.cycle - cut),
+                  new_beat.tuser);
+      bench.check(old_beat.offered <= cut,
+                  eye_name(eye) + "the old line 0 was not offered before the early vsync");
+      bench.check(old_beat.cycle >= cut + release && old_beat.tuser,
+                  eye_name(eye) + "the old line 0 was not taken after the release with tuser");
+      bench.check(new_beat.cycle > cut + FIRST_ACTIVE * LINE_CYCLES && new_beat.tuser,
+                  eye_name(eye) + "line 0 of frame 2 was not taken after its pulse with tuser");
+    }
+
+    // The cut frame holds the old line 0 only
+    const Frame& cut_seen = bench.display().restarted_frame(eye);
+    std::printf("%scut frame: %u lines, expected 1; restarts %llu, expected 1\n",
+                eye_name(eye).c_str(), cut_seen.lines_received,
+                (unsigned long long)bench.display().restarts(eye));
+    bench.check(bench.display().restarts(eye) == 1 && cut_seen.lines_received == 1,
+                eye_name(eye) + "the cut frame did not end after its old line 0");
+    if (cut_seen.lines_received >= 1) {
+      compare_line(bench, cut_seen, 0, &cut_image.eye[eye], 0, eye_name(eye) + "old line 0");
+    }
+
+    // Frames 0 and 2 whole and exact
+    const std::vector<Frame>& seen = bench.display().frames(eye);
+    bench.check(seen.size() == 2, eye_name(eye) + "received " + std::to_string(seen.size()) +
+                                      " whole frames, expected 2");
+    for (size_t index = 0; index < std::min<size_t>(seen.size(), 2); ++index) {
+      const uint32_t frame = index == 0 ? 0 : cut_frame + 1;
+      const FrameResult image = bench.model_frame(frame);
+      for (uint32_t line = 0; line < ACTIVE_LINES; ++line) {
+        compare_line(bench, seen[index], line, &image.eye[eye], line,
+                     eye_name(eye) + "frame " + std::to_string(frame) + " line " +
+                         std::to_string(line));
+      }
+    }
+  }
+
+  // One early vsync and one old line
+  std::printf("after frame %u:\n", cut_frame + 1);
+  expect_count(bench, BAT_FRAMES_OFFSET, frames + 1, "FRAMES");
+  expect_count(bench, BAT_FRAME_RESTARTS_OFFSET, 1, "FRAME_RESTARTS");
+  expect_count(bench, BAT_TIMING_ERRORS_OFFSET, 1, "TIMING_ERRORS");
+  expect_count(bench, BAT_LATCHES_OFFSET, frames, "LATCHES");
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET), 2 * ACTIVE_LINES + 1,
+                 eye_name(eye) + "LINES_SENT");
     expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), 0,
                  eye_name(eye) + "UNDERFLOW_LINES");
     expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0,
@@ -235,8 +623,23 @@ uint64_t plus_value(int argc, char** argv, const char* name, uint64_t value) {
 bool run_latch_test(const std::string& test, Bench& bench, Scenario scenario, uint64_t seed,
                     int argc, char** argv) {
   (void)seed;
+  HeldLineCase hc;
+  hc.release = plus_value(argc, argv, "+release=", 30);
   if (test == "latch_old_line") {
-    test_old_line(bench, scenario, plus_value(argc, argv, "+release=", 30));
+    test_held_line(bench, scenario, hc);
+  } else if (test == "latch_two_frames") {
+    hc.spans = 2;
+    test_held_line(bench, scenario, hc);
+  } else if (test == "two_frames_black" || test == "two_frames_band_black" ||
+             test == "two_frames_old_pixels") {
+    hc.spans = 2;
+    hc.new_buffers = true;
+    if (test == "two_frames_black") hc.reads = ReadHold::FRAME;
+    if (test == "two_frames_band_black") hc.reads = ReadHold::BAND;
+    test_held_line(bench, scenario, hc);
+  } else if (test == "old_line0_early_vsync") {
+    test_old_line0(bench, scenario, plus_value(argc, argv, "+cut=", 76),
+                   plus_value(argc, argv, "+release=", 30));
   } else {
     return false;
   }
