@@ -427,6 +427,7 @@ void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
     return hc.reads == ReadHold::BAND && line / BAND_LINES == HELD_BAND;
   };
   const bool old_black = black(HELD_FRAME, HELD_LINE + 1);
+  const FrameResult held_image = bench.model_frame(HELD_FRAME);
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     const std::vector<Frame>& seen = bench.display().frames(eye);
     const size_t whole = frames - (hc.spans - 1);
@@ -437,10 +438,22 @@ void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
       if (stream_frame(frame) >= seen.size()) continue;
       const FrameResult image = bench.model_frame(frame);
       for (uint32_t line = 0; line < ACTIVE_LINES; ++line) {
-        compare_line(bench, seen[stream_frame(frame)], line,
-                     black(frame, line) ? nullptr : &image.eye[eye], line,
-                     eye_name(eye) + "frame " + std::to_string(frame) + " line " +
-                         std::to_string(line));
+        const Frame& lines = seen[stream_frame(frame)];
+        const std::string where =
+            eye_name(eye) + "frame " + std::to_string(frame) + " line " + std::to_string(line);
+        if (compare_line(bench, lines, line, black(frame, line) ? nullptr : &image.eye[eye], line,
+                         where) == 0 ||
+            frame == HELD_FRAME || !hc.new_buffers) {
+          continue;
+        }
+
+        // A wrong line of the measured frame may be the held frame's line
+        bool held_line = true;
+        for (uint32_t x = 0; x < ACTIVE_WIDTH; ++x) {
+          held_line = held_line && lines.at(x, line) == held_image.eye[eye].at(x, line);
+        }
+        if (held_line) std::printf("%s carries line %u of frame %u\n", where.c_str(), line,
+                                   HELD_FRAME);
       }
     }
   }
