@@ -32,7 +32,6 @@ constexpr uint64_t HOLD_AFTER     = 9;
 constexpr uint64_t READ_AFTER     = 8;
 constexpr uint64_t STATUS_BEFORE  = 64;
 constexpr uint64_t SUBMIT_BEFORE  = 2 * LINE_CYCLES + 64;
-constexpr uint64_t NOT_SEEN       = 0;
 
 // Buffers of the held and the measured frame, and the read holds
 constexpr uint64_t BUFFER_STEP       = 0x4000000ull;
