@@ -937,7 +937,9 @@ fires after its slice's first beat has been taken is not measured. A latch
 whose slice's first line is never sent on the left-eye stream, because its
 start was ignored (section 8.6) or cut off by an early vsync (section 8.7),
 is not measured either. Its place is freed when the first beat of a later
-line is taken, and at every frame start.
+line is taken, and at every frame start. A line of an earlier frame that is
+still sent after a frame start (section 8.7) is not a later line. Its first
+beat neither ends a measurement of the new frame nor frees a place.
 
 8.4 Pose Selection
 ------------------
