@@ -698,6 +698,29 @@ run of ``dv/tests.list``.
        layout check reads both back.
      - ``make budget`` (fails on the old SDC); ``make pnr UNIT=bat_rob``,
        ``bat_seq`` and ``bat_recip`` under the present SDC
+   * - B23
+     - The reorder buffer reported to the sequencer the first beat of every
+       line, also of a line of the previous frame sent after a frame start
+       (Interface Specification, section 8.7). When that beat came after
+       slice 0's latch, the sequencer discarded slice 0's measurement as
+       stale, because the old line's number is above slice 0's first line.
+       LATCH_LAST and LATCH_MAX then missed slice 0.
+     - minor
+     - The reorder buffer keeps the frame epoch of the line being sent and
+       reports a first beat only for a line of the current frame. A beat
+       taken in the frame-start cycle belongs to the old frame. The
+       sequencer is unchanged (Interface Specification, section 8.3).
+     - top_latch_old_line, top_latch_old_line_r40 and
+       top_latch_old_line_r50 on top, top_p1 and top_p4 (LATCH_LAST and
+       LATCH_MAX of slice 0 after the counters are cleared, which read 0
+       before the fix); rob_old_frame_first_beat_s22,
+       rob_p1_old_frame_first_beat_s23, rob_p4_old_frame_first_beat_s24,
+       rob_early_old_first_beat_s25, rob_p1_early_old_first_beat_s26 and
+       rob_p4_early_old_first_beat_s27, which fail on the old report;
+       a_first_beat_report_current and a_first_beat_reported in
+       bat_top_chk, which fire before the fix in top_width_old_line_32_64
+       on top, top_p1 and top_p4, top_waiting_line_vsync and
+       top_wait_vsync_behind_wait
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that
