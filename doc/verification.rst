@@ -523,6 +523,25 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        progress (Interface Specification, section 5.7). STATUS, IRQ_STATUS, ``irq``,
        LINE_PERIOD, CURRENT_ID, the time base and the retire FIFO keep their
        values
+   * - top_latch_old_line, top_latch_old_line_r40, top_latch_old_line_r50
+     - 141, 142, 143
+     - A 32-pixel window of 8 active lines in one slice, on 14 display lines
+       of 152 cycles with FIRST_ACTIVE 5, FRAME_LEAD 0 and LATCH_LEAD0 of
+       1,064, so slice 0 latches in cycle 9 of every frame. One pose,
+       latency 100, and a display that keeps tready high outside its hold.
+       Both streams hold tready low from 9 cycles after the pulse of line 6
+       of frame 1, so line 7 waits across the vsync of frame 2, which is not
+       early. COUNTER_CLEAR is written one line period before that vsync,
+       and tready rises 30, 40 or 50 cycles after it, so the old line 7 is
+       sent after slice 0 of frame 2 has latched. Frame 3 starts disabled
+     - LATCH_LAST, read from 8 cycles after the first left-eye beat of line
+       0 of frames 0, 1 and 2, equals that beat's cycle minus the latch
+       cycle plus one (Interface Specification, sections 8.3 and 8.4), and
+       LATCH_MAX equals frame 2's value after the clear. Before the clear
+       TIMING_ERRORS is 1 and LATCH_MAX the larger of frames 0 and 1. The
+       old line's first beat follows the latch on both eyes. Frames 0 to 2
+       bit-exact, and since the clear LATCHES 1, FRAMES 2, TIMING_ERRORS and
+       FRAME_RESTARTS 0, LINES_SENT 10, no underflow or abandoned band
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -769,6 +788,12 @@ listed below.
      - As top_counter_clear. After the clear in the latch cycle,
        STEP_STALLS lies between the split pairs of bands 6 to 15 and those
        of bands 5 to 15 with PIX_PER_CLK 2 and 4, and is 0 with 1
+   * - top_p1_latch_old_line, top_p1_latch_old_line_r40,
+       top_p1_latch_old_line_r50, top_p4_latch_old_line,
+       top_p4_latch_old_line_r40, top_p4_latch_old_line_r50
+     - 141, 142, 143
+     - As top_latch_old_line, with 32 and 8 beats a line. No check depends
+       on PIX_PER_CLK
    * - top_p4_gap_idle_eye
      - 47
      - The checks of top_gap_idle_eye, with three band buffers for the
@@ -1199,6 +1224,66 @@ access cycle. The uses of it read in the other top-level tests stamp poses at
 least four cycles before the latch that must take them, so the lag only
 makes those poses due earlier. The runs above count from the reset release
 instead.
+
+2.8 First-Beat Reports
+----------------------
+
+The sequencer measures LATCH_LAST from the left-eye reorder buffer's report
+of the first beat of each line (Interface Specification, sections 8.3 and
+8.4). ``bat_top_chk`` follows the line number of the waiting and the sent
+line of each eye, and whether the line's start was accepted after the latest
+frame start. A start or a first beat in the frame-start cycle counts as the
+old frame's. The checker is bound in every top-level binary, and the
+assertions below are made in every top-level run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_first_beat_report_current``
+     - A report comes only in the cycle after the first beat of a line of
+       the current frame is taken on the left-eye stream
+   * - ``a_first_beat_reported``
+     - Every such first beat is reported in the next cycle with its line
+       number
+
+The reorder buffer's unit bench checks every report in the same way against
+its own queue of lines, in every rob run. The runs below place the take of
+an old line's first beat around the frame-start cycle, which no top-level
+run controls to the cycle. Each case starts from a reset with a 64-pixel
+frame and ends with a whole 64-pixel frame, whose line 0 must be reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Builds and seeds
+     - Stimulus
+     - Checks
+   * - rob_old_frame_first_beat_s22, rob_p1_old_frame_first_beat_s23,
+       rob_p4_old_frame_first_beat_s24
+     - rob 22, rob_p1 23, rob_p4 24
+     - Eight cases of an 8-line frame in which line 6 is held with 1 or 8
+       beats left while line 7 starts and waits, and a vsync that is not
+       early follows. tready rises 3 cycles before, in, 3 cycles after or 30
+       cycles after the frame-start cycle. In five more cases line 6 ends
+       first and line 7's first beat is offered with tready low, which
+       rises from 2 cycles before to 2 cycles after the frame-start cycle
+     - Line 7's first beat is reported only when it is taken before the
+       frame-start cycle, and an offered beat is taken at the rise. The run
+       fails unless line 6 ends after the frame start in some case and old
+       first beats are taken one cycle before, in and one cycle after the
+       frame-start cycle
+   * - rob_early_old_first_beat_s25, rob_p1_early_old_first_beat_s26,
+       rob_p4_early_old_first_beat_s27
+     - rob 25, rob_p1 26, rob_p4 27
+     - Six cases of a 16-line frame. The first beat of line 4 is offered
+       with tready low, and an early vsync follows, so line 4 is the line
+       being sent. tready rises from 2 cycles before to 2 cycles after the
+       frame-start cycle, or 30 cycles after it
+     - Line 4's first beat is taken at the rise and reported only when it
+       is taken before the frame-start cycle
 
 3. Counters
 ===========
@@ -1746,6 +1831,13 @@ where no top-level run compares the feature.
      - 8.3
      - top_gap_latch_slots
      - Slices 0 to 3 measured, 4 to 7 not
+   * - LATCH_LAST across a line of the previous frame sent after a frame
+       start
+     - 8.3, 8.7
+     - top_latch_old_line runs on top, top_p1 and top_p4, every run
+       (``bat_top_chk``)
+     - Slice 0 measured after the old line's first beat, and only first
+       beats of lines of the current frame reported (section 2.8)
    * - Bands, underflow and abandonment
      - 8.5
      - top_underflow, top_abandon, top_p4_abandon, top_p4_abandon_b10,
@@ -2262,6 +2354,14 @@ and runs, and fails on a point that was never hit unless
        or 15 to 30
    * - ``bat_vxform_chk.c_take_hbuf_invalid``
      - A corner request is taken while its homography buffer is invalid
+   * - ``bat_top_chk.c_old_line_first_beat``
+     - The left-eye first beat of a line of the old frame is taken in or
+       after the cycle of a frame start that is not early
+   * - ``bat_top_chk.c_waiting_old_line_first_beat``
+     - As above, for a line that was still waiting at that frame start
+   * - ``bat_top_chk.c_old_line_first_beat_early_vsync``
+     - The left-eye first beat of a line of the old frame is taken in or
+       after the frame-start cycle of an early vsync
 
 The run ``top_early_vsync_pending`` hits ``c_early_vsync_line_pending`` once
 on each eye (``make test TESTS=top_early_vsync_pending``, data file read
