@@ -717,10 +717,12 @@ run of ``dv/tests.list``.
        rob_p1_old_frame_first_beat_s23, rob_p4_old_frame_first_beat_s24,
        rob_early_old_first_beat_s25, rob_p1_early_old_first_beat_s26 and
        rob_p4_early_old_first_beat_s27, which fail on the old report;
-       a_first_beat_report_current and a_first_beat_reported in
-       bat_top_chk, which fire before the fix in top_width_old_line_32_64
-       on top, top_p1 and top_p4, top_waiting_line_vsync and
-       top_wait_vsync_behind_wait
+       a_first_beat_report, a_first_beat_report_line and a_line_epoch in
+       bat_rob_chk, of which a_first_beat_report fires on the old report in
+       the six rob runs above; a_first_beat_report_current and
+       a_first_beat_reported in bat_top_chk, which fire before the fix in
+       top_width_old_line_32_64 on top, top_p1 and top_p4,
+       top_waiting_line_vsync and top_wait_vsync_behind_wait
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that

@@ -1230,26 +1230,44 @@ instead.
 
 The sequencer measures LATCH_LAST from the left-eye reorder buffer's report
 of the first beat of each line (Interface Specification, sections 8.3 and
-8.4). ``bat_top_chk`` follows the line number of the waiting and the sent
-line of each eye, and whether the line's start was accepted after the latest
-frame start. A start or a first beat in the frame-start cycle counts as the
-old frame's. The checker is bound in every top-level binary, and the
-assertions below are made in every top-level run.
+8.4). Two checkers follow that report with models of their own.
+``bat_top_chk`` follows the line number of the waiting and the sent line of
+each eye at the ports of ``bat_top``, and whether the line's start was
+accepted after the latest frame start. ``bat_rob_chk`` carries the line
+number and frame parity of each line from its start to its take inside the
+reorder buffer, and counts the frame starts that the line meets. Each
+counts a start or a first beat in the frame-start cycle as the old frame's.
+They are bound in every top-level binary, ``bat_rob_chk`` also in the rob
+unit binaries, and make the assertions below.
 
 .. list-table::
    :header-rows: 1
 
    * - Assertion
      - Rule
-   * - ``a_first_beat_report_current``
+   * - ``bat_top_chk.a_first_beat_report_current``
      - A report comes only in the cycle after the first beat of a line of
        the current frame is taken on the left-eye stream
-   * - ``a_first_beat_reported``
+   * - ``bat_top_chk.a_first_beat_reported``
      - Every such first beat is reported in the next cycle with its line
        number
+   * - ``bat_rob_chk.a_first_beat_report``
+     - The report comes in the cycle after the first beat of a line of the
+       current frame is taken, and in no other cycle. A line that meets two
+       or more frame starts is not checked, because the design keeps a
+       one-bit frame parity
+   * - ``bat_rob_chk.a_first_beat_report_line``
+     - A report carries the line number of that line
+   * - ``bat_rob_chk.a_stage_beat_of_line``,
+       ``a_queue_beat_of_line``
+     - Every beat in stage 1 and in the output queue belongs to the line
+       taken last
+   * - ``bat_rob_chk.a_line_epoch``
+     - While a line is sent, the epoch kept for it equals the frame parity
+       of its start
 
-The reorder buffer's unit bench checks every report in the same way against
-its own queue of lines, in every rob run. The runs below place the take of
+The reorder buffer's unit bench also checks every report against its own
+queue of lines, in every rob run. The runs below place the take of
 an old line's first beat around the frame-start cycle, which no top-level
 run controls to the cycle. Each case starts from a reset with a 64-pixel
 frame and ends with a whole 64-pixel frame, whose line 0 must be reported.
@@ -1835,7 +1853,7 @@ where no top-level run compares the feature.
        start
      - 8.3, 8.7
      - top_latch_old_line runs on top, top_p1 and top_p4, every run
-       (``bat_top_chk``)
+       (``bat_top_chk``, ``bat_rob_chk``)
      - Slice 0 measured after the old line's first beat, and only first
        beats of lines of the current frame reported (section 2.8)
    * - Bands, underflow and abandonment
@@ -2345,6 +2363,13 @@ and runs, and fails on a point that was never hit unless
        still incomplete
    * - ``bat_rob_cov.c_ended_buffer_freed``
      - The buffer of an ended band is freed once no line reads it
+   * - ``bat_rob_cov.c_old_first_beat_after_vsync``
+     - The first beat of a line of the old frame is taken after the
+       frame-start cycle of a vsync that is not early
+   * - ``bat_rob_cov.c_old_first_beat_after_early_vsync``
+     - As above, after an early vsync
+   * - ``bat_rob_cov.c_first_beat_at_frame_start``
+     - A first beat is taken in the frame-start cycle
    * - ``bat_unpack_cov.c_half_negative``, ``c_half_infinite``,
        ``c_half_not_a_number``
      - An RGBA16F fill beat holds a negative value, an infinity or a NaN
