@@ -713,7 +713,9 @@ run of ``dv/tests.list``.
      - top_latch_old_line, top_latch_old_line_r40 and
        top_latch_old_line_r50 on top, top_p1 and top_p4 (LATCH_LAST and
        LATCH_MAX of slice 0 after the counters are cleared, which read 0
-       before the fix); rob_old_frame_first_beat_s22,
+       before the fix); top_latch_stall_s1 to s3, top_p1_latch_stall_s4
+       and top_p4_latch_stall_s5, which fail before the fix at a slice 0
+       that waited while an old line was taken; rob_old_frame_first_beat_s22,
        rob_p1_old_frame_first_beat_s23, rob_p4_old_frame_first_beat_s24,
        rob_early_old_first_beat_s25, rob_p1_early_old_first_beat_s26 and
        rob_p4_early_old_first_beat_s27, which fail on the old report;

@@ -1303,6 +1303,83 @@ frame and ends with a whole 64-pixel frame, whose line 0 must be reported.
      - Line 4's first beat is taken at the rise and reported only when it
        is taken before the frame-start cycle
 
+2.9 Latch Measurement under Output Stalls
+-----------------------------------------
+
+The ``latch_stall`` runs hold the display's tready at random places over 10
+frames and compare every LATCH_LAST and LATCH_MAX read with a model of the
+measurement rules. The window is 32 pixels by 48 lines, with FIRST_ACTIVE 2
+to 5, a line period of 4B + 60 to 4B + 120 cycles (B the beats of a line),
+one to three blanking lines after the active lines and FRAME_LEAD 0. The
+display takes a beat in 90% of the cycles with random stalls. No eye renders
+(half the seeds have a buffer in use without a mesh, the others no buffer),
+so no slice is held and every latch falls on its cycle of the Interface
+Specification, section 8.3. The run draws the following for each frame:
+
+* An early vsync away from every latch (one frame in five), or otherwise in
+  one frame in four a line before the last of half to twice the period,
+  which moves the next frame's latches against its lines.
+* A hold of tready across the vsync (seven frames in ten), so that an old
+  line can be sent after the frame start, a hold of half to three
+  line periods within the frame, so that line starts wait and are ignored,
+  and up to four short holds.
+* COUNTER_CLEAR in three frames in five, in four of ten of those one line
+  period before the vsync.
+* New values of SLICE_LINES (8 to 128), LATCH_LEAD0 and LATCH_LEAD for the
+  next frame, away from both frame starts.
+* LATCH_LAST and LATCH_MAX reads 8 to 8 + B cycles after every first
+  left-eye beat, and three reads at random points.
+
+The model is written from the Interface Specification, sections 5.7, 8.3,
+8.4, 8.6 and 8.7. It takes the pulses, the left-eye beats and the APB
+accesses logged at the ports, and gives the latch cycles, the line starts
+sent, waiting or ignored, the four measurement places, the latches after
+their first beat and the first lines never sent. A line start from 3
+cycles before to 2 cycles after the last beat of the line ahead is followed
+both ways, and the line counts seen after each ``tuser`` rule out the
+readings that the stream contradicts. The specification leaves some
+outcomes open, and there the comparison is skipped and counted: a line
+start that no reading decides, a latch within 2 cycles of its first beat or
+of the next vsync, a slice whose first line is sent after the next frame
+start, a clear within 8 cycles after a measurement, and a read within 8
+cycles of an update. The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Reads
+     - Every LATCH_LAST and LATCH_MAX read for which the model gives one
+       value equals it. At least one slice is measured and one read compared
+   * - Line starts
+     - Between one and 16 readings of the line starts are left that match
+       the stream
+   * - End counters
+     - LATCHES and FRAME_RESTARTS since the last clear, unless a latch or an
+       early vsync falls next to that clear or a latch next to a frame start
+       or the final read. The model finds exactly the early vsyncs forced
+   * - Memory and framing
+     - No read burst, and no framing error at the display
+
+The runs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Build
+     - Seeds
+   * - top_latch_stall_s1 to s3
+     - ``top``
+     - 1 to 3
+   * - top_p1_latch_stall_s4
+     - ``top_p1``
+     - 4
+   * - top_p4_latch_stall_s5
+     - ``top_p4``
+     - 5
+
 3. Counters
 ===========
 
@@ -1852,10 +1929,11 @@ where no top-level run compares the feature.
    * - LATCH_LAST across a line of the previous frame sent after a frame
        start
      - 8.3, 8.7
-     - top_latch_old_line runs on top, top_p1 and top_p4, every run
-       (``bat_top_chk``, ``bat_rob_chk``)
-     - Slice 0 measured after the old line's first beat, and only first
-       beats of lines of the current frame reported (section 2.8)
+     - top_latch_old_line runs on top, top_p1 and top_p4, latch_stall
+       runs, every run (``bat_top_chk``, ``bat_rob_chk``)
+     - Slice 0 measured after the old line's first beat, every decided
+       read against the measurement model, and only first beats of lines of
+       the current frame reported (sections 2.8 and 2.9)
    * - Bands, underflow and abandonment
      - 8.5
      - top_underflow, top_abandon, top_p4_abandon, top_p4_abandon_b10,
