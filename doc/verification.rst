@@ -1337,9 +1337,9 @@ sent, waiting or ignored, the four measurement places, the latches after
 their first beat and the first lines never sent. A line start from 3
 cycles before to 2 cycles after the last beat of the line ahead is followed
 both ways, and the line counts seen after each ``tuser`` rule out the
-readings that the stream contradicts. The specification leaves some
-outcomes open, and there the comparison is skipped and counted: a line
-start that no reading decides, a latch within 2 cycles of its first beat or
+readings that the stream contradicts. The comparison is skipped and
+counted where the model does not decide the outcome: a line start that no
+reading decides, a latch within 2 cycles of its first beat or
 of the next vsync, a slice whose first line is sent after the next frame
 start, a clear within 8 cycles after a measurement, and a read within 8
 cycles of an update. The checks are listed below.
