@@ -772,11 +772,15 @@ same number. The abandoned band's queued requests still pass the tag unit
 and filter and return their references, but their writes are dropped.
 
 Each buffer keeps a state (free, claimed or complete), the band that owns
-it and the frame epoch of its claim. The free flag to the walker is set when
-any buffer is free, and a claim takes the free buffer with the lowest number.
-A write goes to the claimed buffer whose band and epoch match its own, found
-by comparing every entry, and the formatter finds the complete buffer of its
-line's band the same way.
+it, the frame epoch of its claim and an old flag. The epoch is one bit, the
+parity of the frame, so it matches again two frame starts later. The old
+flag is set by every frame start that leaves the buffer held and cleared
+when the buffer is freed or claimed, and a buffer of the current frame is
+one whose old flag is clear. The free flag to the walker is set when any
+buffer is free, and a claim takes the free buffer with the lowest number. A
+write goes to the claimed buffer of the current frame whose band and epoch
+match its own, found by comparing every entry. The formatter finds the
+complete buffer of its line's band by band, epoch and old flag.
 
 Each buffer registers its own write (enable, address, pixel mask and data)
 in front of its RAMs, so the band match and the address sum end at a
@@ -789,7 +793,7 @@ in that clock, and a buffer about to complete accepts no further write.
 
 A buffer is normally freed in the clock in which the formatter issues the
 last read of its band's last line. An abandonment of bands b and b + 1 frees
-the buffers of those two bands of the current frame epoch, and an early vsync
+the buffers of those two bands of the current frame, and an early vsync
 frees every buffer once the line being sent has been read. The formatter makes
 the completeness and abandonment tests of a line when it takes the line from
 the waiting slot, so at an abandonment it reads no buffer of band b or b + 1.
@@ -798,30 +802,40 @@ completed its buffer in the meantime.
 
 An ignored start of a band's last line (Belfort-ATW Interface Specification,
 section 8.6) is tested in its own cycle. When the band has no complete buffer
-of the current epoch and is not already abandoned, the reorder buffer
+of the current frame and is not already abandoned, the reorder buffer
 abandons bands b and b + 1 through the same registers as a line that is
 taken, and with the same keep flag for band b + 2. The two sources cannot
 meet in one clock, because a start is ignored only while the waiting slot is
 full and not taken.
 
-A complete band whose last line start is ignored is never read to its end,
-so its buffer is given up by a separate rule. The reorder buffer keeps the
-number of the latest band whose last line start was ignored in the current
-frame. Each buffer has an ended flag, which is set one clock after its band
-is found at or below that number. A buffer whose flag is set is freed as
-soon as neither the waiting line start nor the line being read belongs to
-its band and epoch. A frame start frees at once every buffer that no line of
-the old frame still needs, and sets the flag of the one that a line still
-needs. The compare ends at the flag register, so it adds nothing to the path
-from the buffer state to the free flag.
+A complete band whose last line start is ignored is never read to its end, so
+its buffer is given up by a separate rule. The reorder buffer keeps the number
+of the latest band whose last line start was ignored in the current frame.
+Each buffer has an ended flag, which is set one clock after its band is found
+at or below that number. A buffer whose flag is set is freed as soon as
+neither the waiting line start nor the line being read matches its band, epoch
+and old flag. A frame start frees at once every buffer that no line of the old
+frame still needs, and sets the flag of the one that a line still needs. The
+compare ends at the flag register, so it adds nothing to the path from the
+buffer state to the free flag.
 
 A line keeps the active width, the buffer valid flag and the frame epoch
 that were in effect at its line start, so a line of the old frame still
-waiting at a frame start is sent with the old frame's width and framing. Its
-tests use its own epoch, so it never abandons a band of the new frame and the
-new frame's abandonment registers never make it black. An early vsync blocks
-the take of the waiting line in its own cycle, because the line is dropped
-and its buffer freed in that cycle.
+waiting at a frame start is sent with the old frame's width and framing. The
+waiting line and the line being sent also carry an old flag, which is set by
+every frame start they meet, one in the cycle of the line start included.
+A line whose flag is set never abandons a band of the new frame, and the new
+frame's abandonment registers never make it black. An early vsync blocks the
+take of the waiting line in its own cycle, because the line is dropped and
+its buffer freed in that cycle.
+
+The first beat of a line taken on the stream is reported to the sequencer with
+its line number one cycle later, for the LATCH_LAST measurement (Belfort-ATW
+Interface Specification, sections 8.3 and 8.4), unless the line's old flag is
+set or the beat is taken in the frame-start cycle. A line of an earlier frame
+therefore never discards a measurement of the new frame. A line is taken only
+once no beat of the line before it is left in the formatter, so one flag in
+the generator serves every beat in flight.
 
 These frees do not follow band order, so a claim takes the lowest free
 buffer rather than a buffer fixed by turn, and the next band takes whichever

@@ -706,8 +706,8 @@ run of ``dv/tests.list``.
        stale, because the old line's number is above slice 0's first line.
        LATCH_LAST and LATCH_MAX then missed slice 0.
      - minor
-     - The reorder buffer keeps the frame epoch of the line being sent and
-       reports a first beat only for a line of the current frame. A beat
+     - The reorder buffer reports a first beat only for a line of the
+       current frame, which it tells by the old flag of row B24. A beat
        taken in the frame-start cycle belongs to the old frame. The
        sequencer is unchanged (Interface Specification, section 8.3).
      - top_latch_old_line, top_latch_old_line_r40 and
@@ -719,12 +719,34 @@ run of ``dv/tests.list``.
        rob_p1_old_frame_first_beat_s23, rob_p4_old_frame_first_beat_s24,
        rob_early_old_first_beat_s25, rob_p1_early_old_first_beat_s26 and
        rob_p4_early_old_first_beat_s27, which fail on the old report;
-       a_first_beat_report, a_first_beat_report_line and a_line_epoch in
-       bat_rob_chk, of which a_first_beat_report fires on the old report in
-       the six rob runs above; a_first_beat_report_current and
+       a_first_beat_report and a_first_beat_report_line in bat_rob_chk, of
+       which a_first_beat_report fires on the old report in the six rob
+       runs above; a_first_beat_report_current and
        a_first_beat_reported in bat_top_chk, which fire before the fix in
        top_width_old_line_32_64 on top, top_p1 and top_p4,
        top_waiting_line_vsync and top_wait_vsync_behind_wait
+   * - B24
+     - The reorder buffer told a held line or band buffer of an earlier
+       frame from the current frame by a one-bit frame parity, which
+       matches again after two frame starts. A line held across two frame
+       starts that are not early, with tready low for over a frame period,
+       was then taken for a line of the new frame. Its first beat was
+       reported to the sequencer, and with its band incomplete it abandoned
+       the new frame's bands of the same numbers, whose lines went black. A
+       buffer kept across two frame starts aliased the same way in the
+       ignored-start, keep, abandonment and ended tests, and with three
+       buffers an incomplete one could take the writes of the new frame's
+       band of the same number.
+     - major
+     - The waiting line, the line being sent and every band buffer carry an
+       old flag, set by every frame start they meet and cleared for a
+       buffer when it is freed or claimed. The tests for a line or buffer
+       of the current frame use the flag, a line matches a buffer by band,
+       parity and flag, and no write goes to an old buffer.
+     - a_line_old in bat_rob_chk, which checks the flag of the line being
+       sent against the checker's own count of frame starts in every rob
+       and top-level run. No run holds a line or a buffer across two frame
+       starts
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that

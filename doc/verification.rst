@@ -1235,7 +1235,7 @@ of the first beat of each line (Interface Specification, sections 8.3 and
 each eye at the ports of ``bat_top``, and whether the line's start was
 accepted after the latest frame start. ``bat_rob_chk`` carries the line
 number and frame parity of each line from its start to its take inside the
-reorder buffer, and counts the frame starts that the line meets. Each
+reorder buffer, and counts up to two frame starts that the line meets. Each
 counts a start or a first beat in the frame-start cycle as the old frame's.
 They are bound in every top-level binary, ``bat_rob_chk`` also in the rob
 unit binaries, and make the assertions below.
@@ -1253,18 +1253,17 @@ unit binaries, and make the assertions below.
        number
    * - ``bat_rob_chk.a_first_beat_report``
      - The report comes in the cycle after the first beat of a line of the
-       current frame is taken, and in no other cycle. A line that meets two
-       or more frame starts is not checked, because the design keeps a
-       one-bit frame parity
+       current frame is taken, and in no other cycle. The first beat of a
+       line that has met two or more frame starts is not checked here
    * - ``bat_rob_chk.a_first_beat_report_line``
      - A report carries the line number of that line
    * - ``bat_rob_chk.a_stage_beat_of_line``,
        ``a_queue_beat_of_line``
      - Every beat in stage 1 and in the output queue belongs to the line
        taken last
-   * - ``bat_rob_chk.a_line_epoch``
-     - While a line is sent, the epoch kept for it equals the frame parity
-       of its start
+   * - ``bat_rob_chk.a_line_old``
+     - While a line is sent, its old flag is set exactly when the line has
+       met a frame start since its start, by the checker's own count
 
 The reorder buffer's unit bench also checks every report against its own
 queue of lines, in every rob run. The runs below place the take of
