@@ -743,10 +743,18 @@ run of ``dv/tests.list``.
        buffer when it is freed or claimed. The tests for a line or buffer
        of the current frame use the flag, a line matches a buffer by band,
        parity and flag, and no write goes to an old buffer.
-     - a_line_old in bat_rob_chk, which checks the flag of the line being
-       sent against the checker's own count of frame starts in every rob
-       and top-level run. No run holds a line or a buffer across two frame
-       starts
+     - rob_two_frames_held_s28, rob_p1_two_frames_held_s29 and
+       rob_p4_two_frames_held_s30, which fail on the parity design;
+       a_line_old, a_old_line_no_abandon, a_read_buffer_of_line_frame and
+       a_write_owner in bat_rob_chk, which tags lines and buffers with its
+       own frame count, and of which a_write_owner and
+       a_read_buffer_of_line_frame fire at PIX_PER_CLK 4 when the old-flag
+       terms are left out of the write and line matches;
+       top_latch_two_frames, top_two_frames_old_pixels and
+       top_two_frames_black on top, top_p1 and top_p4, which fail on the
+       parity design. top_two_frames_band_black still fails (known issue):
+       reads of frame 1's band 1 that return after the vsync of frame 3 are
+       written into frame 3's buffer of band 1
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that

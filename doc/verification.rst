@@ -538,10 +538,50 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        0 of frames 0, 1 and 2, equals that beat's cycle minus the latch
        cycle plus one (Interface Specification, sections 8.3 and 8.4), and
        LATCH_MAX equals frame 2's value after the clear. Before the clear
-       TIMING_ERRORS is 1 and LATCH_MAX the larger of frames 0 and 1. The
-       old line's first beat follows the latch on both eyes. Frames 0 to 2
-       bit-exact, and since the clear LATCHES 1, FRAMES 2, TIMING_ERRORS and
-       FRAME_RESTARTS 0, LINES_SENT 10, no underflow or abandoned band
+       TIMING_ERRORS is 1, LINES_SENT 14, no underflow or abandoned band,
+       and LATCH_MAX the larger of frames 0 and 1. The old line's first
+       beat follows the latch on both eyes. Frames 0 to 2 bit-exact, and
+       since the clear LATCHES 1, FRAMES 2, TIMING_ERRORS and
+       FRAME_RESTARTS 0, LINES_SENT 10, no underflow or abandoned band, and
+       none of the underflow, abandonment and timing bits of IRQ_STATUS
+   * - top_latch_two_frames, top_two_frames_old_pixels,
+       top_two_frames_black, top_two_frames_band_black
+     - 144, 147, 145, 146
+     - As top_latch_old_line, with tready held low through frame 2 and
+       released 30 cycles after the vsync of frame 3, and COUNTER_CLEAR one
+       line period before that vsync. Neither vsync is early, and every
+       line start of frame 2 is ignored. top_latch_two_frames keeps one
+       buffer, and the other runs submit a buffer of its own for frame 1
+       and a third for frame 3. top_two_frames_black holds every read of
+       frame 1's buffer until 500 cycles after the vsync of frame 2, so its
+       bands 0 and 1 are abandoned. top_two_frames_band_black holds the
+       tiles that band 1 of frame 1 is the first to read until 200 cycles
+       after the vsync of frame 3, so band 1 is incomplete and not
+       abandoned when line 7 begins. Reads return out of order in these two
+       runs
+     - The checks of top_latch_old_line on frame 3, with TIMING_ERRORS 9
+       and the underflows and abandonments of the held reads before the
+       clear. Line 7 of frame 1 carries that frame's pixels, which differ
+       from frame 3's line 7, or is black, counted in UNDERFLOW_LINES and
+       sets UNDERFLOW0 and UNDERFLOW1, and abandons no band (Interface
+       Specification, section 8.7). Frame 3 bit-exact from its own buffer.
+       top_two_frames_band_black fails on top, top_p1 and top_p4 (known
+       issue): the reads of frame 1's band 1 return after the vsync of
+       frame 3, their writes land in frame 3's buffer of band 1, lines 4
+       to 7 of frame 3 carry frame 1's lines, and a_band_complete_full in
+       ``bat_rob_chk`` fires
+   * - top_old_line0_early_vsync
+     - 148
+     - The panel of top_latch_old_line over 3 frames. Both streams hold
+       tready low from the pulse of line 0 of frame 1, and a vsync is
+       forced 76 cycles after that pulse, before line 1 starts, so it is
+       early. tready rises 30 cycles after it
+     - The old line 0 is sent whole after the frame start with ``tuser`` on
+       its first beat, and frame 2 follows with its own ``tuser`` and exact
+       lines. FRAMES 4, FRAME_RESTARTS 1, TIMING_ERRORS 1, LATCHES 3,
+       LINES_SENT 17, no underflow or abandoned band. The run fails on top,
+       top_p1 and top_p4 (known issue): ``a_one_tuser_per_frame`` in
+       ``bat_top_chk`` fires at the ``tuser`` of frame 2
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -794,6 +834,12 @@ listed below.
      - 141, 142, 143
      - As top_latch_old_line, with 32 and 8 beats a line. No check depends
        on PIX_PER_CLK
+   * - top_p1_latch_two_frames, top_p1_two_frames_old_pixels,
+       top_p1_two_frames_black, top_p1_two_frames_band_black,
+       top_p1_old_line0_early_vsync and the same on top_p4
+     - 144 to 148
+     - As the runs of ``top`` of the same names, with 32 and 8 beats a
+       line. No check depends on PIX_PER_CLK
    * - top_p4_gap_idle_eye
      - 47
      - The checks of top_gap_idle_eye, with three band buffers for the
@@ -1233,9 +1279,10 @@ of the first beat of each line (Interface Specification, sections 8.3 and
 8.4). Two checkers follow that report with models of their own.
 ``bat_top_chk`` follows the line number of the waiting and the sent line of
 each eye at the ports of ``bat_top``, and whether the line's start was
-accepted after the latest frame start. ``bat_rob_chk`` carries the line
-number and frame parity of each line from its start to its take inside the
-reorder buffer, and counts up to two frame starts that the line meets. Each
+accepted after the latest frame start. ``bat_rob_chk`` counts the frame
+starts itself and tags each line with the count at its start and each band
+buffer with the count at its claim, so its frame of a line or buffer never
+aliases however many frame starts it is held across. Each
 counts a start or a first beat in the frame-start cycle as the old frame's.
 They are bound in every top-level binary, ``bat_rob_chk`` also in the rob
 unit binaries, and make the assertions below.
@@ -1253,8 +1300,7 @@ unit binaries, and make the assertions below.
        number
    * - ``bat_rob_chk.a_first_beat_report``
      - The report comes in the cycle after the first beat of a line of the
-       current frame is taken, and in no other cycle. The first beat of a
-       line that has met two or more frame starts is not checked here
+       current frame is taken, and in no other cycle
    * - ``bat_rob_chk.a_first_beat_report_line``
      - A report carries the line number of that line
    * - ``bat_rob_chk.a_stage_beat_of_line``,
@@ -1263,13 +1309,22 @@ unit binaries, and make the assertions below.
        taken last
    * - ``bat_rob_chk.a_line_old``
      - While a line is sent, its old flag is set exactly when the line has
-       met a frame start since its start, by the checker's own count
+       met a frame start since its start
+   * - ``bat_rob_chk.a_old_line_no_abandon``
+     - A line of an earlier frame, taken after a frame start, abandons no
+       band
+   * - ``bat_rob_chk.a_read_buffer_of_line_frame``
+     - A line reads only a buffer claimed in the frame of its start
+   * - ``bat_rob_chk.a_write_owner``
+     - A write lands only in the buffer that its own band has claimed in
+       the current frame
 
 The reorder buffer's unit bench also checks every report against its own
-queue of lines, in every rob run. The runs below place the take of
-an old line's first beat around the frame-start cycle, which no top-level
-run controls to the cycle. Each case starts from a reset with a 64-pixel
-frame and ends with a whole 64-pixel frame, whose line 0 must be reported.
+queue of lines, in every rob run. The runs below place the take of an old
+line's first beat around the frame-start cycle, which no top-level run
+controls to the cycle, or hold a line across two frame starts. Each case
+starts from a reset with a 64-pixel frame. In the first two rows it ends
+with a whole 64-pixel frame, whose line 0 must be reported.
 
 .. list-table::
    :header-rows: 1
@@ -1301,6 +1356,19 @@ frame and ends with a whole 64-pixel frame, whose line 0 must be reported.
        frame-start cycle, or 30 cycles after it
      - Line 4's first beat is taken at the rise and reported only when it
        is taken before the frame-start cycle
+   * - rob_two_frames_held_s28, rob_p1_two_frames_held_s29,
+       rob_p4_two_frames_held_s30
+     - rob 28, rob_p1 29, rob_p4 30
+     - Eight cases of an 8-line frame in which line 6 is held with 1 or 8
+       beats left and line 7 waits. tready stays low through the next frame,
+       whose line starts are all ignored, and rises 30 or 150 cycles after
+       the vsync of the frame after it. Band 1 is complete, or its last
+       write is never sent. With PIX_PER_CLK 4 and the late rise the new
+       frame's band 1 must be claimed while the old band 1 still holds its
+       buffer
+     - Line 7 is sent with its own frame's pixels, or black and counted as
+       an underflow, abandons no band and is not reported. Both later
+       frames exact, with no black line and no abandonment
 
 2.9 Latch Measurement under Output Stalls
 -----------------------------------------
@@ -1928,8 +1996,9 @@ where no top-level run compares the feature.
    * - LATCH_LAST across a line of the previous frame sent after a frame
        start
      - 8.3, 8.7
-     - top_latch_old_line runs on top, top_p1 and top_p4, latch_stall
-       runs, every run (``bat_top_chk``, ``bat_rob_chk``)
+     - top_latch_old_line and top_latch_two_frames runs on top, top_p1 and
+       top_p4, latch_stall runs, every run (``bat_top_chk``,
+       ``bat_rob_chk``)
      - Slice 0 measured after the old line's first beat, every decided
        read against the measurement model, and only first beats of lines of
        the current frame reported (sections 2.8 and 2.9)
@@ -2447,6 +2516,15 @@ and runs, and fails on a point that was never hit unless
      - As above, after an early vsync
    * - ``bat_rob_cov.c_first_beat_at_frame_start``
      - A first beat is taken in the frame-start cycle
+   * - ``bat_rob_cov.c_waiting_line_two_starts``,
+       ``c_sent_line_two_starts``
+     - A frame start meets a waiting line or a line being sent that an
+       earlier frame start has already made old
+   * - ``bat_rob_cov.c_buffer_kept_two_starts``
+     - A frame start leaves held a buffer that is already old
+   * - ``bat_rob_cov.c_claim_band_of_kept_buffer``
+     - A band is claimed whose number and frame parity a kept old buffer
+       still holds
    * - ``bat_unpack_cov.c_half_negative``, ``c_half_infinite``,
        ``c_half_not_a_number``
      - An RGBA16F fill beat holds a negative value, an infinity or a NaN
