@@ -698,6 +698,63 @@ run of ``dv/tests.list``.
        layout check reads both back.
      - ``make budget`` (fails on the old SDC); ``make pnr UNIT=bat_rob``,
        ``bat_seq`` and ``bat_recip`` under the present SDC
+   * - B23
+     - The reorder buffer reported to the sequencer the first beat of every
+       line, also of a line of the previous frame sent after a frame start
+       (Interface Specification, section 8.7). When that beat came after
+       slice 0's latch, the sequencer discarded slice 0's measurement as
+       stale, because the old line's number is above slice 0's first line.
+       LATCH_LAST and LATCH_MAX then missed slice 0.
+     - minor
+     - The reorder buffer reports a first beat only for a line of the
+       current frame, which it tells by the old flag of row B24. A beat
+       taken in the frame-start cycle belongs to the old frame. The
+       sequencer is unchanged (Interface Specification, section 8.3).
+     - top_latch_old_line, top_latch_old_line_r40 and
+       top_latch_old_line_r50 on top, top_p1 and top_p4 (LATCH_LAST and
+       LATCH_MAX of slice 0 after the counters are cleared, which read 0
+       before the fix); top_latch_stall_s1 to s3, top_p1_latch_stall_s4
+       and top_p4_latch_stall_s5, which fail before the fix at a slice 0
+       that waited while an old line was taken; rob_old_frame_first_beat_s22,
+       rob_p1_old_frame_first_beat_s23, rob_p4_old_frame_first_beat_s24,
+       rob_early_old_first_beat_s25, rob_p1_early_old_first_beat_s26 and
+       rob_p4_early_old_first_beat_s27, which fail on the old report;
+       a_first_beat_report and a_first_beat_report_line in bat_rob_chk, of
+       which a_first_beat_report fires on the old report in the six rob
+       runs above; a_first_beat_report_current and
+       a_first_beat_reported in bat_top_chk, which fire before the fix in
+       top_width_old_line_32_64 on top, top_p1 and top_p4,
+       top_waiting_line_vsync and top_wait_vsync_behind_wait
+   * - B24
+     - The reorder buffer told a held line or band buffer of an earlier
+       frame from the current frame by a one-bit frame parity, which
+       matches again after two frame starts. A line held across two frame
+       starts that are not early, with tready low for over a frame period,
+       was then taken for a line of the new frame. Its first beat was
+       reported to the sequencer, and with its band incomplete it abandoned
+       the new frame's bands of the same numbers, whose lines went black. A
+       buffer kept across two frame starts aliased the same way in the
+       ignored-start, keep, abandonment and ended tests, and with three
+       buffers an incomplete one could take the writes of the new frame's
+       band of the same number.
+     - major
+     - The waiting line, the line being sent and every band buffer carry an
+       old flag, set by every frame start they meet and cleared for a
+       buffer when it is freed or claimed. The tests for a line or buffer
+       of the current frame use the flag, a line matches a buffer by band,
+       parity and flag, and no write goes to an old buffer.
+     - rob_two_frames_held_s28, rob_p1_two_frames_held_s29 and
+       rob_p4_two_frames_held_s30, which fail on the parity design;
+       a_line_old, a_old_line_no_abandon, a_read_buffer_of_line_frame and
+       a_write_owner in bat_rob_chk, which tags lines and buffers with its
+       own frame count, and of which a_write_owner and
+       a_read_buffer_of_line_frame fire at PIX_PER_CLK 4 when the old-flag
+       terms are left out of the write and line matches;
+       top_latch_two_frames, top_two_frames_old_pixels and
+       top_two_frames_black on top, top_p1 and top_p4, which fail on the
+       parity design. top_two_frames_band_black still fails (known issue):
+       reads of frame 1's band 1 that return after the vsync of frame 3 are
+       written into frame 3's buffer of band 1
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that

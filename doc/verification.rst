@@ -523,6 +523,65 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        progress (Interface Specification, section 5.7). STATUS, IRQ_STATUS, ``irq``,
        LINE_PERIOD, CURRENT_ID, the time base and the retire FIFO keep their
        values
+   * - top_latch_old_line, top_latch_old_line_r40, top_latch_old_line_r50
+     - 141, 142, 143
+     - A 32-pixel window of 8 active lines in one slice, on 14 display lines
+       of 152 cycles with FIRST_ACTIVE 5, FRAME_LEAD 0 and LATCH_LEAD0 of
+       1,064, so slice 0 latches in cycle 9 of every frame. One pose,
+       latency 100, and a display that keeps tready high outside its hold.
+       Both streams hold tready low from 9 cycles after the pulse of line 6
+       of frame 1, so line 7 waits across the vsync of frame 2, which is not
+       early. COUNTER_CLEAR is written one line period before that vsync,
+       and tready rises 30, 40 or 50 cycles after it, so the old line 7 is
+       sent after slice 0 of frame 2 has latched. Frame 3 starts disabled
+     - LATCH_LAST, read from 8 cycles after the first left-eye beat of line
+       0 of frames 0, 1 and 2, equals that beat's cycle minus the latch
+       cycle plus one (Interface Specification, sections 8.3 and 8.4), and
+       LATCH_MAX equals frame 2's value after the clear. Before the clear
+       TIMING_ERRORS is 1, LINES_SENT 14, no underflow or abandoned band,
+       and LATCH_MAX the larger of frames 0 and 1. The old line's first
+       beat follows the latch on both eyes. Frames 0 to 2 bit-exact, and
+       since the clear LATCHES 1, FRAMES 2, TIMING_ERRORS and
+       FRAME_RESTARTS 0, LINES_SENT 10, no underflow or abandoned band, and
+       none of the underflow, abandonment and timing bits of IRQ_STATUS
+   * - top_latch_two_frames, top_two_frames_old_pixels,
+       top_two_frames_black, top_two_frames_band_black
+     - 144, 147, 145, 146
+     - As top_latch_old_line, with tready held low through frame 2 and
+       released 30 cycles after the vsync of frame 3, and COUNTER_CLEAR one
+       line period before that vsync. Neither vsync is early, and every
+       line start of frame 2 is ignored. top_latch_two_frames keeps one
+       buffer, and the other runs submit a buffer of its own for frame 1
+       and a third for frame 3. top_two_frames_black holds every read of
+       frame 1's buffer until 500 cycles after the vsync of frame 2, so its
+       bands 0 and 1 are abandoned. top_two_frames_band_black holds the
+       tiles that band 1 of frame 1 is the first to read until 200 cycles
+       after the vsync of frame 3, so band 1 is incomplete and not
+       abandoned when line 7 begins. Reads return out of order in these two
+       runs
+     - The checks of top_latch_old_line on frame 3, with TIMING_ERRORS 9
+       and the underflows and abandonments of the held reads before the
+       clear. Line 7 of frame 1 carries that frame's pixels, which differ
+       from frame 3's line 7, or is black, counted in UNDERFLOW_LINES and
+       sets UNDERFLOW0 and UNDERFLOW1, and abandons no band (Interface
+       Specification, section 8.7). Frame 3 bit-exact from its own buffer.
+       top_two_frames_band_black fails on top, top_p1 and top_p4 (known
+       issue): the reads of frame 1's band 1 return after the vsync of
+       frame 3, their writes land in frame 3's buffer of band 1, lines 4
+       to 7 of frame 3 carry frame 1's lines, and a_band_complete_full in
+       ``bat_rob_chk`` fires
+   * - top_old_line0_early_vsync
+     - 148
+     - The panel of top_latch_old_line over 3 frames. Both streams hold
+       tready low from the pulse of line 0 of frame 1, and a vsync is
+       forced 76 cycles after that pulse, before line 1 starts, so it is
+       early. tready rises 30 cycles after it
+     - The old line 0 is sent whole after the frame start with ``tuser`` on
+       its first beat, and frame 2 follows with its own ``tuser`` and exact
+       lines. FRAMES 4, FRAME_RESTARTS 1, TIMING_ERRORS 1, LATCHES 3,
+       LINES_SENT 17, no underflow or abandoned band. The run fails on top,
+       top_p1 and top_p4 (known issue): ``a_one_tuser_per_frame`` in
+       ``bat_top_chk`` fires at the ``tuser`` of frame 2
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -769,6 +828,18 @@ listed below.
      - As top_counter_clear. After the clear in the latch cycle,
        STEP_STALLS lies between the split pairs of bands 6 to 15 and those
        of bands 5 to 15 with PIX_PER_CLK 2 and 4, and is 0 with 1
+   * - top_p1_latch_old_line, top_p1_latch_old_line_r40,
+       top_p1_latch_old_line_r50, top_p4_latch_old_line,
+       top_p4_latch_old_line_r40, top_p4_latch_old_line_r50
+     - 141, 142, 143
+     - As top_latch_old_line, with 32 and 8 beats a line. No check depends
+       on PIX_PER_CLK
+   * - top_p1_latch_two_frames, top_p1_two_frames_old_pixels,
+       top_p1_two_frames_black, top_p1_two_frames_band_black,
+       top_p1_old_line0_early_vsync and the same on top_p4
+     - 144 to 148
+     - As the runs of ``top`` of the same names, with 32 and 8 beats a
+       line. No check depends on PIX_PER_CLK
    * - top_p4_gap_idle_eye
      - 47
      - The checks of top_gap_idle_eye, with three band buffers for the
@@ -1199,6 +1270,182 @@ access cycle. The uses of it read in the other top-level tests stamp poses at
 least four cycles before the latch that must take them, so the lag only
 makes those poses due earlier. The runs above count from the reset release
 instead.
+
+2.8 First-Beat Reports
+----------------------
+
+The sequencer measures LATCH_LAST from the left-eye reorder buffer's report
+of the first beat of each line (Interface Specification, sections 8.3 and
+8.4). Two checkers follow that report with models of their own.
+``bat_top_chk`` follows the line number of the waiting and the sent line of
+each eye at the ports of ``bat_top``, and whether the line's start was
+accepted after the latest frame start. ``bat_rob_chk`` counts the frame
+starts itself and tags each line with the count at its start and each band
+buffer with the count at its claim, so its frame of a line or buffer never
+aliases however many frame starts it is held across. Each
+counts a start or a first beat in the frame-start cycle as the old frame's.
+They are bound in every top-level binary, ``bat_rob_chk`` also in the rob
+unit binaries, and make the assertions below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``bat_top_chk.a_first_beat_report_current``
+     - A report comes only in the cycle after the first beat of a line of
+       the current frame is taken on the left-eye stream
+   * - ``bat_top_chk.a_first_beat_reported``
+     - Every such first beat is reported in the next cycle with its line
+       number
+   * - ``bat_rob_chk.a_first_beat_report``
+     - The report comes in the cycle after the first beat of a line of the
+       current frame is taken, and in no other cycle
+   * - ``bat_rob_chk.a_first_beat_report_line``
+     - A report carries the line number of that line
+   * - ``bat_rob_chk.a_stage_beat_of_line``,
+       ``a_queue_beat_of_line``
+     - Every beat in stage 1 and in the output queue belongs to the line
+       taken last
+   * - ``bat_rob_chk.a_line_old``
+     - While a line is sent, its old flag is set exactly when the line has
+       met a frame start since its start
+   * - ``bat_rob_chk.a_old_line_no_abandon``
+     - A line of an earlier frame, taken after a frame start, abandons no
+       band
+   * - ``bat_rob_chk.a_read_buffer_of_line_frame``
+     - A line reads only a buffer claimed in the frame of its start
+   * - ``bat_rob_chk.a_write_owner``
+     - A write lands only in the buffer that its own band has claimed in
+       the current frame
+
+The reorder buffer's unit bench also checks every report against its own
+queue of lines, in every rob run. The runs below place the take of an old
+line's first beat around the frame-start cycle, which no top-level run
+controls to the cycle, or hold a line across two frame starts. Each case
+starts from a reset with a 64-pixel frame. In the first two rows it ends
+with a whole 64-pixel frame, whose line 0 must be reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Builds and seeds
+     - Stimulus
+     - Checks
+   * - rob_old_frame_first_beat_s22, rob_p1_old_frame_first_beat_s23,
+       rob_p4_old_frame_first_beat_s24
+     - rob 22, rob_p1 23, rob_p4 24
+     - Eight cases of an 8-line frame in which line 6 is held with 1 or 8
+       beats left while line 7 starts and waits, and a vsync that is not
+       early follows. tready rises 3 cycles before, in, 3 cycles after or 30
+       cycles after the frame-start cycle. In five more cases line 6 ends
+       first and line 7's first beat is offered with tready low, which
+       rises from 2 cycles before to 2 cycles after the frame-start cycle
+     - Line 7's first beat is reported only when it is taken before the
+       frame-start cycle, and an offered beat is taken at the rise. The run
+       fails unless line 6 ends after the frame start in some case and old
+       first beats are taken one cycle before, in and one cycle after the
+       frame-start cycle
+   * - rob_early_old_first_beat_s25, rob_p1_early_old_first_beat_s26,
+       rob_p4_early_old_first_beat_s27
+     - rob 25, rob_p1 26, rob_p4 27
+     - Six cases of a 16-line frame. The first beat of line 4 is offered
+       with tready low, and an early vsync follows, so line 4 is the line
+       being sent. tready rises from 2 cycles before to 2 cycles after the
+       frame-start cycle, or 30 cycles after it
+     - Line 4's first beat is taken at the rise and reported only when it
+       is taken before the frame-start cycle
+   * - rob_two_frames_held_s28, rob_p1_two_frames_held_s29,
+       rob_p4_two_frames_held_s30
+     - rob 28, rob_p1 29, rob_p4 30
+     - Eight cases of an 8-line frame in which line 6 is held with 1 or 8
+       beats left and line 7 waits. tready stays low through the next frame,
+       whose line starts are all ignored, and rises 30 or 150 cycles after
+       the vsync of the frame after it. Band 1 is complete, or its last
+       write is never sent. With PIX_PER_CLK 4 and the late rise the new
+       frame's band 1 must be claimed while the old band 1 still holds its
+       buffer
+     - Line 7 is sent with its own frame's pixels, or black and counted as
+       an underflow, abandons no band and is not reported. Both later
+       frames exact, with no black line and no abandonment
+
+2.9 Latch Measurement under Output Stalls
+-----------------------------------------
+
+The ``latch_stall`` runs hold the display's tready at random places over 10
+frames and compare every LATCH_LAST and LATCH_MAX read with a model of the
+measurement rules. The window is 32 pixels by 48 lines, with FIRST_ACTIVE 2
+to 5, a line period of 4B + 60 to 4B + 120 cycles (B the beats of a line),
+one to three blanking lines after the active lines and FRAME_LEAD 0. The
+display takes a beat in 90% of the cycles with random stalls. No eye renders
+(half the seeds have a buffer in use without a mesh, the others no buffer),
+so no slice is held and every latch falls on its cycle of the Interface
+Specification, section 8.3. The run draws the following for each frame:
+
+* An early vsync away from every latch (one frame in five), or otherwise in
+  one frame in four a line before the last of half to twice the period,
+  which moves the next frame's latches against its lines.
+* A hold of tready across the vsync (seven frames in ten), so that an old
+  line can be sent after the frame start, a hold of half to three
+  line periods within the frame, so that line starts wait and are ignored,
+  and up to four short holds.
+* COUNTER_CLEAR in three frames in five, in four of ten of those one line
+  period before the vsync.
+* New values of SLICE_LINES (8 to 128), LATCH_LEAD0 and LATCH_LEAD for the
+  next frame, away from both frame starts.
+* LATCH_LAST and LATCH_MAX reads 8 to 8 + B cycles after every first
+  left-eye beat, and three reads at random points.
+
+The model is written from the Interface Specification, sections 5.7, 8.3,
+8.4, 8.6 and 8.7. It takes the pulses, the left-eye beats and the APB
+accesses logged at the ports, and gives the latch cycles, the line starts
+sent, waiting or ignored, the four measurement places, the latches after
+their first beat and the first lines never sent. A line start from 3
+cycles before to 2 cycles after the last beat of the line ahead is followed
+both ways, and the line counts seen after each ``tuser`` rule out the
+readings that the stream contradicts. The comparison is skipped and
+counted where the model does not decide the outcome: a line start that no
+reading decides, a latch within 2 cycles of its first beat or
+of the next vsync, a slice whose first line is sent after the next frame
+start, a clear within 8 cycles after a measurement, and a read within 8
+cycles of an update. The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Reads
+     - Every LATCH_LAST and LATCH_MAX read for which the model gives one
+       value equals it. At least one slice is measured and one read compared
+   * - Line starts
+     - Between one and 16 readings of the line starts are left that match
+       the stream
+   * - End counters
+     - LATCHES and FRAME_RESTARTS since the last clear, unless a latch or an
+       early vsync falls next to that clear or a latch next to a frame start
+       or the final read. The model finds exactly the early vsyncs forced
+   * - Memory and framing
+     - No read burst, and no framing error at the display
+
+The runs are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Build
+     - Seeds
+   * - top_latch_stall_s1 to s3
+     - ``top``
+     - 1 to 3
+   * - top_p1_latch_stall_s4
+     - ``top_p1``
+     - 4
+   * - top_p4_latch_stall_s5
+     - ``top_p4``
+     - 5
 
 3. Counters
 ===========
@@ -1746,6 +1993,15 @@ where no top-level run compares the feature.
      - 8.3
      - top_gap_latch_slots
      - Slices 0 to 3 measured, 4 to 7 not
+   * - LATCH_LAST across a line of the previous frame sent after a frame
+       start
+     - 8.3, 8.7
+     - top_latch_old_line and top_latch_two_frames runs on top, top_p1 and
+       top_p4, latch_stall runs, every run (``bat_top_chk``,
+       ``bat_rob_chk``)
+     - Slice 0 measured after the old line's first beat, every decided
+       read against the measurement model, and only first beats of lines of
+       the current frame reported (sections 2.8 and 2.9)
    * - Bands, underflow and abandonment
      - 8.5
      - top_underflow, top_abandon, top_p4_abandon, top_p4_abandon_b10,
@@ -2253,6 +2509,22 @@ and runs, and fails on a point that was never hit unless
        still incomplete
    * - ``bat_rob_cov.c_ended_buffer_freed``
      - The buffer of an ended band is freed once no line reads it
+   * - ``bat_rob_cov.c_old_first_beat_after_vsync``
+     - The first beat of a line of the old frame is taken after the
+       frame-start cycle of a vsync that is not early
+   * - ``bat_rob_cov.c_old_first_beat_after_early_vsync``
+     - As above, after an early vsync
+   * - ``bat_rob_cov.c_first_beat_at_frame_start``
+     - A first beat is taken in the frame-start cycle
+   * - ``bat_rob_cov.c_waiting_line_two_starts``,
+       ``c_sent_line_two_starts``
+     - A frame start meets a waiting line or a line being sent that an
+       earlier frame start has already made old
+   * - ``bat_rob_cov.c_buffer_kept_two_starts``
+     - A frame start leaves held a buffer that is already old
+   * - ``bat_rob_cov.c_claim_band_of_kept_buffer``
+     - A band is claimed whose number and frame parity a kept old buffer
+       still holds
    * - ``bat_unpack_cov.c_half_negative``, ``c_half_infinite``,
        ``c_half_not_a_number``
      - An RGBA16F fill beat holds a negative value, an infinity or a NaN
@@ -2262,6 +2534,14 @@ and runs, and fails on a point that was never hit unless
        or 15 to 30
    * - ``bat_vxform_chk.c_take_hbuf_invalid``
      - A corner request is taken while its homography buffer is invalid
+   * - ``bat_top_chk.c_old_line_first_beat``
+     - The left-eye first beat of a line of the old frame is taken in or
+       after the cycle of a frame start that is not early
+   * - ``bat_top_chk.c_waiting_old_line_first_beat``
+     - As above, for a line that was still waiting at that frame start
+   * - ``bat_top_chk.c_old_line_first_beat_early_vsync``
+     - The left-eye first beat of a line of the old frame is taken in or
+       after the frame-start cycle of an early vsync
 
 The run ``top_early_vsync_pending`` hits ``c_early_vsync_line_pending`` once
 on each eye (``make test TESTS=top_early_vsync_pending``, data file read
