@@ -320,9 +320,9 @@ anchoring.
    "M014","bat_unpack","rtl/bat_unpack.sv:55","data","sign = value[HALF_W-1];","sign = value[HALF_W+1];","axi_rd_os512_s1",""
    "M015","bat_filter","rtl/bat_filter.sv:203","control","&& (bank_s0[lane][pix][chan][texel] == BANK_W'(bank))) begin","&& (bank_s0[lane][pix][chan][texel] != BANK_W'(bank))) begin","filter_s1",""
    "M017","bat_filter","rtl/bat_filter.sv:186","data","&& !samp.outside[texel];","&& samp.outside[texel];","filter_s1",""
-   "M018","bat_rob","rtl/bat_rob.sv:268","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
-   "M019","bat_rob","rtl/bat_rob.sv:264","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
-   "M020","bat_rob","rtl/bat_rob.sv:146","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
+   "M018","bat_rob","rtl/bat_rob.sv:272","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:834f636d"
+   "M019","bat_rob","rtl/bat_rob.sv:268","control","pending_valid_q <= 1'b0;","pending_valid_q <= 1'b1;","rob_s1","1:61d0304f"
+   "M020","bat_rob","rtl/bat_rob.sv:147","data","epoch_q <= !epoch_q;","epoch_q <= epoch_q;","rob_s1",""
    "M021","bat_regs","rtl/bat_regs_apb.sv:423","control","assign retire_pop = apb_read_fire && (access_q.region == REGION_GLOBAL) &&","assign retire_pop = apb_read_fire && (access_q.region != REGION_GLOBAL) &&","regs_directed",""
    "M022","bat_sub_queue","rtl/bat_sub_queue.sv:84","control","pending_head_q  <= '0;","pending_head_q  <= '1;","regs_directed",""
    "M023","bat_counters","rtl/bat_counters.sv:132","data","mesh_errors_q    <= '0;","mesh_errors_q    <= '1;","regs_random_1","3:d8fcf038"
@@ -345,5 +345,5 @@ anchoring.
    "M041","bat_seq","rtl/bat_seq.sv:182","control","assign active_last_s2 = active_s2 &&","assign active_last_s2 = active_s2 ||","seq_directed",""
    "M042","bat_seq","rtl/bat_seq.sv:354","data","offset_q       <= '0;","offset_q       <= '1;","seq_directed",""
    "M043","bat_filter","rtl/bat_filter.sv:134","data","border_out_q <= '0;","border_out_q <= '1;","filter_s1",""
-   "M044","bat_rob","rtl/bat_rob.sv:589","control","line_read_q <= start_complete && start_buf[buffer];","line_read_q <= start_complete || start_buf[buffer];","rob_p4_s4",""
+   "M044","bat_rob","rtl/bat_rob.sv:640","control","line_read_q <= start_complete && start_buf[buffer];","line_read_q <= start_complete || start_buf[buffer];","rob_p4_s4",""
    "M047","bat_texstore","rtl/bat_texstore_lane.sv:123","control","if (sub_write[sub]) begin","if (!(sub_write[sub])) begin","texstore_s1",""

@@ -1228,11 +1228,11 @@ The layouts of sections 4.1 to 4.4 were made with an output minimum delay of
 +111.1 ps. The output minimum is now -111.1 ps (section 2.1), so their output
 hold at BC was checked against a budget that does not add up, and they fail
 ``make pnr-check`` as it stands. The units below were laid out again under
-the present SDC by ``make pnr UNIT=<unit>``, ``bat_rob`` at commit 80468a3
-with NUM_CORES 4 and ``bat_seq``, ``bat_recip`` and ``bat_mesh`` at commit
-edfefce with NUM_CORES 3, 3 and 2, all at their default sizes. The RTL of the
-four units is that of the present main. The table gives the figures of
-``make pnr-check``.
+the present SDC by ``make pnr UNIT=<unit>``, ``bat_rob`` at commit 2398947
+with NUM_CORES 4, ``bat_seq`` at commit b955c77 with NUM_CORES 2, and
+``bat_recip`` and ``bat_mesh`` at commit edfefce with NUM_CORES 3 and 2, all
+at their default sizes. The RTL of the four units is that of the present
+main. The table gives the figures of ``make pnr-check``.
 
 .. list-table::
    :header-rows: 1
@@ -1243,48 +1243,48 @@ four units is that of the present main. The table gives the figures of
      - ``bat_recip``
      - ``bat_mesh``
    * - Instances, macros
-     - 28,667, 12
+     - 28,983, 12
      - 12,463, none
      - 17,625, none
      - Not finished
    * - Area (um\ :sup:`2`)
-     - 42,191.2
+     - 42,219.6
      - 1,455.8
      - 2,143.9
      - Not finished
    * - Hold buffers
-     - 4,442
+     - 4,668
      - 774
      - 116
      - 2,687 when the repair stopped
    * - Setup slack WC, BC (ps)
-     - 657.6, 1,089.6
+     - 496.6, 1,033.6
      - 73.3, 833.9
      - 529.6, 1,165.1
      - Not routed
    * - Hold slack WC, BC (ps)
-     - 72.3, 30.2
+     - 78.8, 33.0
      - 58.4, 10.6
      - 82.9, 15.3
      - -44.3 at BC before routing
    * - Recovery slack WC, BC (ps)
-     - 1,237.0, 1,365.6
+     - 1,176.1, 1,342.1
      - 981.9, 1,273.6
      - 1,397.9, 1,456.2
      - Not routed
    * - Removal slack WC, BC (ps)
-     - 30.5, 37.5
+     - 74.7, 73.3
      - 58.1, 58.8
      - 42.6, 46.3
      - Not routed
    * - DRC violations, unrouted nets
-     - 0, 0 of 10,177
+     - 0, 0 of 10,495
      - 0, 0 of 12,181
      - 0, 0 of 16,856
      - Not routed
    * - Run time, peak memory
-     - 47 min, 14.1 GB
-     - 11 min, 3.9 GB
+     - 20 min, 14.2 GB
+     - 11 min, 3.6 GB
      - 15 min, 5.5 GB
      - 5 min to the stop
    * - Check
@@ -1293,8 +1293,10 @@ four units is that of the present main. The table gives the figures of
      - Pass
      - Stopped in clock tree synthesis
 
-The ``bat_rob`` netlist of this layout passes ``make gate-reset`` and ``make
-gate-sim`` (first_proof, 102,683 cycles, 1,475 bursts). ``bat_mesh`` stopped
+The ``bat_rob`` and ``bat_seq`` netlists of these layouts pass ``make
+gate-reset`` and ``make gate-sim`` with ``GATE_TEST`` set to first_proof
+(102,683 cycles), latch_old_line (7,281 cycles for ``bat_rob``, 7,279 for
+``bat_seq``) and latch_two_frames (9,409 cycles). ``bat_mesh`` stopped
 in the hold repair after the clock tree on the resizer's buffer limit
 (RSZ-0060), with 1,246 endpoints short of hold, nearly all of them outputs
 (``mesh_axi_req``, ``mesh_walk_rd_vertex``, ``mesh_walk_ready_rows``) that a
