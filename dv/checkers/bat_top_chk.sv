@@ -55,9 +55,14 @@ module bat_top_chk
     input logic                seq_units_frame_start,
     input logic                seq_units_early_vsync,
     input logic                seq_units_line_start,
+    input logic [  LINE_W-1:0] seq_units_line,
     input logic                enable,
     input logic [  XPOS_W-1:0] active_width,
-    input logic [NUM_EYES-1:0] underflow_line
+    input logic [NUM_EYES-1:0] underflow_line,
+
+    // Left-eye first beats to the sequencer
+    input logic              first_beat,
+    input logic [LINE_W-1:0] first_beat_line
 );
 
   localparam logic [2:0] SIZE_64B = 3'd6;
@@ -249,12 +254,21 @@ module bat_top_chk
   // when it is free or handed on in the same cycle, and the slot hands its
   // line on once the line before has left the port. The slot keeps the width
   // in effect at the start, which is the width of the line's own frame.
+  //
+  // A line belongs to the current frame when its start was taken after the
+  // latest frame start. A start or a first beat in the frame-start cycle
+  // itself belongs to the old frame, because the frame start acts in that
+  // cycle.
   logic line_start;
 
   assign line_start = seq_units_line_start && enable;
 
-  logic [NUM_EYES-1:0] line_sent_event;
-  logic [NUM_EYES-1:0] underflow_event;
+  logic [NUM_EYES-1:0]             line_sent_event;
+  logic [NUM_EYES-1:0]             underflow_event;
+  logic [NUM_EYES-1:0]             first_take_current;
+  logic [NUM_EYES-1:0]             first_take_old;
+  logic [NUM_EYES-1:0]             first_take_waited;
+  logic [NUM_EYES-1:0][LINE_W-1:0] sending_line;
 
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_eye
     logic              take;
@@ -270,6 +284,14 @@ module bat_top_chk
     logic [XPOS_W-1:0] line_beats;
     logic              first_offered_q;
     logic              underflow_mark_q;
+    logic [LINE_W-1:0] slot_line_q;
+    logic              slot_current_q;
+    logic [LINE_W-1:0] sending_line_q;
+    logic              sending_current_q;
+    logic              sending_waited_q;
+    logic              slot_current;
+    logic              first_take;
+    logic              first_current;
 
     assign take = vid_tvalid[eye] && vid_tready[eye];
 
@@ -316,6 +338,46 @@ module bat_top_chk
         beat_q      <= vid_tlast[eye] ? '0 : beat_q + 1'b1;
       end
     end
+
+    // Line number and frame of the waiting and the sent line
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        slot_line_q    <= '0;
+        slot_current_q <= 1'b0;
+      end else begin
+        if (slot_accept) begin
+          slot_line_q <= seq_units_line;
+        end
+        if (slot_accept || seq_units_frame_start) begin
+          slot_current_q <= slot_accept && !seq_units_frame_start;
+        end
+      end
+    end
+
+    assign slot_current = slot_current_q && !seq_units_frame_start;
+
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        sending_line_q    <= '0;
+        sending_current_q <= 1'b0;
+        sending_waited_q  <= 1'b0;
+      end else begin
+        if (slot_handoff) begin
+          sending_line_q   <= slot_line_q;
+          sending_waited_q <= !slot_current;
+        end
+        if (slot_handoff || seq_units_frame_start) begin
+          sending_current_q <= slot_handoff && slot_current;
+        end
+      end
+    end
+
+    assign first_take = take && !line_open_q;
+    assign first_current = sending_current_q && !seq_units_frame_start;
+    assign first_take_current[eye] = first_take && first_current;
+    assign first_take_old[eye] = first_take && !first_current;
+    assign first_take_waited[eye] = first_take && !first_current && sending_waited_q;
+    assign sending_line[eye] = sending_line_q;
 
     always_ff @(posedge clk or negedge rst_n_sync) begin
       if (!rst_n_sync) begin
@@ -385,6 +447,60 @@ module bat_top_chk
     assert property (@(posedge clk) disable iff (!rst_n_sync)
       underflow_line[eye] |-> !vid_tvalid[eye] && !underflow_mark_q);
   end
+
+  // ===========================================================================
+  // First beats to the sequencer
+  // ===========================================================================
+  // The left-eye first beat of every line of the current frame is reported
+  // one cycle after it is taken, and no other beat is.
+  localparam int MEASURED_EYE = 0;
+
+  logic              report_due_q;
+  logic [LINE_W-1:0] report_line_q;
+  logic              frame_early_q;
+  logic              start_early;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      report_due_q  <= 1'b0;
+      report_line_q <= '0;
+    end else begin
+      report_due_q <= first_take_current[MEASURED_EYE];
+      if (first_take_current[MEASURED_EYE]) begin
+        report_line_q <= sending_line[MEASURED_EYE];
+      end
+    end
+  end
+
+  a_first_beat_report_current :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) first_beat |-> report_due_q);
+
+  a_first_beat_reported :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+    report_due_q |-> first_beat && first_beat_line == report_line_q);
+
+  // Old lines after a frame start
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      frame_early_q <= 1'b0;
+    end else if (seq_units_frame_start) begin
+      frame_early_q <= seq_units_early_vsync;
+    end
+  end
+
+  assign start_early = seq_units_frame_start ? seq_units_early_vsync : frame_early_q;
+
+  c_old_line_first_beat :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+    first_take_old[MEASURED_EYE] && !start_early);
+
+  c_waiting_old_line_first_beat :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+    first_take_waited[MEASURED_EYE] && !start_early);
+
+  c_old_line_first_beat_early_vsync :
+  cover property (@(posedge clk) disable iff (!rst_n_sync)
+    first_take_old[MEASURED_EYE] && start_early);
 
   // ===========================================================================
   // Counter reads
@@ -536,7 +652,10 @@ bind bat_top bat_top_chk #(
     .seq_units_frame_start(seq_units_frame_start),
     .seq_units_early_vsync(seq_units_early_vsync),
     .seq_units_line_start (seq_units_line_start),
+    .seq_units_line       (seq_units_line),
     .enable               (regs_frame_cfg.enable),
     .active_width         (regs_frame_cfg.active_width),
-    .underflow_line       ({eye_regs_events[1].underflow_line, eye_regs_events[0].underflow_line})
+    .underflow_line       ({eye_regs_events[1].underflow_line, eye_regs_events[0].underflow_line}),
+    .first_beat           (rob_seq_first_beat[0]),
+    .first_beat_line      (rob_seq_first_beat_line[0])
 );
