@@ -255,13 +255,26 @@ module bat_top_chk
   // line on once the line before has left the port. The slot keeps the width
   // in effect at the start, which is the width of the line's own frame.
   //
-  // A line belongs to the current frame when its start was taken after the
-  // latest frame start. A start or a first beat in the frame-start cycle
-  // itself belongs to the old frame, because the frame start acts in that
-  // cycle.
-  logic line_start;
+  // Every line carries the number of the frame whose start came last before
+  // its own start, and it belongs to the current frame while that number is
+  // the latest. A start or a first beat in the frame-start cycle itself
+  // belongs to the old frame, because the frame start acts in that cycle.
+  // The number is wide so that a line held over many frame starts is never
+  // taken for a newer frame.
+  localparam int FRAME_W = 16;
+
+  logic               line_start;
+  logic [FRAME_W-1:0] frame_q;
 
   assign line_start = seq_units_line_start && enable;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      frame_q <= '0;
+    end else if (seq_units_frame_start) begin
+      frame_q <= frame_q + 1'b1;
+    end
+  end
 
   logic [NUM_EYES-1:0]             line_sent_event;
   logic [NUM_EYES-1:0]             underflow_event;
@@ -271,27 +284,28 @@ module bat_top_chk
   logic [NUM_EYES-1:0][LINE_W-1:0] sending_line;
 
   for (genvar eye = 0; eye < NUM_EYES; eye++) begin : g_eye
-    logic              take;
-    logic              line_open_q;
-    logic              tuser_seen_q;
-    logic [XPOS_W-1:0] beat_q;
-    logic [XPOS_W-1:0] last_beat_q;
-    logic              slot_valid_q;
-    logic [XPOS_W-1:0] slot_width_q;
-    logic              slot_handoff;
-    logic              slot_accept;
-    logic              sending_q;
-    logic [XPOS_W-1:0] line_beats;
-    logic              first_offered_q;
-    logic              underflow_mark_q;
-    logic [LINE_W-1:0] slot_line_q;
-    logic              slot_current_q;
-    logic [LINE_W-1:0] sending_line_q;
-    logic              sending_current_q;
-    logic              sending_waited_q;
-    logic              slot_current;
-    logic              first_take;
-    logic              first_current;
+    logic               take;
+    logic               line_open_q;
+    logic [ XPOS_W-1:0] beat_q;
+    logic [ XPOS_W-1:0] last_beat_q;
+    logic               slot_valid_q;
+    logic [ XPOS_W-1:0] slot_width_q;
+    logic               slot_handoff;
+    logic               slot_accept;
+    logic               sending_q;
+    logic [ XPOS_W-1:0] line_beats;
+    logic               first_offered_q;
+    logic               underflow_mark_q;
+    logic [ LINE_W-1:0] slot_line_q;
+    logic [FRAME_W-1:0] slot_frame_q;
+    logic [ LINE_W-1:0] sending_line_q;
+    logic [FRAME_W-1:0] sending_frame_q;
+    logic               sending_waited_q;
+    logic               slot_current;
+    logic               first_take;
+    logic               first_current;
+    logic               tuser_taken_q;
+    logic [FRAME_W-1:0] tuser_frame_q;
 
     assign take = vid_tvalid[eye] && vid_tready[eye];
 
@@ -342,50 +356,43 @@ module bat_top_chk
     // Line number and frame of the waiting and the sent line
     always_ff @(posedge clk or negedge rst_n_sync) begin
       if (!rst_n_sync) begin
-        slot_line_q    <= '0;
-        slot_current_q <= 1'b0;
-      end else begin
-        if (slot_accept) begin
-          slot_line_q <= seq_units_line;
-        end
-        if (slot_accept || seq_units_frame_start) begin
-          slot_current_q <= slot_accept && !seq_units_frame_start;
-        end
+        slot_line_q  <= '0;
+        slot_frame_q <= '0;
+      end else if (slot_accept) begin
+        slot_line_q  <= seq_units_line;
+        slot_frame_q <= frame_q;
       end
     end
 
-    assign slot_current = slot_current_q && !seq_units_frame_start;
+    assign slot_current = (slot_frame_q == frame_q) && !seq_units_frame_start;
 
     always_ff @(posedge clk or negedge rst_n_sync) begin
       if (!rst_n_sync) begin
-        sending_line_q    <= '0;
-        sending_current_q <= 1'b0;
-        sending_waited_q  <= 1'b0;
-      end else begin
-        if (slot_handoff) begin
-          sending_line_q   <= slot_line_q;
-          sending_waited_q <= !slot_current;
-        end
-        if (slot_handoff || seq_units_frame_start) begin
-          sending_current_q <= slot_handoff && slot_current;
-        end
+        sending_line_q   <= '0;
+        sending_frame_q  <= '0;
+        sending_waited_q <= 1'b0;
+      end else if (slot_handoff) begin
+        sending_line_q   <= slot_line_q;
+        sending_frame_q  <= slot_frame_q;
+        sending_waited_q <= !slot_current;
       end
     end
 
     assign first_take = take && !line_open_q;
-    assign first_current = sending_current_q && !seq_units_frame_start;
+    assign first_current = (sending_frame_q == frame_q) && !seq_units_frame_start;
     assign first_take_current[eye] = first_take && first_current;
     assign first_take_old[eye] = first_take && !first_current;
     assign first_take_waited[eye] = first_take && !first_current && sending_waited_q;
     assign sending_line[eye] = sending_line_q;
 
+    // Frame of the latest tuser
     always_ff @(posedge clk or negedge rst_n_sync) begin
       if (!rst_n_sync) begin
-        tuser_seen_q <= 1'b0;
-      end else if (seq_units_frame_start) begin
-        tuser_seen_q <= 1'b0;
+        tuser_taken_q <= 1'b0;
+        tuser_frame_q <= '0;
       end else if (take && vid_tuser[eye]) begin
-        tuser_seen_q <= 1'b1;
+        tuser_taken_q <= 1'b1;
+        tuser_frame_q <= sending_frame_q;
       end
     end
 
@@ -411,9 +418,16 @@ module bat_top_chk
     assert property (@(posedge clk) disable iff (!rst_n_sync)
       vid_tvalid[eye] && vid_tuser[eye] |-> !line_open_q);
 
+    // The tuser of a frame is the first beat of its own line 0, also when an
+    // early vsync leaves that beat to be taken after the next frame start.
+    // A frame whose line 0 is dropped or ignored carries no tuser.
+    a_tuser_line0 :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+      first_take |-> vid_tuser[eye] == (sending_line_q == '0));
+
     a_one_tuser_per_frame :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
-      take && vid_tuser[eye] |-> !tuser_seen_q);
+      take && vid_tuser[eye] |-> !tuser_taken_q || (sending_frame_q != tuser_frame_q));
 
     a_beat_of_started_line :
     assert property (@(posedge clk) disable iff (!rst_n_sync) vid_tvalid[eye] |-> sending_q);
