@@ -579,9 +579,7 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
      - The old line 0 is sent whole after the frame start with ``tuser`` on
        its first beat, and frame 2 follows with its own ``tuser`` and exact
        lines. FRAMES 4, FRAME_RESTARTS 1, TIMING_ERRORS 1, LATCHES 3,
-       LINES_SENT 17, no underflow or abandoned band. The run fails on top,
-       top_p1 and top_p4 (known issue): ``a_one_tuser_per_frame`` in
-       ``bat_top_chk`` fires at the ``tuser`` of frame 2
+       LINES_SENT 17, no underflow or abandoned band
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -1298,6 +1296,13 @@ unit binaries, and make the assertions below.
    * - ``bat_top_chk.a_first_beat_reported``
      - Every such first beat is reported in the next cycle with its line
        number
+   * - ``bat_top_chk.a_tuser_line0``
+     - The first beat of a line carries ``tuser`` exactly when the line is
+       active line 0 of the frame of its start
+   * - ``bat_top_chk.a_one_tuser_per_frame``
+     - No ``tuser`` is taken on a line of the frame whose line carried the
+       previous ``tuser``, also when an old line 0 is taken after the next
+       frame start
    * - ``bat_rob_chk.a_first_beat_report``
      - The report comes in the cycle after the first beat of a line of the
        current frame is taken, and in no other cycle
