@@ -77,23 +77,6 @@ uint32_t compare_frame(Bench& bench, const Frame& seen, const EyeResult& want,
   return mismatches;
 }
 
-void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
-  bench.write_reg(BAT_SUB_ID_OFFSET, id);
-  bench.write_reg(BAT_SUB_FORMAT_OFFSET, buffer.format);
-  bench.write_reg(BAT_SUB_WIDTH_OFFSET, buffer.width);
-  bench.write_reg(BAT_SUB_HEIGHT_OFFSET, buffer.height);
-  bench.write_reg(BAT_SUB_PITCH_OFFSET, buffer.pitch);
-  bench.write_reg(BAT_SUB_BASE0_LO_OFFSET, uint32_t(buffer.base[0]));
-  bench.write_reg(BAT_SUB_BASE0_HI_OFFSET, uint32_t(buffer.base[0] >> 32));
-  bench.write_reg(BAT_SUB_BASE1_LO_OFFSET, uint32_t(buffer.base[1]));
-  bench.write_reg(BAT_SUB_BASE1_HI_OFFSET, uint32_t(buffer.base[1] >> 32));
-  const uint32_t pose_regs[7] = {BAT_SUB_QW_OFFSET, BAT_SUB_QX_OFFSET, BAT_SUB_QY_OFFSET,
-                                 BAT_SUB_QZ_OFFSET, BAT_SUB_TX_OFFSET, BAT_SUB_TY_OFFSET,
-                                 BAT_SUB_TZ_OFFSET};
-  for (int i = 0; i < 4; ++i) bench.write_reg(pose_regs[i], uint32_t(buffer.render_pose.q[i]));
-  for (int i = 0; i < 3; ++i) bench.write_reg(pose_regs[4 + i], uint32_t(buffer.render_pose.t[i]));
-  bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
-}
 
 const LineBeat* first_beat_of(Bench& bench, int eye, uint64_t frame, uint32_t line) {
   for (const LineBeat& beat : bench.display().first_beats(eye)) {
