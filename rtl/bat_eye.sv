@@ -198,6 +198,9 @@ module bat_eye
       .walk_tag_valid              (walk_tag_valid),
       .tag_walk_ready              (tag_walk_ready),
       .walk_tag_pair               (walk_tag_pair),
+      .filter_walk_write_valid     (filter_rob_write_valid),
+      .filter_walk_write_last      (filter_rob_write[0].last_of_band),
+      .filter_walk_write_epoch     (filter_rob_write[0].epoch),
       .walk_regs_idle              (walk_regs_idle)
   );
 

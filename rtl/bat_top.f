@@ -23,6 +23,7 @@ rtl/bat_walk_fade.sv
 rtl/bat_walk_pair_queue.sv
 rtl/bat_walk_column_queue.sv
 rtl/bat_walk_interp.sv
+rtl/bat_walk_band_ends.sv
 rtl/bat_walk.sv
 rtl/bat_tag_map.sv
 rtl/bat_tag_release.sv

@@ -62,6 +62,11 @@ module bat_walk
     input  logic                       tag_walk_ready,
     output bat_pair_t [PAIR_LANES-1:0] walk_tag_pair,
 
+    // Filter writes to the reorder buffer, of which band ends are counted
+    input logic filter_walk_write_valid,
+    input logic filter_walk_write_last,
+    input logic filter_walk_write_epoch,
+
     // Events
     output logic walk_regs_idle
 );
@@ -106,6 +111,8 @@ module bat_walk
   logic                         stop_request;
   logic                         walk_hold;
   logic                         flush_done;
+  logic                         frame_clear;
+  logic                         flush_exit;
 
   assign band_active = (state_q == WALK_SKIP) || (state_q == WALK_NEXT) || (state_q == WALK_DRAIN)
                     || (state_q == WALK_WAIT) || (state_q == WALK_RUN);
@@ -168,8 +175,10 @@ module bat_walk
 
   // Frame epoch
   // Every pair carries the parity of its frame, so that the reorder buffer
-  // drops the writes and markers of a frame cut short by an early vsync
-  // instead of taking them for the same band number of the next frame.
+  // drops the writes and markers of an earlier frame instead of taking them
+  // for the same band number of the current one. A frame begins only when no
+  // work of its parity is left (band end count below), so the band and
+  // parity of a group always name one frame.
   logic epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -390,7 +399,7 @@ module bat_walk
     end else begin
       case (state_q)
         WALK_FLUSH: begin
-          if (flush_done) begin
+          if (flush_exit) begin
             state_q <= frame_pending_q ? WALK_START : skip_pending_q ? WALK_SKIP : WALK_IDLE;
           end
         end
@@ -647,28 +656,53 @@ module bat_walk
   // Interpolator
   // ===========================================================================
   logic interp_busy;
+  logic band_end;
+  logic band_end_epoch;
 
   bat_walk_interp #(
       .PIX_PER_CLK(PIX_PER_CLK)
   ) u_interp (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .frame_begin (frame_begin),
-      .fade_gain   (regs_walk_frame_cfg.fade_gain[EYE]),
-      .buf_width   (regs_walk_eye_buf.width),
-      .buf_height  (regs_walk_eye_buf.height),
-      .stop        (stop_request),
-      .busy        (interp_busy),
-      .column_valid(column_fifo_valid && !flushing),
-      .column_ready(interp_column_ready),
-      .column      (column_fifo_data),
-      .pair_valid  (walk_tag_valid),
-      .pair_ready  (tag_walk_ready),
-      .pair        (walk_tag_pair)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_begin   (frame_begin),
+      .fade_gain     (regs_walk_frame_cfg.fade_gain[EYE]),
+      .buf_width     (regs_walk_eye_buf.width),
+      .buf_height    (regs_walk_eye_buf.height),
+      .stop          (stop_request),
+      .busy          (interp_busy),
+      .column_valid  (column_fifo_valid && !flushing),
+      .column_ready  (interp_column_ready),
+      .column        (column_fifo_data),
+      .pair_valid    (walk_tag_valid),
+      .pair_ready    (tag_walk_ready),
+      .pair          (walk_tag_pair),
+      .band_end      (band_end),
+      .band_end_epoch(band_end_epoch)
   );
 
   assign flush_done = flushing && corner_path_empty && !req_fifo_valid && !column_fifo_valid
                    && !interp_busy;
+
+  // ===========================================================================
+  // Band ends in flight
+  // ===========================================================================
+  // Reads have no latency bound, so the work of a frame may still be in
+  // flight two frame starts later, when its parity comes round again. A
+  // pending frame leaves the flush only once no band end of its parity is
+  // in flight. A stop for an abandonment or an early vsync does not wait.
+  bat_walk_band_ends u_band_ends (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .band_end               (band_end),
+      .band_end_epoch         (band_end_epoch),
+      .filter_walk_write_valid(filter_walk_write_valid),
+      .filter_walk_write_last (filter_walk_write_last),
+      .filter_walk_write_epoch(filter_walk_write_epoch),
+      .epoch                  (epoch_q),
+      .clear                  (frame_clear)
+  );
+
+  assign flush_exit = flush_done && (!frame_pending_q || frame_clear);
 
   // ===========================================================================
   // Idle cycles
@@ -677,7 +711,8 @@ module bat_walk
   // closes when its own last group leaves for the tag unit, and a stop closes
   // every open band. Groups of a stopped band may still leave after the
   // flush, so a group closes a band only when its band and epoch match the
-  // oldest open one. A band is left to claim from the start of a rendered
+  // oldest open one. A frame begins only when its parity has no band end in
+  // flight, so a group of the same epoch is of the current frame. A band is left to claim from the start of a rendered
   // frame until its last band is claimed.
   //
   // A restarting abandonment acts here one clock late, from the registered

@@ -31,7 +31,11 @@ module bat_walk_interp
     // Pixel groups
     output logic                       pair_valid,
     input  logic                       pair_ready,
-    output bat_pair_t [PAIR_LANES-1:0] pair
+    output bat_pair_t [PAIR_LANES-1:0] pair,
+
+    // Band ends, one pulse as each band's last group enters the pair queue
+    output logic band_end,
+    output logic band_end_epoch
 );
 
   localparam int PIXELS = PIX_PER_CLK;
@@ -497,6 +501,11 @@ module bat_walk_interp
     issue_tag.column       = marker_issue ? '0 : group_column_q;
     issue_tag.invalid      = marker_issue ? '0 : run_invalid_q;
   end
+
+  // Every group issued leaves through the pair queue, so a band's work is
+  // counted from here, its last group included.
+  assign band_end       = (issue || marker_issue) && issue_tag.last_of_band;
+  assign band_end_epoch = issue_tag.band[BAND_W];
 
   coord_t [PIXELS-1:0][NUM_CHANNELS-1:0][  AXES-1:0] out_coord;
   logic   [PIXELS-1:0][NUM_CHANNELS-1:0][FADE_W-1:0] out_fade;

@@ -7,6 +7,7 @@ rtl/bat_walk_fade.sv
 rtl/bat_walk_pair_queue.sv
 rtl/bat_walk_column_queue.sv
 rtl/bat_walk_interp.sv
+rtl/bat_walk_band_ends.sv
 rtl/bat_walk.sv
 dv/checkers/bat_fifo_chk.sv
 dv/checkers/bat_fifo_banks_chk.sv
