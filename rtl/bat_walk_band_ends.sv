@@ -1,20 +1,6 @@
 // =============================================================================
 // bat_walk_band_ends.sv: band ends in flight between walker and reorder buffer
 // =============================================================================
-// Every band's work ends with one last group, its last pixels or the empty
-// marker of a stop. The pair queue, tag unit and filter keep the order of
-// groups and drop none, so a band's last group reaches the reorder buffer
-// after all of the band's other groups. Counting band ends per frame parity,
-// from their creation in the interpolator to the filter's write of them,
-// therefore tells whether any group of that parity is still on its way.
-//
-// The walker begins a frame only when the count of the frame's parity is
-// zero, so no two frames of one parity have work in flight together and the
-// band number and parity of a group name one frame. Per parity at most one
-// frame is counted, of at most 2^BAND_W bands, and a band has at most two
-// ends in a frame, the second after an abandonment restarts at it.
-//
-// The filter's write is registered here, which only makes the count late.
 
 module bat_walk_band_ends
   import bat_pkg::*;
@@ -39,6 +25,13 @@ module bat_walk_band_ends
 );
 
   localparam int PARITIES = 2;
+
+  // A band's last group reaches the reorder buffer after the rest of its
+  // groups, because the pair queue, tag unit and filter keep their order and
+  // drop none. A zero count of a parity therefore means that none of its
+  // groups is on its way. One frame of a parity is counted at a time, and
+  // a band ends at most twice in it, the second time after an abandonment
+  // restarts at it, which sets the width.
 
   logic                             written_end_q;
   logic                             written_epoch_q;
