@@ -161,16 +161,24 @@ std::vector<uint64_t> band_first_tiles(const FrameConfig& config, const EyeResul
   return first;
 }
 
-// One received line against the model's line, or against black
-uint32_t compare_line(Bench& bench, const Frame& seen, uint32_t row, const EyeResult* want,
-                      uint32_t line, const std::string& where) {
+// Pixels of a received line that differ from the model's line, or from black
+uint32_t line_differences(const Frame& seen, uint32_t row, const EyeResult* want, uint32_t line,
+                          uint32_t& first_x) {
   uint32_t wrong = 0;
-  uint32_t first_x = 0;
+  first_x = 0;
   for (uint32_t x = 0; x < seen.width; ++x) {
     const uint32_t expected = want != nullptr ? want->at(x, line) : 0u;
     if (seen.at(x, row) == expected) continue;
     if (wrong++ == 0) first_x = x;
   }
+  return wrong;
+}
+
+// One received line against the model's line, or against black
+uint32_t compare_line(Bench& bench, const Frame& seen, uint32_t row, const EyeResult* want,
+                      uint32_t line, const std::string& where) {
+  uint32_t first_x = 0;
+  const uint32_t wrong = line_differences(seen, row, want, line, first_x);
   if (wrong != 0) {
     std::printf("%s: %u pixels differ, pixel %u is 0x%08x, expected 0x%08x (%s)\n", where.c_str(),
                 wrong, first_x, seen.at(first_x, row),
@@ -203,6 +211,13 @@ uint32_t compare_line(Bench& bench, const Frame& seen, uint32_t row, const EyeRe
 //   BAND   the tiles that band 1 is the first to read return 200 cycles after
 //          the last vsync, so band 1 is incomplete, and not abandoned, when
 //          the old line 7 begins
+//
+// The BAND reads are still in flight at the start of the measured frame,
+// which has the held frame's parity. Its rendering can start late, so each
+// of its lines must be exact or black, its black lines are counted as its
+// underflows and abandon bands by section 8.5, and no line may carry the held
+// frame's line. UNDERFLOW_LINES is read once more before line 0 of the
+// measured frame is offered, to take the old line 7 apart from that frame.
 void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
   if (hc.spans < 1 || hc.spans > 2) bench.fail("a held line meets one or two frame starts");
   if (hc.reads != ReadHold::NONE && !hc.new_buffers) {
@@ -374,6 +389,39 @@ void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
   std::printf("tready released at vsync + %llu of frame %u\n", (unsigned long long)hc.release,
               measured);
 
+  // Underflows of the old line 7 alone, before line 0 of the measured frame
+  // is offered
+  auto black = [&](uint32_t frame, uint32_t line) {
+    if (frame != HELD_FRAME) return false;
+    if (hc.reads == ReadHold::FRAME) return true;
+    return hc.reads == ReadHold::BAND && line / BAND_LINES == HELD_BAND;
+  };
+  const bool old_black = black(HELD_FRAME, HELD_LINE + 1);
+  run_to(bench, pulse(measured, 0) - STATUS_BEFORE);
+  std::printf("before line 0 of frame %u:\n", measured);
+  uint32_t old_underflows[NUM_EYES] = {};
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const LineBeat* old_beat = first_beat(bench, eye, HELD_FRAME, HELD_LINE + 1);
+    if (old_beat == nullptr || old_beat->offered + READ_AFTER > bench.cycle()) {
+      bench.fail(eye_name(eye) + "old line " + std::to_string(HELD_LINE + 1) +
+                 " not offered before the underflow count of the old lines");
+    }
+    old_underflows[eye] =
+        bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET));
+    std::printf("  %-26s %8u  expected %u\n", (eye_name(eye) + "UNDERFLOW_LINES").c_str(),
+                old_underflows[eye], old_black ? 1u : 0u);
+    bench.check(old_underflows[eye] == (old_black ? 1u : 0u),
+                eye_name(eye) + "UNDERFLOW_LINES is " + std::to_string(old_underflows[eye]) +
+                    " after the old line " + std::to_string(HELD_LINE + 1) + ", expected " +
+                    (old_black ? "1" : "0"));
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0,
+                 eye_name(eye) + "ABANDONED_BANDS");
+  }
+  if (bench.cycle() >= pulse(measured, 0)) {
+    bench.fail("old line counts read after the pulse of line 0 of frame " +
+               std::to_string(measured));
+  }
+
   // Slice 0 of the measured frame, across the old line
   const uint32_t after = measure(measured);
   expect_count(bench, BAT_LATCH_MAX_OFFSET, after, "LATCH_MAX after the clear");
@@ -402,15 +450,13 @@ void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
   bench.steps(64);
 
   // Lines against the model, black where the held reads leave a band
-  // incomplete or abandoned
-  auto black = [&](uint32_t frame, uint32_t line) {
-    if (frame != HELD_FRAME) return false;
-    if (hc.reads == ReadHold::FRAME) return true;
-    return hc.reads == ReadHold::BAND && line / BAND_LINES == HELD_BAND;
-  };
-  const bool old_black = black(HELD_FRAME, HELD_LINE + 1);
+  // incomplete or abandoned, and either in the measured frame of BAND
+  const bool late_start = hc.reads == ReadHold::BAND;
   const FrameResult held_image = bench.model_frame(HELD_FRAME);
+  const FrameResult measured_image = bench.model_frame(measured);
+  std::vector<bool> measured_black[NUM_EYES];
   for (int eye = 0; eye < NUM_EYES; ++eye) {
+    measured_black[eye].assign(ACTIVE_LINES, false);
     const std::vector<Frame>& seen = bench.display().frames(eye);
     const size_t whole = frames - (hc.spans - 1);
     bench.check(seen.size() == whole, eye_name(eye) + "received " + std::to_string(seen.size()) +
@@ -423,34 +469,77 @@ void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
         const Frame& lines = seen[stream_frame(frame)];
         const std::string where =
             eye_name(eye) + "frame " + std::to_string(frame) + " line " + std::to_string(line);
-        if (compare_line(bench, lines, line, black(frame, line) ? nullptr : &image.eye[eye], line,
-                         where) == 0 ||
-            frame == HELD_FRAME || !hc.new_buffers) {
-          continue;
+        uint32_t first_x = 0;
+        if (frame == measured && late_start &&
+            line_differences(lines, line, nullptr, line, first_x) == 0) {
+          measured_black[eye][line] = true;
+          std::printf("%s black\n", where.c_str());
+        } else {
+          compare_line(bench, lines, line, black(frame, line) ? nullptr : &image.eye[eye], line,
+                       where);
         }
+        if (frame != measured || !hc.new_buffers) continue;
 
-        // A wrong line of the measured frame may be the held frame's line
-        bool held_line = true;
+        // No line of the measured frame is the held frame's line
+        bool model_same = true, held_line = true;
         for (uint32_t x = 0; x < ACTIVE_WIDTH; ++x) {
+          model_same = model_same &&
+                       measured_image.eye[eye].at(x, line) == held_image.eye[eye].at(x, line);
           held_line = held_line && lines.at(x, line) == held_image.eye[eye].at(x, line);
         }
-        if (held_line) std::printf("%s carries line %u of frame %u\n", where.c_str(), line,
-                                   HELD_FRAME);
+        if (model_same) {
+          bench.fail(where + " is the same in frames " + std::to_string(HELD_FRAME) + " and " +
+                     std::to_string(measured) + " of the model");
+        }
+        if (held_line) {
+          std::printf("%s carries line %u of frame %u\n", where.c_str(), line, HELD_FRAME);
+        }
+        bench.check(!held_line, where + " carries line " + std::to_string(line) + " of frame " +
+                                    std::to_string(HELD_FRAME));
       }
     }
+  }
+
+  // Black lines of the measured frame by section 8.5. A band once complete
+  // serves its remaining lines, and a black last line abandons its band and
+  // the next, whose lines are then all black.
+  uint32_t measured_underflows[NUM_EYES] = {}, measured_abandoned[NUM_EYES] = {};
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    uint32_t abandoned_through = 0;
+    bool abandoned = false;
+    for (uint32_t band = 0; band < ACTIVE_LINES / BAND_LINES; ++band) {
+      const bool band_abandoned = abandoned && band <= abandoned_through;
+      bool served = false;
+      for (uint32_t line = band * BAND_LINES; line < (band + 1) * BAND_LINES; ++line) {
+        const bool is_black = measured_black[eye][line];
+        const std::string where = eye_name(eye) + "frame " + std::to_string(measured) +
+                                  " line " + std::to_string(line);
+        bench.check(!band_abandoned || is_black, where + " is not black in an abandoned band");
+        bench.check(!served || !is_black, where + " is black after an earlier line of its "
+                                          "band was read from its buffer");
+        served = served || !is_black;
+        if (is_black) ++measured_underflows[eye];
+        if (is_black && !band_abandoned && line == (band + 1) * BAND_LINES - 1) {
+          abandoned = true;
+          abandoned_through = band + 1;
+          measured_abandoned[eye] += 2;
+        }
+      }
+    }
+    std::printf("%sframe %u: %u black lines, %u bands abandoned by them\n",
+                eye_name(eye).c_str(), measured, measured_underflows[eye],
+                measured_abandoned[eye]);
   }
   std::printf("old line %u of frame %u expected %s\n", HELD_LINE + 1, HELD_FRAME,
               old_black ? "black" : "with the pixels of its own frame");
 
   // The old line 7 tells its own frame's image from the measured frame's
   if (hc.new_buffers && !old_black) {
-    const FrameResult old_image = bench.model_frame(HELD_FRAME);
-    const FrameResult new_image = bench.model_frame(measured);
     for (int eye = 0; eye < NUM_EYES; ++eye) {
       bool differs = false;
       for (uint32_t x = 0; x < ACTIVE_WIDTH; ++x) {
-        differs = differs || old_image.eye[eye].at(x, HELD_LINE + 1) !=
-                                 new_image.eye[eye].at(x, HELD_LINE + 1);
+        differs = differs || held_image.eye[eye].at(x, HELD_LINE + 1) !=
+                                 measured_image.eye[eye].at(x, HELD_LINE + 1);
       }
       bench.check(differs, eye_name(eye) + "line " + std::to_string(HELD_LINE + 1) +
                                " is the same in frames " + std::to_string(HELD_FRAME) + " and " +
@@ -460,7 +549,8 @@ void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
 
   // Counters since the clear: the end of line 6, the old line 7 and the
   // measured frame, with the old line 7 black and abandoning no band when
-  // its band is incomplete or abandoned (section 8.7)
+  // its band is incomplete or abandoned (section 8.7). The measured frame
+  // adds its own black lines and abandonments, none unless it started late.
   std::printf("after frame %u:\n", measured);
   expect_count(bench, BAT_LATCH_LAST_OFFSET, after, "LATCH_LAST");
   expect_count(bench, BAT_LATCH_MAX_OFFSET, after, "LATCH_MAX");
@@ -468,15 +558,34 @@ void test_held_line(Bench& bench, Scenario sc, const HeldLineCase& hc) {
   expect_count(bench, BAT_FRAMES_OFFSET, frames + 1 - measured, "FRAMES");
   expect_count(bench, BAT_TIMING_ERRORS_OFFSET, 0, "TIMING_ERRORS");
   expect_count(bench, BAT_FRAME_RESTARTS_OFFSET, 0, "FRAME_RESTARTS");
+  uint32_t irq_want = 0;
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_LINES_SENT_OFFSET),
                  ACTIVE_LINES - HELD_LINE + ACTIVE_LINES, eye_name(eye) + "LINES_SENT");
-    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET), old_black ? 1 : 0,
-                 eye_name(eye) + "UNDERFLOW_LINES");
-    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET), 0,
-                 eye_name(eye) + "ABANDONED_BANDS");
+    const uint32_t underflows =
+        bench.read_reg(BAT_EYE_CNT_REG(eye, BAT_EYE_UNDERFLOW_LINES_OFFSET));
+    const uint32_t want = (old_black ? 1 : 0) + measured_underflows[eye];
+    std::printf("  %-26s %8u  expected %u\n", (eye_name(eye) + "UNDERFLOW_LINES").c_str(),
+                underflows, want);
+    bench.check(underflows == want, eye_name(eye) + "UNDERFLOW_LINES is " +
+                                        std::to_string(underflows) + ", expected " +
+                                        std::to_string(want));
+    const uint32_t own = underflows - old_underflows[eye];
+    std::printf("  %-26s %8u  expected %u\n",
+                (eye_name(eye) + "of them in frame " + std::to_string(measured)).c_str(), own,
+                measured_underflows[eye]);
+    bench.check(own == measured_underflows[eye],
+                eye_name(eye) + "frame " + std::to_string(measured) + " counts " +
+                    std::to_string(own) + " underflow lines and sends " +
+                    std::to_string(measured_underflows[eye]) + " black");
+    expect_count(bench, BAT_EYE_CNT_REG(eye, BAT_EYE_ABANDONED_BANDS_OFFSET),
+                 measured_abandoned[eye], eye_name(eye) + "ABANDONED_BANDS");
+    if (old_black || measured_underflows[eye] != 0) {
+      irq_want |= eye == 0 ? BAT_IRQ_UNDERFLOW0 : BAT_IRQ_UNDERFLOW1;
+    }
+    if (measured_abandoned[eye] != 0) irq_want |= BAT_IRQ_BAND_ABANDON;
   }
-  expect_irq(bench, old_black ? BAT_IRQ_UNDERFLOW0 | BAT_IRQ_UNDERFLOW1 : 0);
+  expect_irq(bench, irq_want);
   bench.check_protocol();
 }
 
