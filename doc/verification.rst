@@ -564,12 +564,19 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        clear. Line 7 of frame 1 carries that frame's pixels, which differ
        from frame 3's line 7, or is black, counted in UNDERFLOW_LINES and
        sets UNDERFLOW0 and UNDERFLOW1, and abandons no band (Interface
-       Specification, section 8.7). Frame 3 bit-exact from its own buffer.
-       top_two_frames_band_black fails on top, top_p1 and top_p4 (known
-       issue): the reads of frame 1's band 1 return after the vsync of
-       frame 3, their writes land in frame 3's buffer of band 1, lines 4
-       to 7 of frame 3 carry frame 1's lines, and a_band_complete_full in
-       ``bat_rob_chk`` fires
+       Specification, section 8.7). UNDERFLOW_LINES is read again 64 cycles
+       before the pulse of line 0 of frame 3, when it holds the old line 7
+       alone. Frame 3 bit-exact from its own buffer, except in
+       top_two_frames_band_black, whose held reads are still in flight at
+       the start of frame 3, so its rendering may begin late. There every
+       line of frame 3 is exact or black, a black line follows no line of
+       its band read from the buffer, and a black last line of a band
+       makes the next band black and counts two abandoned bands (Interface
+       Specification, section 8.5). The underflows of frame 3 equal its
+       black lines, the abandonments and the UNDERFLOW and BAND_ABANDON
+       bits follow them, and no line of frame 3 equals frame 1's line of
+       the model. With PIX_PER_CLK 1 line 0 of frame 3 is black on both
+       eyes and counted, and with 2 and 4 frame 3 is bit-exact
    * - top_old_line0_early_vsync
      - 148
      - The panel of top_latch_old_line over 3 frames. Both streams hold
