@@ -181,6 +181,11 @@ table below lists the interfaces.
      - rob
      - ``bat_rob_write_t`` per pair lane
      - Push
+   * - filter
+     - walk
+     - write valid, with the last-of-band flag and epoch of lane 0 of the
+       write to the reorder buffer
+     - Push
    * - rob
      - walk
      - band buffer free flag, abandon with band number and keep flag
@@ -197,7 +202,8 @@ table below lists the interfaces.
 3. Band Walker
 ==============
 
-The walker starts a frame once the previous frame's work has drained, at the
+The walker starts a frame once the previous frame's work has drained from it
+and no work of an earlier frame of the same parity is in flight, at the
 earliest in the cycle after the frame start. It renders the frame when the
 enable, the eye's mesh and a buffer are all in effect, and otherwise stays idle
 until the next frame start. The mesh streamer of the eye is started and
@@ -271,6 +277,34 @@ abandonment of band b the walker restarts at band b + 2, and after a vsync it
 starts the new frame at band 0. Requests already queued for the vertex
 transform still go out, and their results are dropped.
 
+Every group carries the frame epoch, the parity of its frame, which the walker
+toggles at every frame start. Reads have no latency bound, so groups of frame
+N can still be in flight at the frame start of N + 2, whose groups carry the
+same epoch. A frame therefore begins only when no band of its parity is in
+flight. ``bat_walk_interp`` pulses a band end with its epoch when the last
+group of a band enters the pair queue, whether that group holds the band's
+last pixels or is the empty group of a stop. ``bat_walk_band_ends`` keeps one
+count per parity, raised by that pulse and lowered when the filter writes a
+group marked last of its band to the reorder buffer. The filter's write valid
+and the last-of-band flag and epoch of lane 0 are registered once before they
+reach the count. The pair queue, the tag unit (whose request queue is a FIFO)
+and the filter keep the order of groups and drop none, so the last group of a
+band reaches the reorder buffer after every other group of that band. A count
+of zero therefore means that no group of its parity lies between the
+interpolator and the reorder buffer.
+
+After its flush the walker enters the start of a pending frame only when the
+count of that frame's parity is zero. The mesh fetch and the band claims of
+the frame begin with that start. A frame start during the wait replaces the
+pending frame, which then waits on the count of its own parity. The restart
+after an abandonment does not wait. At the usual read latencies the work of
+frame N - 2 has reached the reorder buffer long before the frame start of N,
+and the wait costs nothing. When reads return more than a frame period late,
+frame N begins only once that work has been written or dropped, and a line
+whose band is not complete when it begins to be sent is sent black and
+counted as an underflow (Interface Specification, section 8.5). No line
+carries pixels of another frame.
+
 The walker acts on an abandon pulse one clock after it. In the cycle of the
 pulse it claims no band, issues no corner item and does not advance a skip,
 whatever the pulse's band and keep flag. In the next cycle it tests the
@@ -317,8 +351,9 @@ group to the tag unit and one of the following holds:
 The event is registered and so reaches the counter one clock later. The
 cycles in which a flush after a restarting abandonment drains the corner path
 count, because a buffer is then free and bands are left. After an
-abandonment of the frame's last band, and from an early vsync to the start of
-the new frame, no band is open or left, so no cycle is counted.
+abandonment of the frame's last band, and from a frame start or an early
+vsync to the start of the new frame, including any wait for the work of its
+parity, no band is open or left, so no cycle is counted.
 
 4. Tag Unit
 ===========
@@ -766,15 +801,18 @@ holds one beat of PIX_PER_CLK pixels. Each band buffer has its own one-port
 RAMs, one per pixel position of a word, so that no write needs a write mask.
 Writes carry their band number and frame epoch and are dropped unless that
 band of the current frame owns the buffer. A write of an abandoned band
-therefore cannot land in the band that reuses its buffer, and a write of a
-frame cut short by an early vsync cannot land in the new frame's band of the
-same number. The abandoned band's queued requests still pass the tag unit
-and filter and return their references, but their writes are dropped.
+therefore cannot land in the band that reuses its buffer, and a late write
+of an earlier frame, such as one cut short by an early vsync, cannot land in
+the new frame's band of the same number. The abandoned band's queued
+requests still pass the tag unit and filter and return their references, but
+their writes are dropped.
 
 Each buffer keeps a state (free, claimed or complete), the band that owns
 it, the frame epoch of its claim and an old flag. The epoch is one bit, the
-parity of the frame, so it matches again two frame starts later. The old
-flag is set by every frame start that leaves the buffer held and cleared
+parity of the frame. The walker begins a frame only when no work of its
+parity is in flight (section 3), so at most one frame per parity has groups
+on their way, and the band and epoch of a write name exactly one frame. The
+old flag is set by every frame start that leaves the buffer held and cleared
 when the buffer is freed or claimed, and a buffer of the current frame is
 one whose old flag is clear. The free flag to the walker is set when any
 buffer is free, and a claim takes the free buffer with the lowest number. A
