@@ -1004,6 +1004,14 @@ A buffer is freed in the following cases:
    band of a frame ends at the next frame start.
 4. An early vsync frees every buffer (section 8.7).
 
+Texel reads have no latency bound (section 10). When work of the frame two
+frame starts back, or of one an even number of frame starts back, is still in
+flight at a frame start, because its reads return more than a frame period
+late, rendering of the new frame starts only once that work has reached the
+band buffers, where it is written or dropped. Lines whose band is not
+complete when they begin to be sent are then sent black and counted as
+underflows by the rules above.
+
 8.6 Line Start During a Line
 ----------------------------
 
