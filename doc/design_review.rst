@@ -41,7 +41,8 @@ review of that RTL with a directed scratch bench.
 Rows L1 to L8 come from a review of the tag bank's line state in RAM, made
 from the specification and the microarchitecture before its RTL was
 finished, and rows K1 to K6 from a review of that RTL. Row H1 was a known
-issue of the homography's buffer rule at the frame start.
+issue of the homography's buffer rule at the frame start, and row B25 one
+of the frame parity that tags a band's work.
 
 Rows G1 to G12 come from a review of the tag pipeline's timing change, made
 from the plan and the microarchitecture before its RTL was written. The plan
@@ -752,9 +753,27 @@ run of ``dv/tests.list``.
        terms are left out of the write and line matches;
        top_latch_two_frames, top_two_frames_old_pixels and
        top_two_frames_black on top, top_p1 and top_p4, which fail on the
-       parity design. top_two_frames_band_black still fails (known issue):
-       reads of frame 1's band 1 that return after the vsync of frame 3 are
-       written into frame 3's buffer of band 1
+       parity design. top_two_frames_band_black was left failing by this
+       fix and is covered by row B25
+   * - B25
+     - Every group of pixels carried a one-bit frame parity from the walker
+       to the reorder buffer, which wrote it into the claimed buffer of the
+       current frame with the same band and parity. Texel reads have no
+       latency bound, so a group of frame N still in flight at the frame
+       start of N + 2 was written into frame N + 2's buffer of the same
+       band, whose lines were then sent with frame N's pixels.
+     - major
+     - The walker counts the band ends of each parity from the
+       interpolator to the filter's write to the reorder buffer, and
+       begins a frame only when the count of its parity is zero, so at
+       most one frame per parity has work in flight. A frame that waits
+       starts rendering late, and lines of its incomplete bands are sent
+       black as underflows (Interface Specification, section 8.5). The
+       reorder buffer is unchanged.
+     - top_two_frames_band_black, top_p1_two_frames_band_black and
+       top_p4_two_frames_band_black (frame 3 checked line by line), which
+       fail before the fix; the late-read runs listed in the Top-Level
+       Test Plan; a_write_of_current_frame in bat_eye_chk
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that
