@@ -10,6 +10,7 @@ dv/checkers/bat_mesh_chk.sv
 dv/checkers/bat_regs_chk.sv
 dv/checkers/bat_regs_apb_chk.sv
 dv/checkers/bat_rob_chk.sv
+dv/checkers/bat_eye_chk.sv
 dv/checkers/bat_seq_chk.sv
 dv/checkers/bat_tag_bank_chk.sv
 dv/checkers/bat_tag_frontier_chk.sv
