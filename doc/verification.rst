@@ -1323,6 +1323,24 @@ unit binaries, and make the assertions below.
    * - ``bat_rob_chk.a_write_owner``
      - A write lands only in the buffer that its own band has claimed in
        the current frame
+   * - ``bat_eye_chk.a_write_current_frame``
+     - Every band buffer write carries a group of a band that the walker
+       began in the current frame, by the checker's own count of frame
+       starts and the order of band ends from the interpolator to the filter
+   * - ``bat_eye_chk.a_complete_current_frame``
+     - A band buffer completes only with the last group of a band begun in
+       the current frame
+   * - ``bat_eye_chk.a_complete_claim_frame``
+     - A buffer turns complete only with a band of the frame of its claim
+   * - ``bat_eye_chk.a_band_ends_bounded``
+     - No more band ends are in flight than the groups that the path from
+       the pair queue to the filter's write holds (REQ_DEPTH + 44)
+   * - ``bat_eye_chk.a_band_end_recorded``
+     - Every band end that the filter writes was created by the
+       interpolator before
+   * - ``bat_eye_chk.a_band_end_order``
+     - Band ends reach the filter in the order of their creation, each with
+       its own band number and parity
 
 The reorder buffer's unit bench also checks every report against its own
 queue of lines, in every rob run. The runs below place the take of an old
