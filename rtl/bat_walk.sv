@@ -427,9 +427,13 @@ module bat_walk
   end
 
   // A vsync halts the old frame's row fetch at once, and the new frame's
-  // fetch starts with its own configuration after the flush.
+  // fetch starts with its own configuration after the flush. A frame that
+  // begins in the cycle of the next frame start or an early vsync is stopped
+  // at once, so its fetch is not started. The rows would be read again when
+  // the walker begins the next frame.
   assign walk_mesh_frame_start = frame_begin || seq_walk_frame_start || seq_walk_early_vsync;
-  assign walk_mesh_frame_run   = frame_begin && start_run;
+  assign walk_mesh_frame_run = frame_begin && start_run && !seq_walk_frame_start
+                            && !seq_walk_early_vsync;
 
   // ===========================================================================
   // Corner channel issue
@@ -712,8 +716,9 @@ module bat_walk
   // every open band. Groups of a stopped band may still leave after the
   // flush, so a group closes a band only when its band and epoch match the
   // oldest open one. A frame begins only when its parity has no band end in
-  // flight, so a group of the same epoch is of the current frame. A band is left to claim from the start of a rendered
-  // frame until its last band is claimed.
+  // flight, so a group of the same epoch is of the current frame. A band is
+  // left to claim from the start of a rendered frame until its last band is
+  // claimed.
   //
   // A restarting abandonment acts here one clock late, from the registered
   // skip target, to keep this logic off the path from the abandon inputs to
