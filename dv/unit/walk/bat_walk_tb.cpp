@@ -117,6 +117,8 @@ struct Options {
   int cell = -1;  // cell select, random when negative
   bool resets = false;
   double error_rate = 0.0;
+  bool late_writes = false;
+  int write_room = 0;  // groups between handover and write, unlimited at zero
 };
 
 Options options;
@@ -412,6 +414,265 @@ struct IdleCheck {
 IdleCheck idle_check;
 
 // =============================================================================
+// Filter writes
+// =============================================================================
+// The bench stands in for the tag unit, filter and reorder buffer. Every
+// group the walker hands over comes back as a filter write, in order and at
+// most one a cycle, 20 to 200 cycles after its handover unless a group ahead
+// of it is written later. With late writes a chosen group is held until two
+// or three more frame starts have passed, and every group behind it waits.
+// The write model draws from its own generator, so the other models see the
+// same random choices as before it was added.
+//
+// Frames are told apart in the stream of groups. A frame's first group
+// carries frame_start, and the groups up to the next such group belong to
+// that frame and carry its parity. The walker must not hand over a group of
+// a frame while a group of an earlier frame with the same parity is still
+// unwritten. After a frame start the walker may begin the frame (frame_run)
+// only once every group of its parity is written, and it must then begin it,
+// and send its first group, within the bounds below. A group of that parity
+// offered by the walker is not yet written, and the bounds count from the
+// last cycle in which the bench refused a group for want of room, because
+// the walker's flush may wait for a place in its pair queue.
+//
+// A frame start takes effect at the end of its cycle, since the walker may
+// still begin the frame before it, or hand over a group, in that cycle.
+constexpr uint64_t kBeginBound = 4000;         // last write to frame_run
+constexpr uint64_t kQuietWait = 2000;          // a wait this long finds the flush done
+constexpr uint64_t kBeginAfterQuietWait = 8;   // last write to frame_run after such a wait
+constexpr uint64_t kFirstGroupBound = 10000;   // last write to the frame's first group
+
+std::mt19937_64 write_rng;
+
+struct PendingWrite {
+  bool last = false;
+  int epoch = 0;
+  int frame = 0;  // in the stream of groups
+  uint64_t due = 0;
+  bool held = false;
+  uint64_t release_starts = 0;  // frame starts that a held group waits for
+  uint64_t release_delay = 0;   // cycles after the last of them
+};
+
+struct WriteModel {
+  bool late = false;
+  size_t room = 0;
+  bool all_started = false;
+  std::deque<PendingWrite> queue;
+  uint64_t last_due = 0;
+  std::array<std::map<int, int>, 2> unwritten;  // per parity, frame to groups
+  std::array<int, 2> unwritten_groups{{0, 0}};
+  int stream_frame = 0;
+  int stream_epoch = -1;
+  int parity = 0;
+  uint64_t starts = 0;
+  bool hold_queued = false;
+
+  // The latest frame start
+  bool start_due = false;
+  bool start_run = false;
+  uint64_t refused_cycle = 0;
+  bool waiting = false;
+  bool wait_found = false;  // groups of its parity unwritten at the frame start
+  bool wait_run = false;
+  bool begun = false;
+  int wait_parity = 0;
+  uint64_t wait_pulse = 0;
+  bool wait_clear = false;
+  uint64_t clear_cycle = 0;
+
+  // Statistics
+  uint64_t handed = 0;
+  uint64_t written = 0;
+  uint64_t holds = 0;
+  uint64_t waited_frames = 0;
+  uint64_t quiet_waits = 0;
+  uint64_t superseded = 0;
+  uint64_t begun_after_wait = 0;
+  uint64_t begin_latency_max = 0;
+  uint64_t first_latency_max = 0;
+  uint64_t wait_max = 0;
+  size_t depth_max = 0;
+
+  int64_t draw(int64_t low, int64_t high) {
+    return std::uniform_int_distribution<int64_t>(low, high)(write_rng);
+  }
+
+  bool draw_chance(double probability) {
+    return std::uniform_real_distribution<double>(0.0, 1.0)(write_rng) < probability;
+  }
+
+  void clear() {
+    queue.clear();
+    last_due = 0;
+    unwritten = {};
+    unwritten_groups = {{0, 0}};
+    stream_frame = 0;
+    stream_epoch = -1;
+    parity = 0;
+    hold_queued = false;
+    start_due = false;
+    waiting = false;
+    begun = false;
+  }
+
+  bool has_room() const { return room == 0 || queue.size() < room; }
+
+  // One write a cycle, driven before the clock edge. Fields of a cycle
+  // without a write are random, since the walker must ignore them.
+  void drive() {
+    top->filter_write_valid = 0;
+    top->filter_write_last = draw_chance(0.5) ? 1 : 0;
+    top->filter_write_epoch = draw_chance(0.5) ? 1 : 0;
+    if (queue.empty()) return;
+    PendingWrite& head = queue.front();
+    if (head.held) {
+      if (starts < head.release_starts && !all_started) return;
+      head.held = false;
+      head.due = cycle + head.release_delay;
+      hold_queued = false;
+    }
+    if (head.due > cycle) return;
+    top->filter_write_valid = 1;
+    top->filter_write_last = head.last ? 1 : 0;
+    top->filter_write_epoch = uint32_t(head.epoch);
+    ++written;
+    auto& frames_left = unwritten[size_t(head.epoch)];
+    if (--frames_left[head.frame] == 0) frames_left.erase(head.frame);
+    --unwritten_groups[size_t(head.epoch)];
+    if (waiting && !begun && head.epoch == wait_parity &&
+        unwritten_groups[size_t(wait_parity)] == 0) {
+      wait_clear = true;
+      clear_cycle = cycle;
+      wait_max = std::max(wait_max, cycle - wait_pulse);
+    }
+    queue.pop_front();
+  }
+
+  void frame_start(bool run) {
+    start_due = true;
+    start_run = run;
+  }
+
+  void apply_frame_start(bool run) {
+    ++starts;
+    parity ^= 1;
+    if (waiting && wait_found && wait_run && !begun) ++superseded;
+    waiting = true;
+    begun = false;
+    wait_run = run;
+    wait_parity = parity;
+    wait_pulse = cycle;
+    wait_clear = unwritten_groups[size_t(parity)] == 0;
+    clear_cycle = cycle;
+    wait_found = !wait_clear;
+    if (wait_found && run) ++waited_frames;
+  }
+
+  void handover(bool first, bool last, int epoch) {
+    ++handed;
+    if (first) {
+      ++stream_frame;
+      stream_epoch = epoch;
+    } else if (stream_epoch >= 0 && epoch != stream_epoch) {
+      fail("group of parity " + std::to_string(epoch) + " after the first group of a frame of "
+           "parity " + std::to_string(stream_epoch));
+    }
+    const auto& older = unwritten[size_t(epoch)];
+    if (!older.empty() && older.begin()->first < stream_frame) {
+      fail(std::string(first ? "first group" : "group") + " of a frame of parity " +
+           std::to_string(epoch) + " handed over with " +
+           std::to_string(unwritten_groups[size_t(epoch)]) +
+           " groups of an earlier frame of that parity unwritten");
+    }
+
+    if (waiting) {
+      if (first) {
+        if (!begun) {
+          fail("first group of a frame without its frame_run");
+        } else {
+          uint64_t ready_cycle = std::max(clear_cycle, refused_cycle + 1);
+          first_latency_max = std::max(first_latency_max, cycle - std::min(ready_cycle, cycle));
+        }
+        waiting = false;
+      } else if (!begun && epoch == wait_parity) {
+        // An earlier frame's group left the pair queue during the wait
+        wait_clear = false;
+      }
+    }
+
+    PendingWrite write;
+    write.last = last;
+    write.epoch = epoch;
+    write.frame = stream_frame;
+    write.due = std::max(cycle + uint64_t(draw(20, 200)), last_due + 1);
+    last_due = write.due;
+    if (late && !hold_queued && !all_started && draw_chance(last ? 0.02 : 0.0005)) {
+      write.held = true;
+      write.release_starts = starts + uint64_t(draw(2, 3));
+      write.release_delay = uint64_t(draw(0, 400));
+      hold_queued = true;
+      ++holds;
+    }
+    ++unwritten[size_t(epoch)][stream_frame];
+    ++unwritten_groups[size_t(epoch)];
+    queue.push_back(write);
+    depth_max = std::max(depth_max, queue.size());
+  }
+
+  // Frame begin and its bounds, from the state before the clock edge
+  void observe() {
+    if (top->pair_valid && !top->pair_ready && !has_room()) refused_cycle = cycle;
+    if (waiting && !begun && top->pair_valid && int(top->pair_epoch) == wait_parity) {
+      wait_clear = false;
+    }
+    uint64_t ready_cycle = std::max(clear_cycle, refused_cycle + 1);
+    if (top->frame_run) {
+      if (!waiting || begun) {
+        fail("frame_run without a frame start waiting");
+      } else if (!wait_run) {
+        fail("frame_run for a frame that does not render");
+      } else if (!wait_clear) {
+        fail("frame of parity " + std::to_string(wait_parity) + " began with " +
+             std::to_string(unwritten_groups[size_t(wait_parity)]) +
+             " groups of that parity unwritten");
+        begun = true;
+      } else {
+        begun = true;
+        uint64_t latency = cycle - std::min(ready_cycle, cycle);
+        bool quiet = room == 0 && clear_cycle - wait_pulse >= kQuietWait;
+        if (clear_cycle > wait_pulse) {
+          ++begun_after_wait;
+          begin_latency_max = std::max(begin_latency_max, latency);
+        }
+        if (quiet) ++quiet_waits;
+        uint64_t bound = quiet ? kBeginAfterQuietWait : kBeginBound;
+        if (latency > bound) {
+          fail("frame began " + std::to_string(latency) + " cycles after the last write of "
+               "its parity, bound " + std::to_string(bound));
+        }
+      }
+    }
+    if (waiting && wait_run && wait_clear && !begun && cycle > ready_cycle + kBeginBound) {
+      fail("frame not begun " + std::to_string(kBeginBound) +
+           " cycles after the last write of its parity");
+      waiting = false;
+    }
+    if (waiting && begun && cycle > ready_cycle + kFirstGroupBound) {
+      fail("no first group " + std::to_string(kFirstGroupBound) +
+           " cycles after the last write of the frame's parity");
+      waiting = false;
+    }
+    if (start_due) {
+      start_due = false;
+      apply_frame_start(start_run);
+    }
+  }
+};
+
+WriteModel write_model;
+
+// =============================================================================
 // Harness models
 // =============================================================================
 struct Burst {
@@ -466,6 +727,7 @@ struct Bench {
   bool frame_pending = false;
   uint64_t frame_start_due = 0;
   bool early_vsync_due = false;
+  uint64_t frame_period = 0;  // late writes only, a frame start then cuts the frame
 
   // Reorder buffer model, a claim takes any free buffer
   std::array<bool, 3> buf_free{{true, true, true}};
@@ -538,6 +800,7 @@ struct Bench {
 
   void clear_models() {
     idle_check.clear();
+    write_model.clear();
     free_all();
     abandon_limit = -1;
     claimed.clear();
@@ -585,6 +848,8 @@ struct Bench {
     top->seq_frame_start = 1;
     top->seq_early_vsync = early ? 1 : 0;
     if (early) ++stats.vsyncs;
+    write_model.frame_start(frame->run);
+    if (options.late_writes) frame_period = uint64_t(write_model.draw(1000, 10000));
 
     // Stop of the old frame: buffers, homography and claims start afresh
     free_all();
@@ -612,6 +877,7 @@ struct Bench {
     top->seq_early_vsync = 0;
     top->rob_abandon = 0;
     top->rob_abandon_keep = 0;
+    write_model.drive();
 
     // The homography unit drops the old frame's matrices one cycle after the
     // frame start, as a registered unit does
@@ -763,7 +1029,7 @@ struct Bench {
       if (++burst.sent == burst.beats) bursts.erase(bursts.begin() + long(pick));
     }
     top->mesh_req_ready = chance(mesh_ready_rate) ? 1 : 0;
-    top->pair_ready = chance(tag_ready_rate) ? 1 : 0;
+    top->pair_ready = chance(tag_ready_rate) && write_model.has_room() ? 1 : 0;
   }
 
   // ---------------------------------------------------------------------------
@@ -780,9 +1046,13 @@ struct Bench {
       on_mesh_request();
       request_frame = nullptr;
     }
-    if (top->pair_valid && top->pair_ready) on_pair();
+    if (top->pair_valid && top->pair_ready) {
+      write_model.handover(group_frame_start(), group_last(), int(top->pair_epoch));
+      on_pair();
+    }
     if (top->walk_idle) ++stats.idle_pulses;
     idle_check.observe(frame != nullptr ? frame->bands() : 0);
+    write_model.observe();
   }
 
   void on_claim(int band) {
@@ -1182,7 +1452,14 @@ int main(int argc, char** argv) {
   if (const char* arg = plus_arg("mesh_errors=")) {
     options.error_rate = std::atof(arg + 13);
   }
+  if (Verilated::commandArgsPlusMatch("late_writes")[0]) options.late_writes = true;
+  if (const char* arg = plus_arg("write_room=")) {
+    options.write_room = std::atoi(arg + 12);
+  }
   rng.seed(seed);
+  write_rng.seed(seed ^ 0x5a5a5a5aULL);
+  write_model.late = options.late_writes;
+  write_model.room = size_t(std::max(options.write_room, 0));
   top = std::make_unique<Vtb>();
 
   Bench bench;
@@ -1222,7 +1499,14 @@ int main(int argc, char** argv) {
       bench.frame_pending = true;
       bench.frame_start_due = cycle + uint64_t(range(1, 40));
       ++frames_started;
+    } else if (options.late_writes && !bench.frame_pending && bench.frame != nullptr &&
+               frames_started < options.frames &&
+               cycle - bench.started_cycle >= bench.frame_period) {
+      bench.frame_pending = true;
+      bench.frame_start_due = cycle;
+      ++frames_started;
     }
+    write_model.all_started = frames_started == options.frames;
     if (!reset_done && cycle >= reset_at) {
       reset_done = true;
       ++stats.resets;
@@ -1253,6 +1537,14 @@ int main(int argc, char** argv) {
   }
   for (int index = 0; index < 40; ++index) step(bench);
   if (bench.band_open && bench.open_epoch < bench.epoch) fail("empty pair never sent");
+
+  // Every group handed over is written in the end
+  write_model.all_started = true;
+  uint64_t drain_start = cycle;
+  while (!write_model.queue.empty() && cycle - drain_start < 100000) step(bench);
+  if (!write_model.queue.empty()) {
+    fail(std::to_string(write_model.queue.size()) + " groups never written");
+  }
 
   top->final();
   top.reset();
@@ -1286,6 +1578,30 @@ int main(int argc, char** argv) {
               (unsigned long long)idle_check.stale_ends);
   if (idle_check.open_idle_cycles == 0 || idle_check.waiting_idle_cycles == 0) {
     fail("WALK_IDLE never counted with a band open or with a claim waiting");
+  }
+  std::printf("walk: %llu groups handed over, %llu written, at most %zu unwritten, %llu held "
+              "across frame starts\n",
+              (unsigned long long)write_model.handed, (unsigned long long)write_model.written,
+              write_model.depth_max, (unsigned long long)write_model.holds);
+  std::printf("walk: %llu frame starts found groups of their parity unwritten, %llu of them "
+              "superseded before they began, longest wait %llu cycles\n",
+              (unsigned long long)write_model.waited_frames,
+              (unsigned long long)write_model.superseded, (unsigned long long)write_model.wait_max);
+  std::printf("walk: %llu frames began after a wait, at most %llu cycles after the last write "
+              "(%llu after a wait of %llu cycles or more), first group at most %llu cycles after "
+              "it\n",
+              (unsigned long long)write_model.begun_after_wait,
+              (unsigned long long)write_model.begin_latency_max,
+              (unsigned long long)write_model.quiet_waits, (unsigned long long)kQuietWait,
+              (unsigned long long)write_model.first_latency_max);
+  if (write_model.handed == 0) fail("no group handed over to the write model");
+  if (options.late_writes) {
+    if (write_model.holds == 0) fail("no group held across frame starts");
+    if (write_model.begun_after_wait == 0) fail("no frame began after waiting for writes");
+    if (write_model.superseded == 0) fail("no waiting frame superseded by the next frame start");
+    if (write_model.room == 0 && write_model.quiet_waits == 0) {
+      fail("no frame began after a wait of " + std::to_string(kQuietWait) + " cycles or more");
+    }
   }
   if (options.mode == Mode::kThroughput && stats.throughput_bands == 0) fail("no band timed");
   if (options.mode == Mode::kThroughput && stats.band_gap_max != 0) {

@@ -89,6 +89,11 @@ module bat_walk_tb
     output logic [MAX_PAIR_LANES-1:0][                 XPAIR_W-1:0] pair_xpair,
     output logic [MAX_PAIR_LANES-1:0][2*$bits(bat_pix_coord_t)-1:0] pair_pix,
 
+    // Filter writes of the groups, lane 0 fields
+    input logic filter_write_valid,
+    input logic filter_write_last,
+    input logic filter_write_epoch,
+
     // Events
     output logic walk_idle,
     output logic frame_run,
@@ -251,6 +256,9 @@ module bat_walk_tb
       .walk_tag_valid              (pair_valid),
       .tag_walk_ready              (pair_ready),
       .walk_tag_pair               (pair),
+      .filter_walk_write_valid     (filter_write_valid),
+      .filter_walk_write_last      (filter_write_last),
+      .filter_walk_write_epoch     (filter_write_epoch),
       .walk_regs_idle              (walk_idle)
   );
 
