@@ -5,12 +5,13 @@
 module bat_walk_chk
   import bat_pkg::*;
 #(
-    parameter  int PIX_PER_CLK    = 2,
-    parameter  int REQ_FIFO_DEPTH = 16,
-    parameter  int COLUMN_DEPTH   = 4,
-    parameter  int ITEMS_W        = 5,
-    parameter  int INFLIGHT_W     = 5,
-    localparam int PAIR_LANES     = pair_lanes(PIX_PER_CLK)
+    parameter  int PIX_PER_CLK      = 2,
+    parameter  int REQ_FIFO_DEPTH   = 16,
+    parameter  int COLUMN_DEPTH     = 4,
+    parameter  int ITEMS_W          = 5,
+    parameter  int INFLIGHT_W       = 5,
+    localparam int PAIR_LANES       = pair_lanes(PIX_PER_CLK),
+    localparam int BAND_END_COUNT_W = BAND_W + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,7 +54,15 @@ module bat_walk_chk
     input logic [    BAND_W+1:0] front_band_q,
     input logic                  band_sent,
     input logic [    BAND_W+1:0] oldest_open_q,
-    input logic [    BAND_W+1:0] claim_next_q
+    input logic [    BAND_W+1:0] claim_next_q,
+
+    // Band ends in flight, per parity
+    input logic                             frame_begin,
+    input logic                             epoch_q,
+    input logic [1:0]                       band_end_made,
+    input logic [1:0]                       band_end_written,
+    input logic [1:0]                       band_end_zero_q,
+    input logic [1:0][BAND_END_COUNT_W-1:0] band_end_count_q
 );
 
   // ===========================================================================
@@ -177,6 +186,28 @@ module bat_walk_chk
   a_claim_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_rob_band_start |-> walk_homography_slice_valid);
+
+  // ===========================================================================
+  // Band ends in flight
+  // ===========================================================================
+  for (genvar parity = 0; parity < 2; parity++) begin : g_band_end_parity
+    a_band_end_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      band_end_written[parity] && !band_end_made[parity] |-> band_end_count_q[parity] != '0);
+
+    a_band_end_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      band_end_made[parity] && !band_end_written[parity] |-> band_end_count_q[parity] != '1);
+
+    a_band_end_zero_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      band_end_zero_q[parity] == (band_end_count_q[parity] == '0));
+  end
+
+  // No group of the frame's parity is left from an earlier frame
+  a_frame_begins_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_begin |-> band_end_count_q[epoch_q] == '0);
 
   // ===========================================================================
   // Pixel groups
@@ -327,7 +358,13 @@ bind bat_walk bat_walk_chk #(
     .band_sent                   (band_sent),
     .oldest_open_q               (oldest_open_q),
     .claim_next_q                (claim_next_q),
-    .tag_fifo_ready              (column_fifo_reserved != COLUMN_CREDIT_W'(COLUMN_DEPTH))
+    .tag_fifo_ready              (column_fifo_reserved != COLUMN_CREDIT_W'(COLUMN_DEPTH)),
+    .frame_begin                 (frame_begin),
+    .epoch_q                     (epoch_q),
+    .band_end_made               (u_band_ends.made),
+    .band_end_written            (u_band_ends.written),
+    .band_end_zero_q             (u_band_ends.zero_q),
+    .band_end_count_q            (u_band_ends.count_q)
 );
 
 bind bat_walk_interp bat_walk_interp_chk #(
