@@ -20,6 +20,7 @@
 #include "bat_port_tests.h"
 #include "bat_gap_tests.h"
 #include "bat_geom_ref.h"
+#include "bat_late_read_tests.h"
 #include "bat_latch_tests.h"
 #include "bat_shadow_tests.h"
 #include "bat_spec_tests.h"
@@ -2046,6 +2047,7 @@ int main(int argc, char** argv) {
   } else if (run_wait_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_width_test(test, bench, sc, seed, argc, argv)) {
   } else if (run_latch_test(test, bench, sc, seed, argc, argv)) {
+  } else if (run_late_read_test(test, bench, sc, seed, argc, argv)) {
   } else if (test == "first_proof") {
     test_first_proof(bench, sc);
   } else if (test == "edges") {

@@ -47,6 +47,7 @@ dv/top/bat_latch_stall_tests.cpp
 dv/top/bat_wait_tests.cpp
 dv/top/bat_width_tests.cpp
 dv/top/bat_latch_tests.cpp
+dv/top/bat_late_read_tests.cpp
 dv/top/bat_reg_map.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp
