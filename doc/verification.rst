@@ -580,6 +580,36 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        its first beat, and frame 2 follows with its own ``tuser`` and exact
        lines. FRAMES 4, FRAME_RESTARTS 1, TIMING_ERRORS 1, LATCHES 3,
        LINES_SENT 17, no underflow or abandoned band
+   * - top_late_band_reads_k2, top_late_band_reads_k3
+     - 151, 152
+     - The panel of top_latch_old_line, with reads returning after 10 to 40
+       cycles, out of order, and a display that takes every beat. Every
+       frame takes a buffer of its own texels. The tiles that band 1 of
+       frame 1 is the first to read return 200 cycles after the vsync of
+       frame 3 (the next frame of the same parity) or of frame 4. The run
+       ends two frames after the frame of the return
+     - Every line of every frame is its own frame's model line or black. A
+       line that is neither is reported with the frame and line it matches.
+       The black lines of each frame and eye equal UNDERFLOW_LINES, read and
+       cleared in the blanking line after line 7, ABANDONED_BANDS counts two
+       for each band whose last line is black and whose band before is not
+       abandoned, every line of band 1 is black after a black line 3,
+       LINES_SENT is 8 and TIMING_ERRORS 0. Lines 0 to 3 of frame 1 are
+       exact and lines 4 to 7 black, and every held read returns after the
+       vsync of frame 3 or 4. A frame whose vsync follows every hold of it
+       and of earlier frames by seven line periods is exact. The Interface
+       Specification bounds no drain after a late read, so this bound is
+       the run's own, several times the rendering left in the frames held
+   * - top_late_read_stress_s161, s162, s163
+     - 161, 162, 163
+     - As top_late_band_reads_k2. Each of frames 1 to 12 holds one or two
+       tiles of its own buffer with a chance of 1 in 3, at least three of
+       them do, and the reads return at a random cycle 0 to 3 frame starts
+       later, one, two and three frame starts for three of them. The run
+       ends with two frames that every return precedes by seven line
+       periods or more
+     - The checks of top_late_band_reads_k2 on every frame, and held reads
+       that cross one, two and three frame starts
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -836,6 +866,11 @@ listed below.
        top_p1_two_frames_black, top_p1_two_frames_band_black,
        top_p1_old_line0_early_vsync and the same on top_p4
      - 144 to 148
+     - As the runs of ``top`` of the same names, with 32 and 8 beats a
+       line. No check depends on PIX_PER_CLK
+   * - top_p1_late_band_reads_k2, top_p1_late_band_reads_k3,
+       top_p1_late_read_stress_s161, s162, s163 and the same on top_p4
+     - 151, 152, 161 to 163
      - As the runs of ``top`` of the same names, with 32 and 8 beats a
        line. No check depends on PIX_PER_CLK
    * - top_p4_gap_idle_eye
