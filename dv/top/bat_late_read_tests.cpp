@@ -458,9 +458,10 @@ void test_late_band_reads(Bench& bench, Scenario sc, uint32_t late) {
                 eye_name(eye).c_str(), eye_reads.bursts,
                 (long long)eye_reads.first_return - (long long)late_vsync,
                 (long long)eye_reads.last_return - (long long)late_vsync, LATE_FRAME + late);
-    bench.check(eye_reads.bursts != 0 && eye_reads.crossed == late,
-                eye_name(eye) + "no read of band " + std::to_string(LATE_BAND) + " crossed " +
-                    std::to_string(late) + " frame starts");
+    bench.check(eye_reads.bursts != 0 && eye_reads.crossed == late &&
+                    eye_reads.first_return >= late_vsync + RETURN_AFTER,
+                eye_name(eye) + "the reads of band " + std::to_string(LATE_BAND) +
+                    " did not all return after " + std::to_string(late) + " frame starts");
 
     // Band 0 of the late frame complete, band 1 not
     const std::vector<Frame>& seen = bench.display().frames(eye);
