@@ -773,7 +773,7 @@ run of ``dv/tests.list``.
      - top_two_frames_band_black, top_p1_two_frames_band_black and
        top_p4_two_frames_band_black (frame 3 checked line by line), which
        fail before the fix; the late-read runs listed in the Top-Level
-       Test Plan; a_write_of_current_frame in bat_eye_chk
+       Test Plan; a_write_current_frame in bat_eye_chk
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that
