@@ -83,6 +83,9 @@ proof file also holds a ``bmc`` task of 20 cycles, which is not in
 ``formal/proofs.list``. It gives the counterexamples of section 4.6, and on
 the product it passed in 32 seconds.
 
+The two band end count tasks were added later and run on their own with the
+command of ``make formal``. Their times are given in their rows.
+
 .. list-table::
    :header-rows: 1
 
@@ -184,6 +187,16 @@ the product it passed in 32 seconds.
      - smtbmc bitwuzla
      - Cover within 40 steps
      - Reached in 7 s
+   * - ``bat_walk_band_ends_prove``
+     - ``bat_walk_band_ends`` at its ``bat_pkg`` widths
+     - smtbmc yices
+     - Unbounded, k-induction of depth 6
+     - Proved in 1 s
+   * - ``bat_walk_band_ends_cover``
+     - As ``bat_walk_band_ends_prove``
+     - smtbmc yices
+     - Cover within 12 steps
+     - Reached in 1 s
 
 4. Properties
 =============
@@ -632,6 +645,36 @@ counterexample named.
        ``a_inv_tag_ptr`` at step 3
      - ``a_reserved_held`` fires in ``walk_abandon``, the other two pass
      - ``a_column_tag_space`` fires in ``walk_abandon``, the other two pass
+
+4.7 Band End Count
+------------------
+
+The walker's band end count is proved at its product width. The proof
+counts the band ends made and not yet written per parity from the unit's
+inputs. The environment writes a band end only while one of its parity is
+open and opens no more than the counter holds. The properties are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Meaning
+   * - Count invariant
+     - The count equals the open band ends, less a pulse not yet counted
+       and plus a write not yet counted
+   * - ``a_zero_flag``
+     - The zero flag of each parity is set exactly when its count is zero
+   * - ``a_clear_zero``
+     - The clear output is the zero flag of the parity asked for
+   * - ``a_clear_none_open``
+     - With no pulse of its parity waiting, a clear parity has no band end
+       open
+
+The cover task reaches both parities holding band ends at once, and a
+parity draining from three band ends to clear. That the walker begins a frame
+only on a clear parity, and that the path keeps the order of band ends, is
+checked in simulation by ``bat_walk_chk`` and ``bat_eye_chk``.
 
 5. Limits of the reduced sizes
 ==============================
