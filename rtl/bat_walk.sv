@@ -134,8 +134,24 @@ module bat_walk
     if (!rst_n) begin
       abandon_q <= 1'b0;
     end else begin
-      abandon_q <= rob_walk_abandon && (band_active || (state_q == WALK_DONE))
+      abandon_q <= rob_walk_abandon
+                && (band_active || (state_q == WALK_DONE) || (state_q == WALK_START))
                 && !seq_walk_frame_start && !seq_walk_early_vsync;
+    end
+  end
+
+  // Abandonments while a frame waits
+  // The wait for the work of a frame's parity can outlast the frame's first
+  // line starts, so bands may be abandoned before the walker begins. The
+  // frame then begins at the band after them.
+  logic abandon_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon_wait_q <= 1'b0;
+    end else begin
+      abandon_wait_q <= rob_walk_abandon && (state_q == WALK_FLUSH) && frame_pending_q
+                     && !seq_walk_frame_start && !seq_walk_early_vsync;
     end
   end
 
@@ -206,7 +222,7 @@ module bat_walk
       skip_target_q  <= '0;
     end else if (seq_walk_frame_start || seq_walk_early_vsync) begin
       skip_pending_q <= 1'b0;
-    end else if (abandon_hit) begin
+    end else if (abandon_hit || abandon_wait_q) begin
       skip_pending_q <= 1'b1;
       skip_target_q  <= BAND_CNT_W'(abandon_band_q) + BAND_CNT_W'(2);
     end else if (state_q == WALK_SKIP) begin
@@ -403,7 +419,7 @@ module bat_walk
             state_q <= frame_pending_q ? WALK_START : skip_pending_q ? WALK_SKIP : WALK_IDLE;
           end
         end
-        WALK_START: state_q <= start_run ? WALK_NEXT : WALK_IDLE;
+        WALK_START: state_q <= !start_run ? WALK_IDLE : skip_pending_q ? WALK_SKIP : WALK_NEXT;
         WALK_SKIP: begin
           if (front_band_q >= skip_target_q) begin
             state_q <= WALK_NEXT;
@@ -693,7 +709,8 @@ module bat_walk
   // Reads have no latency bound, so the work of a frame may still be in
   // flight two frame starts later, when its parity comes round again. A
   // pending frame leaves the flush only once no band end of its parity is
-  // in flight. A stop for an abandonment or an early vsync does not wait.
+  // in flight, and not while an abandonment is being taken. A restart after
+  // an abandonment does not wait.
   bat_walk_band_ends u_band_ends (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -706,7 +723,8 @@ module bat_walk
       .clear                  (frame_clear)
   );
 
-  assign flush_exit = flush_done && (!frame_pending_q || frame_clear);
+  assign flush_exit = flush_done
+      && (!frame_pending_q || (frame_clear && !rob_walk_abandon && !abandon_wait_q));
 
   // ===========================================================================
   // Idle cycles
@@ -749,7 +767,7 @@ module bat_walk
   always_comb begin
     claim_next = claim_next_q;
     if (frame_begin) begin
-      claim_next = '0;
+      claim_next = skip_pending_q ? skip_target_q : '0;
     end else if (restart_q) begin
       claim_next = skip_target_q;
     end else if (claim) begin
