@@ -1365,24 +1365,6 @@ unit binaries, and make the assertions below.
    * - ``bat_rob_chk.a_write_owner``
      - A write lands only in the buffer that its own band has claimed in
        the current frame
-   * - ``bat_eye_chk.a_write_current_frame``
-     - Every band buffer write carries a group of a band that the walker
-       began in the current frame, by the checker's own count of frame
-       starts and the order of band ends from the interpolator to the filter
-   * - ``bat_eye_chk.a_complete_current_frame``
-     - A band buffer completes only with the last group of a band begun in
-       the current frame
-   * - ``bat_eye_chk.a_complete_claim_frame``
-     - A buffer turns complete only with a band of the frame of its claim
-   * - ``bat_eye_chk.a_band_ends_bounded``
-     - No more band ends are in flight than the groups that the path from
-       the pair queue to the filter's write holds (REQ_DEPTH + 44)
-   * - ``bat_eye_chk.a_band_end_recorded``
-     - Every band end that the filter writes was created by the
-       interpolator before
-   * - ``bat_eye_chk.a_band_end_order``
-     - Band ends reach the filter in the order of their creation, each with
-       its own band number and parity
 
 The reorder buffer's unit bench also checks every report against its own
 queue of lines, in every rob run. The runs below place the take of an old
@@ -1511,6 +1493,42 @@ The runs are listed in the following table.
    * - top_p4_latch_stall_s5
      - ``top_p4``
      - 5
+
+2.10 Frame of Band Buffer Writes
+--------------------------------
+
+Texel reads have no latency bound, so a band's work can reach the reorder
+buffer frame starts after the band was begun. ``bat_eye_chk``, bound in every
+top-level binary, follows the frame of that work with a model of its own. It
+counts the frame starts, records each band end with the frame in which the
+walker began that frame as the interpolator creates it, and gives every
+filter write the frame of the oldest band end not yet written, since the
+path from the interpolator to the filter keeps the order of groups. It makes
+the assertions below, and the late-read runs of section 2 exercise them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``bat_eye_chk.a_write_current_frame``
+     - Every band buffer write carries a group of a band that the walker
+       began in the current frame, by the checker's own count of frame
+       starts and the order of band ends from the interpolator to the filter
+   * - ``bat_eye_chk.a_complete_current_frame``
+     - A band buffer completes only with the last group of a band begun in
+       the current frame
+   * - ``bat_eye_chk.a_complete_claim_frame``
+     - A buffer turns complete only with a band of the frame of its claim
+   * - ``bat_eye_chk.a_band_ends_bounded``
+     - No more band ends are in flight than the groups that the path from
+       the pair queue to the filter's write holds (REQ_DEPTH + 44)
+   * - ``bat_eye_chk.a_band_end_recorded``
+     - Every band end that the filter writes was created by the
+       interpolator before
+   * - ``bat_eye_chk.a_band_end_order``
+     - Band ends reach the filter in the order of their creation, each with
+       its own band number and parity
 
 3. Counters
 ===========
@@ -2554,6 +2572,9 @@ and runs, and fails on a point that was never hit unless
      - An early vsync arrives while the walker sends pairs of a band
    * - ``bat_walk_cov.c_abandon_walking``
      - A band abandonment arrives while the walker sends pairs
+   * - ``bat_walk_cov.c_frame_waits_for_writes``
+     - A pending frame has flushed and waits for band ends of its parity
+       still in flight
    * - ``bat_rob_cov.c_early_vsync_mid_band``
      - An early vsync arrives after a line that is not the last of its band
    * - ``bat_rob_cov.c_early_vsync_mid_line``
