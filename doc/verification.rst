@@ -598,15 +598,16 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
      - Every line of every frame is its own frame's model line or black. A
        line that is neither is reported with the frame and line it matches.
        The black lines of each frame and eye equal UNDERFLOW_LINES, read and
-       cleared in the blanking line after line 7, ABANDONED_BANDS counts two
-       for each band whose last line is black and whose band before is not
-       abandoned, every line of band 1 is black after a black line 3,
-       LINES_SENT is 8 and TIMING_ERRORS 0. Lines 0 to 3 of frame 1 are
-       exact and lines 4 to 7 black, and every held read returns after the
-       vsync of frame 3 or 4. A frame whose vsync follows every hold of it
-       and of earlier frames by seven line periods is exact. The Interface
-       Specification bounds no drain after a late read, so this bound is
-       the run's own, several times the rendering left in the frames held
+       cleared in the blanking line after the last active line.
+       ABANDONED_BANDS counts two for each band whose last line is black and
+       that no earlier abandonment covers, and the band after such a band is
+       black. LINES_SENT equals the active lines and TIMING_ERRORS is 0.
+       Lines 0 to 3 of frame 1 are exact and lines 4 to 7 black, and every
+       held read returns after the vsync of frame 3 or 4. A frame whose
+       vsync follows every hold of it and of earlier frames by seven line
+       periods is exact. The Interface Specification bounds no drain after
+       a late read, so this bound is the run's own, several times the
+       rendering left in the frames held
    * - top_late_read_stress_s161, s162, s163
      - 161, 162, 163
      - As top_late_band_reads_k2. Each of frames 1 to 12 holds one or two

@@ -25,13 +25,10 @@ namespace {
 
 constexpr uint32_t LINE_CYCLES    = 152;
 constexpr uint32_t FIRST_ACTIVE   = 5;
-constexpr uint32_t ACTIVE_LINES   = 8;
-constexpr uint32_t FRAME_LINES    = 14;
 constexpr uint32_t ACTIVE_WIDTH   = 32;
 constexpr uint32_t BAND_LINES     = 4;
 constexpr uint32_t LATENCY_MIN    = 10;
 constexpr uint32_t LATENCY_MAX    = 40;
-constexpr uint64_t FRAME_CYCLES   = uint64_t(FRAME_LINES) * LINE_CYCLES;
 constexpr uint64_t SUBMIT_BEFORE  = 2 * LINE_CYCLES + 64;
 constexpr uint64_t COUNT_AFTER    = 16;
 constexpr uint64_t BUFFER_STEP    = 0x4000000ull;
@@ -49,10 +46,20 @@ constexpr uint32_t HOLD_TILES_MAX = 2;
 constexpr uint64_t HOLD_MARGIN    = 100;
 constexpr uint32_t EXACT_FRAMES   = 2;
 
+// Panel with one blanking line after its active lines
+struct Panel {
+  uint32_t active_lines;
+  uint32_t frame_lines;
+  uint32_t bands() const { return active_lines / BAND_LINES; }
+  uint64_t frame_cycles() const { return uint64_t(frame_lines) * LINE_CYCLES; }
+};
+
+constexpr Panel SHORT_PANEL = {8, FIRST_ACTIVE + 8 + 1};
+
 // The specification sets no bound on the drain after a late read. A frame is
 // held to whole and exact lines when every hold of it and of earlier frames
-// ended seven line periods before its vsync, many times the rendering of the
-// two bands per eye of a frame (4B clocks each) with reads of 40 cycles.
+// ended seven line periods before its vsync, many times the rendering of two
+// bands per eye (4B clocks each) with reads of 40 cycles.
 constexpr uint64_t DRAIN_CYCLES   = 7 * LINE_CYCLES;
 
 struct TileHold {
@@ -78,16 +85,16 @@ using HoldPlan = std::function<std::vector<TileHold>(Bench&, const std::vector<F
 // latched in cycle 9 of every frame, and a display that takes a beat in every
 // cycle. Reads return out of order, so that a held burst holds back only the
 // later bursts of its own ID.
-Scenario late_panel(Scenario sc, uint32_t frames) {
+Scenario late_panel(Scenario sc, const Panel& panel, uint32_t frames) {
   sc.timing.active_width = ACTIVE_WIDTH;
-  sc.timing.active_height = ACTIVE_LINES;
+  sc.timing.active_height = panel.active_lines;
   sc.timing.first_active_line = FIRST_ACTIVE;
-  sc.timing.frame_lines = FRAME_LINES;
+  sc.timing.frame_lines = panel.frame_lines;
   sc.timing.line_cycles = LINE_CYCLES;
   sc.timing.rate_num = 100;
   sc.timing.rate_den = 100;
   sc.timing.stall_percent = 0;
-  sc.slice_lines = ACTIVE_LINES;
+  sc.slice_lines = panel.active_lines;
   sc.frame_lead = 0;
   sc.latch_lead0 = (FIRST_ACTIVE + 2) * LINE_CYCLES;
   sc.memory.latency_min = LATENCY_MIN;
@@ -98,7 +105,7 @@ Scenario late_panel(Scenario sc, uint32_t frames) {
   return sc;
 }
 
-void start_panel(Bench& bench, const Scenario& sc) {
+void start_panel(Bench& bench, const Scenario& sc, const Panel& panel) {
   bench.build(sc);
   bench.release_reset();
   bench.steps(4);
@@ -111,15 +118,18 @@ void start_panel(Bench& bench, const Scenario& sc) {
   bench.start_display();
   bench.set_watchdog((sc.frames + 3) * bench.frame_cycles() + 20000);
   if (bench.display().cycle() != bench.cycle()) bench.fail("display and bench count cycles apart");
-  if (bench.frame_cycles() != FRAME_CYCLES) bench.fail("panel frame is not 14 lines of 152 cycles");
+  if (bench.frame_cycles() != panel.frame_cycles()) {
+    bench.fail("panel frame is not " + std::to_string(panel.frame_lines) + " lines of " +
+               std::to_string(LINE_CYCLES) + " cycles");
+  }
 }
 
 void run_to(Bench& bench, uint64_t cycle) {
   while (bench.cycle() < cycle) bench.step();
 }
 
-uint64_t vsync_at(uint64_t first_vsync, uint32_t frame) {
-  return first_vsync + uint64_t(frame) * FRAME_CYCLES;
+uint64_t vsync_at(const Bench& bench, uint64_t first_vsync, uint32_t frame) {
+  return first_vsync + uint64_t(frame) * bench.frame_cycles();
 }
 
 // Tiles of a band that no earlier band of the frame reads, by the bilinear
@@ -187,7 +197,7 @@ void report_stray_line(Bench& bench, const std::vector<FrameResult>& images, con
                        int eye, uint32_t frame, uint32_t line) {
   uint32_t best = 0, best_frame = 0, best_line = 0;
   for (uint32_t other = 0; other < images.size(); ++other) {
-    for (uint32_t row = 0; row < ACTIVE_LINES; ++row) {
+    for (uint32_t row = 0; row < images[other].eye[eye].height; ++row) {
       const uint32_t alike = channels_alike(seen, line, images[other].eye[eye], row);
       if (alike > best) {
         best = alike;
@@ -217,16 +227,18 @@ void report_stray_line(Bench& bench, const std::vector<FrameResult>& images, con
 // Every frame takes a buffer of its own texels, submitted two lines before
 // its vsync, and the last frame's successor starts disabled. The per-eye
 // counters are read in the blanking line of every frame, after the last beat
-// of line 7, and cleared, so each count belongs to one frame. Every line of
-// every frame must be its own frame's model line or black, with the black
-// lines equal to UNDERFLOW_LINES, and an abandonment (section 8.5) wherever
-// the last line of a band is black. A frame whose vsync follows every hold of
-// it and of the frames before it by DRAIN_CYCLES must be exact.
-void run_held_frames(Bench& bench, Scenario sc, uint32_t frames, const HoldPlan& plan) {
-  sc = late_panel(sc, frames);
-  start_panel(bench, sc);
+// of the last active line, and cleared, so each count belongs to one frame.
+// Every line of every frame must be its own frame's model line or black, with
+// the black lines equal to UNDERFLOW_LINES. A black last line of a band that
+// no earlier abandonment covers abandons it and the band after it (section
+// 8.5), so that band must be black too. A frame whose vsync follows every hold
+// of it and of the frames before it by DRAIN_CYCLES must be exact.
+void run_held_frames(Bench& bench, Scenario sc, const Panel& panel, uint32_t frames,
+                     const HoldPlan& plan) {
+  sc = late_panel(sc, panel, frames);
+  start_panel(bench, sc, panel);
   const uint64_t first_vsync = vsync_cycle(bench, 0);
-  auto vsync = [&](uint32_t frame) { return vsync_at(first_vsync, frame); };
+  auto vsync = [&](uint32_t frame) { return vsync_at(bench, first_vsync, frame); };
 
   // Buffers by frame
   std::vector<EyeBuffer> buffers(frames, bench.frame_config(0).buffer);
@@ -246,7 +258,7 @@ void run_held_frames(Bench& bench, Scenario sc, uint32_t frames, const HoldPlan&
   std::vector<FrameResult> images;
   for (uint32_t frame = 0; frame < frames; ++frame) images.push_back(bench.model_frame(frame));
   for (int eye = 0; eye < NUM_EYES; ++eye) {
-    for (uint32_t line = 0; line < ACTIVE_LINES; ++line) {
+    for (uint32_t line = 0; line < panel.active_lines; ++line) {
       for (uint32_t frame = 0; frame < frames; ++frame) {
         const EyeResult& image = images[frame].eye[eye];
         bool black = true;
@@ -323,10 +335,10 @@ void run_held_frames(Bench& bench, Scenario sc, uint32_t frames, const HoldPlan&
     for (uint32_t frame = 0; frame < std::min<size_t>(frames, seen.size()); ++frame) {
       const std::string where = eye_name(eye) + "frame " + std::to_string(frame);
       const EyeResult& image = images[frame].eye[eye];
-      std::vector<bool> black(ACTIVE_LINES, false);
+      std::vector<bool> black(panel.active_lines, false);
       std::string black_lines;
       uint32_t blacks = 0;
-      for (uint32_t line = 0; line < ACTIVE_LINES; ++line) {
+      for (uint32_t line = 0; line < panel.active_lines; ++line) {
         if (line_is(seen[frame], line, &image, line)) continue;
         if (line_is(seen[frame], line, nullptr, line)) {
           black[line] = true;
@@ -337,17 +349,20 @@ void run_held_frames(Bench& bench, Scenario sc, uint32_t frames, const HoldPlan&
         report_stray_line(bench, images, seen[frame], eye, frame, line);
       }
 
-      // Bands whose last line is black are abandoned, two bands each time
+      // Abandonments, two bands each time
       uint32_t abandoned = 0;
-      for (uint32_t band = 0; band < ACTIVE_LINES / BAND_LINES; ++band) {
+      std::vector<bool> band_abandoned(panel.bands() + 1, false);
+      for (uint32_t band = 0; band < panel.bands(); ++band) {
         const uint32_t last = band * BAND_LINES + BAND_LINES - 1;
-        const bool already = band > 0 && black[last - BAND_LINES];
-        if (black[last] && !already) abandoned += 2;
-      }
-      for (uint32_t line = BAND_LINES; line < ACTIVE_LINES; ++line) {
-        bench.check(!black[BAND_LINES - 1] || black[line],
-                    where + " line " + std::to_string(line) +
-                        " is not black, though band 0 was incomplete at line 3");
+        if (!black[last] || band_abandoned[band]) continue;
+        band_abandoned[band] = band_abandoned[band + 1] = true;
+        abandoned += 2;
+        for (uint32_t line = last + 1; line < std::min(last + 1 + BAND_LINES, panel.active_lines);
+             ++line) {
+          bench.check(black[line], where + " line " + std::to_string(line) +
+                                       " is not black, though band " + std::to_string(band) +
+                                       " was incomplete at line " + std::to_string(last));
+        }
       }
 
       const EyeCounts& got = counts[frame][eye];
@@ -363,8 +378,9 @@ void run_held_frames(Bench& bench, Scenario sc, uint32_t frames, const HoldPlan&
       bench.check(got.abandoned == abandoned, where + ": ABANDONED_BANDS " +
                                                   std::to_string(got.abandoned) + ", expected " +
                                                   std::to_string(abandoned));
-      bench.check(got.sent == ACTIVE_LINES, where + ": LINES_SENT " + std::to_string(got.sent) +
-                                                ", expected " + std::to_string(ACTIVE_LINES));
+      bench.check(got.sent == panel.active_lines,
+                  where + ": LINES_SENT " + std::to_string(got.sent) + ", expected " +
+                      std::to_string(panel.active_lines));
       bench.check(!exact || blacks == 0, where + " has black lines after the late reads drained");
     }
   }
@@ -390,7 +406,7 @@ struct HeldReads {
 
 HeldReads held_reads(Bench& bench, const TileHold& hold, uint64_t first_vsync) {
   HeldReads result;
-  const uint64_t from = vsync_at(first_vsync, hold.frame);
+  const uint64_t from = vsync_at(bench, first_vsync, hold.frame);
   for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
     if (read.cycle < from || read.cycle >= hold.until) continue;
     const uint64_t end = read.addr + uint64_t(read.beats) * AxiMem::BEAT_BYTES;
@@ -401,8 +417,9 @@ HeldReads held_reads(Bench& bench, const TileHold& hold, uint64_t first_vsync) {
       result.first_return = std::min(result.first_return, beat.cycle);
       result.last_return = std::max(result.last_return, beat.cycle);
       uint32_t crossed = 0;
-      for (uint32_t frame = hold.frame + 1; vsync_at(first_vsync, frame) <= beat.cycle; ++frame) {
-        if (vsync_at(first_vsync, frame) > read.cycle) ++crossed;
+      for (uint32_t frame = hold.frame + 1; vsync_at(bench, first_vsync, frame) <= beat.cycle;
+           ++frame) {
+        if (vsync_at(bench, first_vsync, frame) > read.cycle) ++crossed;
       }
       result.crossed = std::max(result.crossed, crossed);
       break;
@@ -414,36 +431,38 @@ HeldReads held_reads(Bench& bench, const TileHold& hold, uint64_t first_vsync) {
 // ===========================================================================
 // Band of frame 1 returning K frame starts late
 // ===========================================================================
-// The tiles that band 1 of frame 1 is the first to read return 200 cycles
-// after the vsync of frame 1 + K. Band 0 completes, so lines 0 to 3 of frame
-// 1 are exact and lines 4 to 7 black. With K = 2 the reads return in the
-// frame of the same parity as frame 1, and with K = 3 in the frame after it.
-// Frames 1 + K + 1 and 1 + K + 2 follow the return by more than DRAIN_CYCLES.
-void test_late_band_reads(Bench& bench, Scenario sc, uint32_t late) {
-  if (late < 1 || late > 3) bench.fail("the band returns one to three frame starts late");
-  const uint32_t frames = LATE_FRAME + late + 3;
-  uint64_t first_vsync = 0;
-  std::vector<TileHold> planned;
-  run_held_frames(bench, sc, frames, [&](Bench& b, const std::vector<FrameResult>& images) {
-    first_vsync = vsync_cycle(b, 0);
-    const uint64_t until = vsync_at(first_vsync, LATE_FRAME + late) + RETURN_AFTER;
-    const FrameConfig config = b.frame_config(LATE_FRAME);
+// Holds the tiles that band 1 of frame 1 is the first to read, on both eyes,
+// from the vsync of frame 1 until return_after cycles after the vsync of
+// frame 1 + K
+HoldPlan late_band_plan(uint32_t late, uint64_t return_after, uint64_t& first_vsync,
+                        std::vector<TileHold>& planned) {
+  return [=, &first_vsync, &planned](Bench& bench, const std::vector<FrameResult>& images) {
+    first_vsync = vsync_cycle(bench, 0);
+    const uint64_t until = vsync_at(bench, first_vsync, LATE_FRAME + late) + return_after;
+    const FrameConfig config = bench.frame_config(LATE_FRAME);
     for (int eye = 0; eye < NUM_EYES; ++eye) {
       const std::vector<uint64_t> tiles =
           band_first_tiles(config, images[LATE_FRAME].eye[eye], eye, LATE_BAND);
-      if (tiles.empty()) b.fail("band " + std::to_string(LATE_BAND) + " reads no new tile");
+      if (tiles.empty()) bench.fail("band " + std::to_string(LATE_BAND) + " reads no new tile");
       const uint32_t bytes = images[LATE_FRAME].eye[eye].tile_bytes;
       for (uint64_t tile : tiles) planned.push_back(TileHold{eye, LATE_FRAME, tile, bytes, until});
       std::printf("%s%zu tiles first read by band %u of frame %u held to vsync + %llu of frame "
                   "%u\n",
                   eye_name(eye).c_str(), tiles.size(), LATE_BAND, LATE_FRAME,
-                  (unsigned long long)RETURN_AFTER, LATE_FRAME + late);
+                  (unsigned long long)return_after, LATE_FRAME + late);
     }
     return planned;
-  });
+  };
+}
 
-  // Every held read of frame 1 returns after the vsync of frame 1 + K
-  const uint64_t late_vsync = vsync_at(first_vsync, LATE_FRAME + late);
+// Every held read of frame 1 returns return_after or more cycles after the
+// vsync of frame 1 + K, having crossed K frame starts. Band 0 of frame 1
+// completes, so its lines are exact, and band 1 is black. Gives the cycle of
+// the last held beat returned.
+uint64_t check_late_band(Bench& bench, const Panel& panel, const std::vector<TileHold>& planned,
+                         uint64_t first_vsync, uint32_t late, uint64_t return_after) {
+  const uint64_t late_vsync = vsync_at(bench, first_vsync, LATE_FRAME + late);
+  uint64_t last_return = 0;
   for (int eye = 0; eye < NUM_EYES; ++eye) {
     HeldReads eye_reads;
     for (const TileHold& hold : planned) {
@@ -454,26 +473,44 @@ void test_late_band_reads(Bench& bench, Scenario sc, uint32_t late) {
       eye_reads.first_return = std::min(eye_reads.first_return, reads.first_return);
       eye_reads.last_return = std::max(eye_reads.last_return, reads.last_return);
     }
+    last_return = std::max(last_return, eye_reads.last_return);
     std::printf("%s%u reads held, returned from vsync + %lld to vsync + %lld of frame %u\n",
                 eye_name(eye).c_str(), eye_reads.bursts,
                 (long long)eye_reads.first_return - (long long)late_vsync,
                 (long long)eye_reads.last_return - (long long)late_vsync, LATE_FRAME + late);
     bench.check(eye_reads.bursts != 0 && eye_reads.crossed == late &&
-                    eye_reads.first_return >= late_vsync + RETURN_AFTER,
+                    eye_reads.first_return >= late_vsync + return_after,
                 eye_name(eye) + "the reads of band " + std::to_string(LATE_BAND) +
                     " did not all return after " + std::to_string(late) + " frame starts");
 
-    // Band 0 of the late frame complete, band 1 not
+    // Bands of the late frame up to its late band
     const std::vector<Frame>& seen = bench.display().frames(eye);
     if (seen.size() <= LATE_FRAME) continue;
     const FrameResult image = bench.model_frame(LATE_FRAME);
-    for (uint32_t line = 0; line < ACTIVE_LINES; ++line) {
+    for (uint32_t line = 0; line < std::min(panel.active_lines, (LATE_BAND + 1) * BAND_LINES);
+         ++line) {
       const bool band_late = line / BAND_LINES == LATE_BAND;
       bench.check(line_is(seen[LATE_FRAME], line, band_late ? nullptr : &image.eye[eye], line),
                   eye_name(eye) + "line " + std::to_string(line) + " of frame " +
                       std::to_string(LATE_FRAME) + " is not " + (band_late ? "black" : "exact"));
     }
   }
+  return last_return;
+}
+
+// The tiles that band 1 of frame 1 is the first to read return 200 cycles
+// after the vsync of frame 1 + K. Band 0 completes, so lines 0 to 3 of frame
+// 1 are exact and lines 4 to 7 black. With K = 2 the reads return in the
+// frame of the same parity as frame 1, and with K = 3 in the frame after it.
+// Frames 1 + K + 1 and 1 + K + 2 follow the return by more than DRAIN_CYCLES.
+void test_late_band_reads(Bench& bench, Scenario sc, uint32_t late) {
+  if (late < 1 || late > 3) bench.fail("the band returns one to three frame starts late");
+  const uint32_t frames = LATE_FRAME + late + 3;
+  uint64_t first_vsync = 0;
+  std::vector<TileHold> planned;
+  run_held_frames(bench, sc, SHORT_PANEL, frames,
+                  late_band_plan(late, RETURN_AFTER, first_vsync, planned));
+  check_late_band(bench, SHORT_PANEL, planned, first_vsync, late, RETURN_AFTER);
 }
 
 // ===========================================================================
@@ -486,6 +523,7 @@ void test_late_band_reads(Bench& bench, Scenario sc, uint32_t late) {
 // starts. The run goes on until two frames are held to exact lines.
 void test_late_read_stress(Bench& bench, Scenario sc, uint64_t seed) {
   std::mt19937_64 rng(seed * 6364136223846793005ull + 1442695040888963407ull);
+  const uint64_t frame_cycles = SHORT_PANEL.frame_cycles();
 
   // Holding frames and the frame starts their reads cross
   std::vector<uint32_t> holding;
@@ -505,20 +543,21 @@ void test_late_read_stress(Bench& bench, Scenario sc, uint64_t seed) {
   std::uniform_int_distribution<uint32_t> any_crossing(0, 3);
   while (crossings.size() < holding.size()) crossings.push_back(any_crossing(rng));
   std::shuffle(crossings.begin(), crossings.end(), rng);
-  std::uniform_int_distribution<uint64_t> offset(HOLD_MARGIN, FRAME_CYCLES - HOLD_MARGIN);
+  std::uniform_int_distribution<uint64_t> offset(HOLD_MARGIN, frame_cycles - HOLD_MARGIN);
   std::vector<uint64_t> return_after(holding.size());
   uint64_t last_return = 0;
   for (size_t index = 0; index < holding.size(); ++index) {
-    return_after[index] = (holding[index] + crossings[index]) * FRAME_CYCLES + offset(rng);
+    return_after[index] = (holding[index] + crossings[index]) * frame_cycles + offset(rng);
     last_return = std::max(last_return, return_after[index]);
   }
   const uint32_t frames =
-      uint32_t((last_return + DRAIN_CYCLES + FRAME_CYCLES - 1) / FRAME_CYCLES) + EXACT_FRAMES;
+      uint32_t((last_return + DRAIN_CYCLES + frame_cycles - 1) / frame_cycles) + EXACT_FRAMES;
 
   // Tiles held, from the model's footprint of each holding frame
   uint64_t first_vsync = 0;
   std::vector<TileHold> planned;
-  run_held_frames(bench, sc, frames, [&](Bench& b, const std::vector<FrameResult>& images) {
+  run_held_frames(bench, sc, SHORT_PANEL, frames, [&](Bench& b,
+                                                      const std::vector<FrameResult>& images) {
     first_vsync = vsync_cycle(b, 0);
     std::uniform_int_distribution<uint32_t> tile_count(1, HOLD_TILES_MAX);
     for (size_t index = 0; index < holding.size(); ++index) {
@@ -539,8 +578,8 @@ void test_late_read_stress(Bench& bench, Scenario sc, uint64_t seed) {
             TileHold{eye, frame, all[pick].second, images[frame].eye[eye].tile_bytes, until});
         std::printf("frame %u: eye %d tile 0x%llx held to vsync + %llu of frame %u\n", frame,
                     eye, (unsigned long long)all[pick].second,
-                    (unsigned long long)(return_after[index] % FRAME_CYCLES),
-                    uint32_t(return_after[index] / FRAME_CYCLES));
+                    (unsigned long long)(return_after[index] % frame_cycles),
+                    uint32_t(return_after[index] / frame_cycles));
       }
     }
     return planned;
