@@ -618,6 +618,27 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        periods or more
      - The checks of top_late_band_reads_k2 on every frame, and held reads
        that cross one, two and three frame starts
+   * - top_late_abandon_reads
+     - 153
+     - As top_late_band_reads_k2 on a panel of 32 active lines (eight bands),
+       38 display lines and one slice. The held tiles return in the middle
+       of line 4 of frame 3, a line period after line 3 of frame 3 began.
+       Frame 3 shares the parity of frame 1, so its rendering cannot start
+       before the return (Interface Specification, section 8.5), and its
+       bands 0 and 1 are abandoned when line 3 begins. The run ends with
+       frame 4
+     - The checks of top_late_band_reads_k2 on every frame, with the held
+       reads returning after the vsync of frame 3. Lines 0 to 7 of frame 3
+       are black on both eyes. From band 2 on, a band of frame 3 whose first
+       line starts eight line periods or more after the last held read
+       returned is exact, which holds bands 4 to 7. Seven of those periods
+       cover the drain, as in top_late_band_reads_k2, and the eighth is
+       there because a band is abandoned with the band before it when that
+       band's last line finds it incomplete. Bands 2 and 3 follow the band
+       rules alone. No read after the vsync of frame 3 touches a tile that
+       only bands 0 and 1 of frame 3 read, by the footprint of the model,
+       because rendering goes on at band 2 and the abandoned bands are never
+       rendered. Frame 4 exact
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -877,8 +898,9 @@ listed below.
      - As the runs of ``top`` of the same names, with 32 and 8 beats a
        line. No check depends on PIX_PER_CLK
    * - top_p1_late_band_reads_k2, top_p1_late_band_reads_k3,
-       top_p1_late_read_stress_s161, s162, s163 and the same on top_p4
-     - 151, 152, 161 to 163
+       top_p1_late_read_stress_s161, s162, s163,
+       top_p1_late_abandon_reads and the same on top_p4
+     - 151, 152, 161 to 163, 153
      - As the runs of ``top`` of the same names, with 32 and 8 beats a
        line. No check depends on PIX_PER_CLK
    * - top_p4_gap_idle_eye

@@ -39,6 +39,10 @@ constexpr uint32_t LATE_FRAME     = 1;
 constexpr uint32_t LATE_BAND      = 1;
 constexpr uint64_t RETURN_AFTER   = 200;
 
+// Abandonment while frame 3 waits, held reads returning in the middle of its
+// line 4, a line period after line 3 began
+constexpr uint64_t WAIT_RETURN_AFTER = (FIRST_ACTIVE + 4) * LINE_CYCLES + LINE_CYCLES / 2;
+
 // Seeded runs
 constexpr uint32_t HOLD_FRAMES    = 12;
 constexpr uint32_t HOLD_ONE_IN    = 3;
@@ -46,7 +50,8 @@ constexpr uint32_t HOLD_TILES_MAX = 2;
 constexpr uint64_t HOLD_MARGIN    = 100;
 constexpr uint32_t EXACT_FRAMES   = 2;
 
-// Panel with one blanking line after its active lines
+// Panels of two and eight bands, each with one blanking line after its
+// active lines
 struct Panel {
   uint32_t active_lines;
   uint32_t frame_lines;
@@ -55,12 +60,21 @@ struct Panel {
 };
 
 constexpr Panel SHORT_PANEL = {8, FIRST_ACTIVE + 8 + 1};
+constexpr Panel TALL_PANEL  = {32, FIRST_ACTIVE + 32 + 1};
 
 // The specification sets no bound on the drain after a late read. A frame is
 // held to whole and exact lines when every hold of it and of earlier frames
 // ended seven line periods before its vsync, many times the rendering of two
 // bands per eye (4B clocks each) with reads of 40 cycles.
 constexpr uint64_t DRAIN_CYCLES   = 7 * LINE_CYCLES;
+
+// A band after the abandoned ones of the waiting frame is held to exact lines
+// when its first line starts DRAIN_CYCLES and one line period after the last
+// held read returned. The drain covers the work of the two frames left behind
+// the held reads and the rendering of the band and of the band before it. The
+// extra line period is there because a band is abandoned with the band before
+// it when that band's last line, one line earlier, finds it incomplete.
+constexpr uint64_t EXACT_AFTER    = DRAIN_CYCLES + LINE_CYCLES;
 
 struct TileHold {
   int eye;
@@ -132,12 +146,12 @@ uint64_t vsync_at(const Bench& bench, uint64_t first_vsync, uint32_t frame) {
   return first_vsync + uint64_t(frame) * bench.frame_cycles();
 }
 
-// Tiles of a band that no earlier band of the frame reads, by the bilinear
-// footprint of every valid sample
-std::vector<uint64_t> band_first_tiles(const FrameConfig& config, const EyeResult& result,
-                                       int eye, uint32_t band) {
-  std::vector<std::set<uint64_t>> tiles(band + 1);
-  for (uint32_t y = 0; y < std::min(result.height, (band + 1) * BAND_LINES); ++y) {
+// Tiles that each band of a frame reads, by the bilinear footprint of every
+// valid sample
+std::vector<std::set<uint64_t>> band_tiles(const FrameConfig& config, const EyeResult& result,
+                                           int eye) {
+  std::vector<std::set<uint64_t>> tiles((result.height + BAND_LINES - 1) / BAND_LINES);
+  for (uint32_t y = 0; y < result.height; ++y) {
     for (uint32_t x = 0; x < result.width; ++x) {
       for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
         const ChannelSample& sample =
@@ -162,6 +176,13 @@ std::vector<uint64_t> band_first_tiles(const FrameConfig& config, const EyeResul
       }
     }
   }
+  return tiles;
+}
+
+// Tiles of a band that no earlier band of the frame reads
+std::vector<uint64_t> band_first_tiles(const FrameConfig& config, const EyeResult& result,
+                                       int eye, uint32_t band) {
+  const std::vector<std::set<uint64_t>> tiles = band_tiles(config, result, eye);
   std::vector<uint64_t> first;
   for (uint64_t tile : tiles[band]) {
     bool earlier = false;
@@ -230,9 +251,9 @@ void report_stray_line(Bench& bench, const std::vector<FrameResult>& images, con
 // of the last active line, and cleared, so each count belongs to one frame.
 // Every line of every frame must be its own frame's model line or black, with
 // the black lines equal to UNDERFLOW_LINES. A black last line of a band that
-// no earlier abandonment covers abandons it and the band after it (section
-// 8.5), so that band must be black too. A frame whose vsync follows every hold
-// of it and of the frames before it by DRAIN_CYCLES must be exact.
+// no earlier abandonment covers abandons it and the band after it, so that
+// band must be black too. A frame whose vsync follows every hold of it and of
+// the frames before it by DRAIN_CYCLES must be exact.
 void run_held_frames(Bench& bench, Scenario sc, const Panel& panel, uint32_t frames,
                      const HoldPlan& plan) {
   sc = late_panel(sc, panel, frames);
@@ -514,6 +535,112 @@ void test_late_band_reads(Bench& bench, Scenario sc, uint32_t late) {
 }
 
 // ===========================================================================
+// Bands abandoned while a frame waits for its parity's work
+// ===========================================================================
+// On the tall panel the tiles that band 1 of frame 1 is the first to read
+// return in the middle of line 4 of frame 3. Frame 3 shares the parity of
+// frame 1, so its rendering cannot start before that return. Band 0 is then
+// incomplete when line 3 begins, bands 0 and 1 are abandoned and black,
+// rendering goes on at band 2, and no tile that bands 0 and 1 alone read is
+// fetched. A band from band 2 on must be exact when its first line starts
+// EXACT_AFTER or more after the last held read returned, which holds bands 4
+// to 7. Frame 4 must be exact.
+void test_late_abandon_reads(Bench& bench, Scenario sc) {
+  static_assert(WAIT_RETURN_AFTER > (FIRST_ACTIVE + BAND_LINES) * LINE_CYCLES,
+                "the held reads return before line 4 of the waiting frame starts");
+  const uint32_t late = 2;
+  const uint32_t wait_frame = LATE_FRAME + late;
+  const uint32_t frames = wait_frame + 2;
+  uint64_t first_vsync = 0;
+  std::vector<TileHold> planned;
+  run_held_frames(bench, sc, TALL_PANEL, frames,
+                  late_band_plan(late, WAIT_RETURN_AFTER, first_vsync, planned));
+  const uint64_t last_return =
+      check_late_band(bench, TALL_PANEL, planned, first_vsync, late, WAIT_RETURN_AFTER);
+
+  // Bands held to exact lines
+  const uint64_t wait_vsync = vsync_at(bench, first_vsync, wait_frame);
+  const uint32_t resume_band = 2;
+  std::vector<bool> must_be_exact(TALL_PANEL.bands(), false);
+  uint32_t exact_bands = 0;
+  for (uint32_t band = resume_band; band < TALL_PANEL.bands(); ++band) {
+    const uint64_t first_line =
+        wait_vsync + uint64_t(FIRST_ACTIVE + band * BAND_LINES) * LINE_CYCLES;
+    must_be_exact[band] = first_line >= last_return + EXACT_AFTER;
+    exact_bands += must_be_exact[band] ? 1 : 0;
+  }
+  std::printf("last held read returned at vsync + %lld of frame %u, %u bands of it held exact\n",
+              (long long)last_return - (long long)wait_vsync, wait_frame, exact_bands);
+  bench.check(exact_bands != 0, "no band of frame " + std::to_string(wait_frame) +
+                                    " starts late enough after the held reads to be exact");
+
+  // Waiting frame by band. Bands 0 and 1 are abandoned before its rendering
+  // can start, so no tile that they alone read is fetched.
+  const FrameResult image = bench.model_frame(wait_frame);
+  const FrameConfig wait_config = bench.frame_config(wait_frame);
+  for (int eye = 0; eye < NUM_EYES; ++eye) {
+    const std::vector<std::set<uint64_t>> tiles = band_tiles(wait_config, image.eye[eye], eye);
+    std::set<uint64_t> abandoned_only;
+    for (uint32_t band = 0; band < resume_band; ++band) {
+      for (uint64_t tile : tiles[band]) {
+        bool later = false;
+        for (uint32_t other = resume_band; other < tiles.size(); ++other) {
+          later = later || tiles[other].count(tile) != 0;
+        }
+        if (!later) abandoned_only.insert(tile);
+      }
+    }
+    const uint64_t tile_bytes = image.eye[eye].tile_bytes;
+    const std::set<uint64_t>& frame_tiles = image.eye[eye].tiles;
+    uint64_t first_read = 0;
+    uint32_t abandoned_reads = 0;
+    for (const AxiMem::ReadRecord& read : bench.mem().read_log()) {
+      if (read.cycle < wait_vsync) continue;
+      const uint64_t end = read.addr + uint64_t(read.beats) * AxiMem::BEAT_BYTES;
+      auto overlaps = [&](const std::set<uint64_t>& set) {
+        auto tile = set.lower_bound(read.addr >= tile_bytes ? read.addr - tile_bytes + 1 : 0);
+        return tile != set.end() && *tile < end;
+      };
+      if (first_read == 0 && overlaps(frame_tiles)) first_read = read.cycle;
+      if (overlaps(abandoned_only)) ++abandoned_reads;
+    }
+    std::printf("%sfirst texel read of frame %u at vsync + %lld, %u reads of the %zu tiles that "
+                "bands 0 and 1 alone read\n",
+                eye_name(eye).c_str(), wait_frame,
+                first_read != 0 ? (long long)(first_read - wait_vsync) : -1ll, abandoned_reads,
+                abandoned_only.size());
+    bench.check(!abandoned_only.empty(), eye_name(eye) + "bands 0 and 1 of frame " +
+                                             std::to_string(wait_frame) +
+                                             " read no tile that later bands do not");
+    bench.check(abandoned_reads == 0, eye_name(eye) + "frame " + std::to_string(wait_frame) +
+                                          " fetched tiles of bands 0 and 1 after abandoning them");
+
+    const std::vector<Frame>& seen = bench.display().frames(eye);
+    if (seen.size() <= wait_frame) continue;
+    std::string outcome;
+    for (uint32_t band = 0; band < TALL_PANEL.bands(); ++band) {
+      uint32_t exact = 0, black = 0;
+      for (uint32_t line = band * BAND_LINES; line < (band + 1) * BAND_LINES; ++line) {
+        exact += line_is(seen[wait_frame], line, &image.eye[eye], line) ? 1 : 0;
+        black += line_is(seen[wait_frame], line, nullptr, line) ? 1 : 0;
+      }
+      outcome += exact == BAND_LINES ? " exact" : black == BAND_LINES ? " black" : " mixed";
+      const std::string where = eye_name(eye) + "band " + std::to_string(band) + " of frame " +
+                                std::to_string(wait_frame);
+      if (band < resume_band) {
+        bench.check(black == BAND_LINES,
+                    where + " is not black, though its rendering waited past line 3");
+      } else if (must_be_exact[band]) {
+        bench.check(exact == BAND_LINES, where + " is not exact, though its first line starts " +
+                                             std::to_string(EXACT_AFTER) +
+                                             " cycles or more after the held reads returned");
+      }
+    }
+    std::printf("%sframe %u by band:%s\n", eye_name(eye).c_str(), wait_frame, outcome.c_str());
+  }
+}
+
+// ===========================================================================
 // Seeded late reads
 // ===========================================================================
 // Each of frames 1 to 12 holds reads with a chance of 1 in 3, and at least
@@ -622,6 +749,8 @@ bool run_late_read_test(const std::string& test, Bench& bench, Scenario scenario
                         int argc, char** argv) {
   if (test == "late_band_reads") {
     test_late_band_reads(bench, scenario, uint32_t(plus_value(argc, argv, "+late=", 2)));
+  } else if (test == "late_abandon_reads") {
+    test_late_abandon_reads(bench, scenario);
   } else if (test == "late_read_stress") {
     test_late_read_stress(bench, scenario, seed);
   } else {
