@@ -598,15 +598,16 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
      - Every line of every frame is its own frame's model line or black. A
        line that is neither is reported with the frame and line it matches.
        The black lines of each frame and eye equal UNDERFLOW_LINES, read and
-       cleared in the blanking line after line 7, ABANDONED_BANDS counts two
-       for each band whose last line is black and whose band before is not
-       abandoned, every line of band 1 is black after a black line 3,
-       LINES_SENT is 8 and TIMING_ERRORS 0. Lines 0 to 3 of frame 1 are
-       exact and lines 4 to 7 black, and every held read returns after the
-       vsync of frame 3 or 4. A frame whose vsync follows every hold of it
-       and of earlier frames by seven line periods is exact. The Interface
-       Specification bounds no drain after a late read, so this bound is
-       the run's own, several times the rendering left in the frames held
+       cleared in the blanking line after the last active line.
+       ABANDONED_BANDS counts two for each band whose last line is black and
+       that no earlier abandonment covers, and the band after such a band is
+       black. LINES_SENT equals the active lines and TIMING_ERRORS is 0.
+       Lines 0 to 3 of frame 1 are exact and lines 4 to 7 black, and every
+       held read returns after the vsync of frame 3 or 4. A frame whose
+       vsync follows every hold of it and of earlier frames by seven line
+       periods is exact. The Interface Specification bounds no drain after
+       a late read, so this bound is the run's own, several times the
+       rendering left in the frames held
    * - top_late_read_stress_s161, s162, s163
      - 161, 162, 163
      - As top_late_band_reads_k2. Each of frames 1 to 12 holds one or two
@@ -617,6 +618,27 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        periods or more
      - The checks of top_late_band_reads_k2 on every frame, and held reads
        that cross one, two and three frame starts
+   * - top_late_abandon_reads
+     - 153
+     - As top_late_band_reads_k2 on a panel of 32 active lines (eight bands),
+       38 display lines and one slice. The held tiles return in the middle
+       of line 4 of frame 3, a line period after line 3 of frame 3 began.
+       Frame 3 shares the parity of frame 1, so its rendering cannot start
+       before the return (Interface Specification, section 8.5), and its
+       bands 0 and 1 are abandoned when line 3 begins. The run ends with
+       frame 4
+     - The checks of top_late_band_reads_k2 on every frame, with the held
+       reads returning after the vsync of frame 3. Lines 0 to 7 of frame 3
+       are black on both eyes. From band 2 on, a band of frame 3 whose first
+       line starts eight line periods or more after the last held read
+       returned is exact, which holds bands 4 to 7. Seven of those periods
+       cover the drain, as in top_late_band_reads_k2, and the eighth is
+       there because a band is abandoned with the band before it when that
+       band's last line finds it incomplete. Bands 2 and 3 follow the band
+       rules alone. No read after the vsync of frame 3 touches a tile that
+       only bands 0 and 1 of frame 3 read, by the footprint of the model,
+       because rendering goes on at band 2 and the abandoned bands are never
+       rendered. Frame 4 exact
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -876,8 +898,9 @@ listed below.
      - As the runs of ``top`` of the same names, with 32 and 8 beats a
        line. No check depends on PIX_PER_CLK
    * - top_p1_late_band_reads_k2, top_p1_late_band_reads_k3,
-       top_p1_late_read_stress_s161, s162, s163 and the same on top_p4
-     - 151, 152, 161 to 163
+       top_p1_late_read_stress_s161, s162, s163,
+       top_p1_late_abandon_reads and the same on top_p4
+     - 151, 152, 161 to 163, 153
      - As the runs of ``top`` of the same names, with 32 and 8 beats a
        line. No check depends on PIX_PER_CLK
    * - top_p4_gap_idle_eye
