@@ -122,7 +122,8 @@ module bat_walk
   // registers, to keep the band compare off the paths from the reorder
   // buffer's ports to the claim and mesh read outputs. In the pulse cycle
   // the walker holds its claim, corner issue and skip, so the front band
-  // that the registered test reads is the one the pulse saw.
+  // that the registered test reads is the one the pulse saw. A pulse in
+  // WALK_START is tested against band 0, where the new frame's front starts.
   logic              abandon_q;
   logic [BAND_W-1:0] abandon_band_q;
   // Only three buffers read the keep flag
@@ -144,14 +145,27 @@ module bat_walk
   // The wait for the work of a frame's parity can outlast the frame's first
   // line starts, so bands may be abandoned before the walker begins. The
   // frame then begins at the band after them.
+  //
+  // A pulse in the cycle after a frame start comes from a line that the
+  // reorder buffer took in the frame start cycle. That line is of the old
+  // frame, so the pulse is not taken for the new one.
   logic abandon_wait_q;
+  logic frame_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q <= 1'b0;
+    end else begin
+      frame_start_q <= seq_walk_frame_start;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abandon_wait_q <= 1'b0;
     end else begin
       abandon_wait_q <= rob_walk_abandon && (state_q == WALK_FLUSH) && frame_pending_q
-                     && !seq_walk_frame_start && !seq_walk_early_vsync;
+                     && !frame_start_q && !seq_walk_frame_start && !seq_walk_early_vsync;
     end
   end
 
