@@ -344,12 +344,18 @@ module bat_walk
   assign band_shift = cell_log2_q - CELL_LOG2_W'(2);
   assign band_cell_mask = (BAND_CNT_W'(1) << band_shift) - BAND_CNT_W'(1);
 
+  // The top row is also the mesh ring's base. A frame that skips to a later
+  // band as it begins reaches WALK_NEXT only after the skip, and the old
+  // frame's row would meanwhile let the fetch overwrite the rows that band
+  // needs, so the row returns to 0 when the frame begins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_top_q       <= '0;
       row_bottom_q    <= '0;
       cell_y_top_q    <= '0;
       cell_y_bottom_q <= '0;
+    end else if (frame_begin) begin
+      row_top_q <= '0;
     end else if (state_q == WALK_NEXT) begin
       row_top_q       <= ROW_CNT_W'(front_band_q >> band_shift);
       row_bottom_q    <= ROW_CNT_W'(band_below >> band_shift);
