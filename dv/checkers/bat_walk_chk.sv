@@ -51,10 +51,14 @@ module bat_walk_chk
     input logic                  abandon_hit,
     input logic                  running,
     input logic                  walking,
+    input logic                  frame_run,
+    input logic                  frame_pending_q,
     input logic [    BAND_W+1:0] front_band_q,
     input logic                  band_sent,
     input logic [    BAND_W+1:0] oldest_open_q,
     input logic [    BAND_W+1:0] claim_next_q,
+    input logic [  MESH_ROW_W:0] row_top_q,
+    input logic [           2:0] band_shift,
 
     // Band ends in flight, per parity
     input logic                             frame_begin,
@@ -125,21 +129,25 @@ module bat_walk_chk
 
   // Abandon timing
   // The restart test is restated here on the pulse cycle's own values, and
-  // the walker must act on exactly that result one clock later.
-  logic pulse_taken;
-  logic pulse_restarts;
+  // the walker must act on exactly that result one clock later. A pulse in
+  // the cycle a rendered frame begins is tested against band 0, where the
+  // front of the new frame starts.
+  logic              pulse_taken;
+  logic              pulse_restarts;
+  logic [BAND_W+1:0] pulse_front;
 
-  assign pulse_taken = rob_walk_abandon && walking && !seq_walk_frame_start
+  assign pulse_front = frame_run ? '0 : front_band_q;
+  assign pulse_taken = rob_walk_abandon && (walking || frame_run) && !seq_walk_frame_start
                     && !seq_walk_early_vsync;
 
   if (band_buffers(PIX_PER_CLK) > 2) begin : g_restart_three
     assign pulse_restarts = pulse_taken && !rob_walk_abandon_keep
-        && ((front_band_q < (BAND_W + 2)'(2))
-            || (front_band_q - (BAND_W + 2)'(2) <= (BAND_W + 2)'(rob_walk_abandon_band)));
+        && ((pulse_front < (BAND_W + 2)'(2))
+            || (pulse_front - (BAND_W + 2)'(2) <= (BAND_W + 2)'(rob_walk_abandon_band)));
   end else begin : g_restart_two
     assign pulse_restarts = pulse_taken
-        && ((front_band_q < (BAND_W + 2)'(2))
-            || (front_band_q - (BAND_W + 2)'(2) <= (BAND_W + 2)'(rob_walk_abandon_band)));
+        && ((pulse_front < (BAND_W + 2)'(2))
+            || (pulse_front - (BAND_W + 2)'(2) <= (BAND_W + 2)'(rob_walk_abandon_band)));
   end
 
   a_abandon_holds :
@@ -147,7 +155,9 @@ module bat_walk_chk
     rob_walk_abandon |-> !walk_rob_band_start && !item_issue);
 
   a_abandon_front_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pulse_taken |=> $stable(front_band_q));
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_taken |=> front_band_q == $past(
+      pulse_front
+  ));
 
   a_abandon_restarts :
   assert property (@(posedge clk) disable iff (!rst_n) pulse_restarts |=> abandon_hit);
@@ -162,11 +172,11 @@ module bat_walk_chk
     logic              third_claimed;
 
     assign third_band = (BAND_W + 2)'(rob_walk_abandon_band) + (BAND_W + 2)'(2);
-    assign third_claimed = (running && (front_band_q == third_band)) || (front_band_q > third_band);
+    assign third_claimed = (running && (pulse_front == third_band)) || (pulse_front > third_band);
 
     a_keep_matches_walker :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rob_walk_abandon && walking |-> rob_walk_abandon_keep == third_claimed);
+      rob_walk_abandon && (walking || frame_run) |-> rob_walk_abandon_keep == third_claimed);
 
     a_keep_runs_on :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,6 +186,62 @@ module bat_walk_chk
     cover property (@(posedge clk) disable iff (!rst_n)
       rob_walk_abandon && rob_walk_abandon_keep && running);
   end
+
+  // Abandoned bands
+  // An abandonment taken after a frame start, while the walker still waits
+  // to begin the frame, as it begins or while it walks, closes bands b and
+  // b + 1 for the rest of the frame. A pulse in the cycle after the frame
+  // start is of the old frame.
+  logic            frame_start_q;
+  logic            wait_abandon;
+  logic            abandoned_q;
+  logic [BAND_W:0] abandoned_through_q;
+  logic [BAND_W:0] abandon_through;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q <= 1'b0;
+    end else begin
+      frame_start_q <= seq_walk_frame_start;
+    end
+  end
+
+  assign wait_abandon = rob_walk_abandon && flushing && frame_pending_q && !frame_start_q
+                     && !seq_walk_frame_start && !seq_walk_early_vsync;
+  assign abandon_through = (BAND_W + 1)'(rob_walk_abandon_band) + (BAND_W + 1)'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandoned_q         <= 1'b0;
+      abandoned_through_q <= '0;
+    end else if (seq_walk_frame_start || seq_walk_early_vsync) begin
+      abandoned_q         <= 1'b0;
+      abandoned_through_q <= '0;
+    end else if (wait_abandon || pulse_taken) begin
+      abandoned_q <= 1'b1;
+      if (!abandoned_q || (abandon_through > abandoned_through_q)) begin
+        abandoned_through_q <= abandon_through;
+      end
+    end
+  end
+
+  a_no_claim_of_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rob_band_start && abandoned_q
+    |-> (BAND_W + 1)'(walk_rob_band) > abandoned_through_q);
+
+  c_abandon_while_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_abandon);
+
+  c_abandon_as_frame_begins :
+  cover property (@(posedge clk) disable iff (!rst_n) rob_walk_abandon && frame_run);
+
+  // Mesh ring base
+  // The fetch may overwrite rows below the base, so the base never passes the
+  // row of the walker's front band
+  a_mesh_base_behind_front :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walking |-> row_top_q <= (MESH_ROW_W + 1)'(front_band_q >> band_shift));
 
   // Open bands of WALK_IDLE
   // Claims, band ends and stops keep the oldest open band at or below the
@@ -354,10 +420,14 @@ bind bat_walk bat_walk_chk #(
     .abandon_hit                 (abandon_hit),
     .running                     (state_q == WALK_RUN),
     .walking                     (band_active || (state_q == WALK_DONE)),
+    .frame_run                   (walk_mesh_frame_run),
+    .frame_pending_q             (frame_pending_q),
     .front_band_q                (front_band_q),
     .band_sent                   (band_sent),
     .oldest_open_q               (oldest_open_q),
     .claim_next_q                (claim_next_q),
+    .row_top_q                   (row_top_q),
+    .band_shift                  (band_shift),
     .tag_fifo_ready              (column_fifo_reserved != COLUMN_CREDIT_W'(COLUMN_DEPTH)),
     .frame_begin                 (frame_begin),
     .epoch_q                     (epoch_q),
