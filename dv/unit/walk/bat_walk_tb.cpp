@@ -40,6 +40,19 @@ constexpr uint64_t kWatchdogCycles = 200000;
 std::unique_ptr<Vtb> top;
 std::mt19937_64 rng;
 
+// Abandonments before a frame's first claim, and the tall frames that go
+// with them, draw from their own generator, so the other models see the
+// same random choices with the option off.
+std::mt19937_64 abandon_rng;
+
+bool abandon_chance(double probability) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(abandon_rng) < probability;
+}
+
+int64_t abandon_range(int64_t low, int64_t high) {
+  return std::uniform_int_distribution<int64_t>(low, high)(abandon_rng);
+}
+
 // Pixels per clock of the build, read from the harness top after reset
 int pix_per_clk = 2;
 int band_buffers = 2;  // three at four pixels per clock
@@ -119,6 +132,7 @@ struct Options {
   double error_rate = 0.0;
   bool late_writes = false;
   int write_room = 0;  // groups between handover and write, unlimited at zero
+  bool late_abandon = false;
 };
 
 Options options;
@@ -186,6 +200,10 @@ std::unique_ptr<Frame> make_frame(int id, bool big) {
   if (big) {
     frame->width = kMaxWidth;
     frame->height = 16;
+  } else if (options.late_abandon && abandon_chance(0.4)) {
+    // Narrow and tall, so that a frame may begin far down its mesh
+    frame->width = 16 * int(abandon_range(1, 4));
+    frame->height = 4 * int(abandon_range(64, 256));
   } else {
     frame->width = 16 * int(range(1, 24));
     frame->height = 4 * int(range(1, 16));
@@ -313,9 +331,10 @@ BandCorners band_corners(const Frame& frame, int band) {
 // The walker tests an abandonment one cycle after its pulse, and a restarting
 // abandonment takes effect one cycle later still, as the walker applies it
 // from its registered skip target. A frame start or early vsync in the test
-// cycle wins over the restart. The walker registers
-// the event, so the value seen in a cycle is compared with the bench's value
-// of the cycle before.
+// cycle wins over the restart. An abandonment taken after a frame start and
+// before the frame begins sets the band the frame begins at. The walker
+// registers the event, so the value seen in a cycle is compared with the
+// bench's value of the cycle before.
 struct IdleCheck {
   bool enabled = false;
   bool have_previous = false;
@@ -328,6 +347,8 @@ struct IdleCheck {
   bool restart_tested = false;
   bool restart_due = false;
   int restart_band = 0;
+  int begin_band = 0;
+  bool stop_before = false;  // frame start or early vsync in the cycle before
   uint64_t checked_cycles = 0;
   uint64_t idle_cycles = 0;
   uint64_t open_idle_cycles = 0;
@@ -343,6 +364,8 @@ struct IdleCheck {
     frame_open = false;
     next_claim = 0;
     frame_bands = 0;
+    begin_band = 0;
+    stop_before = false;
   }
 
   void observe(int bands_of_frame) {
@@ -386,7 +409,7 @@ struct IdleCheck {
     }
     if (top->frame_run) {
       frame_open = true;
-      next_claim = 0;
+      next_claim = begin_band;
       frame_bands = bands_of_frame;
     }
     if (restart_due) {
@@ -399,15 +422,18 @@ struct IdleCheck {
       restart_due = !top->seq_frame_start && !top->seq_early_vsync;
     }
     if (top->rob_abandon && !top->rob_abandon_keep && !top->seq_frame_start &&
-        !top->seq_early_vsync) {
+        !top->seq_early_vsync && !stop_before) {
       restart_tested = true;
       restart_band = int(top->rob_abandon_band);
+      if (!frame_open) begin_band = restart_band + 2;
     }
     if (top->seq_frame_start || top->seq_early_vsync) {
       open_bands.clear();
       frame_open = false;
+      begin_band = 0;
     }
     if (top->seq_frame_start) parity ^= 1;
+    stop_before = top->seq_frame_start || top->seq_early_vsync;
   }
 };
 
@@ -709,6 +735,13 @@ struct Stats {
   uint64_t mesh_errors = 0;
   uint64_t abandons = 0;
   uint64_t kept_abandons = 0;  // band b+2 claimed at the abandonment
+  uint64_t wait_abandons = 0;  // before the frame begins, writes of its parity unwritten
+  uint64_t flush_abandons = 0;  // before the frame begins, no such wait
+  uint64_t begin_abandons = 0;  // in the cycle the frame begins
+  uint64_t run_abandons = 0;    // after the frame begins, before its first claim
+  uint64_t old_abandons = 0;    // of the old frame, in the cycle after a frame start
+  uint64_t skipped_begins = 0;  // frames whose first claim is a later band
+  uint64_t later_slice_begins = 0;
   uint64_t vsyncs = 0;
   uint64_t resets = 0;
   uint64_t idle_pulses = 0;
@@ -742,6 +775,12 @@ struct Bench {
   bool abandon_due = false;
   int abandon_band = 0;
   int abandon_limit = -1;  // bands up to this one were abandoned in the frame
+  bool frame_claimed = false;
+  bool frame_begun = false;
+  bool old_pulse = false;
+  bool abandoned_after_begin = false;
+  int first_slice = -1;  // first slice the walker takes in the frame
+  uint64_t last_abandon_cycle = 0;
 
   // Homography model
   std::array<bool, 2> hbuf_valid{{false, false}};
@@ -863,6 +902,11 @@ struct Bench {
     req_band_index = -1;
     frame_start_pending = frame->run;
     abandon_due = false;
+    frame_claimed = false;
+    frame_begun = false;
+    old_pulse = false;
+    abandoned_after_begin = false;
+    first_slice = -1;
   }
 
   bool frame_start_pending = false;
@@ -945,6 +989,68 @@ struct Bench {
       stop_seen = true;
       restart_pending = true;
       req_band_index = -1;
+    }
+
+    // Abandonments before the frame's first claim
+    // Line starts go on while the walker waits for the work of the frame's
+    // parity, and the reorder buffer abandons bands b and b + 1 when the last
+    // line of a band b without a complete buffer starts. The next such band
+    // is b + 2, or a later one after skipped line starts. Pulses are placed
+    // more densely where the walker leaves its flush or begins the frame.
+    //
+    // The pulse in the cycle after a frame start is of a line of the old
+    // frame, taken by the reorder buffer in the frame start cycle, and it
+    // leaves the new frame as it is. Its band is one the new frame has, and
+    // no pulse of the new frame follows it before the frame begins, so that
+    // a walker that took it would begin at the wrong band.
+    constexpr uint64_t kAbandonSpacing = 24;
+    if (options.late_abandon && frame != nullptr && previous_frame != nullptr &&
+        cycle == started_cycle + 1 && abandon_chance(0.25)) {
+      int high = std::min(previous_frame->bands(), frame->bands() - 2) - 1;
+      top->rob_abandon = 1;
+      top->rob_abandon_band = uint32_t(abandon_range(0, std::max(high, 0)));
+      old_pulse = true;
+      ++stats.old_abandons;
+    } else if (options.late_abandon && frame != nullptr && frame->run && !frame_claimed &&
+               (!old_pulse || frame_begun) && !top->seq_frame_start &&
+               cycle > started_cycle + 1 && cycle >= last_abandon_cycle + kAbandonSpacing) {
+      int low = abandon_limit + 1;
+      int high = frame->bands() - 3;
+      bool beginning = top->frame_run;
+      uint64_t ready = std::max(write_model.clear_cycle, started_cycle);
+      bool near = write_model.wait_clear && cycle <= ready + 24;
+      double probability = beginning ? 0.3 : near ? 0.1 : 0.003;
+      if (low <= high && abandon_chance(probability)) {
+        int band = abandon_chance(0.6) ? low : int(abandon_range(low, high));
+        bool waiting = write_model.waiting && write_model.wait_found && !write_model.begun;
+        top->rob_abandon = 1;
+        top->rob_abandon_band = uint32_t(band);
+        ++stats.abandons;
+        if (beginning) {
+          ++stats.begin_abandons;
+        } else if (frame_begun) {
+          ++stats.run_abandons;
+          abandoned_after_begin = true;
+        } else if (waiting) {
+          ++stats.wait_abandons;
+        } else {
+          ++stats.flush_abandons;
+        }
+        if (std::getenv("WALK_TRACE")) {
+          std::printf("%llu abandon %d before the first claim, begun %d beginning %d waiting %d\n",
+                      (unsigned long long)cycle, band, int(frame_begun), int(beginning),
+                      int(waiting));
+        }
+        last_abandon_cycle = cycle;
+        free_all();
+        ++epoch;
+        abandon_limit = band + 1;
+        expect_claim = band + 2;
+        bands_finished = std::max(bands_finished, band + 2);
+        stop_seen = true;
+        restart_pending = true;
+        req_band_index = -1;
+      }
     }
 
     // Early vsync in the middle of a frame
@@ -1036,6 +1142,10 @@ struct Bench {
   // Observation before the clock edge
   // ---------------------------------------------------------------------------
   void observe() {
+    if (top->frame_run) frame_begun = true;
+    if (frame_begun && first_slice < 0 && top->slice_used_valid) {
+      first_slice = int(top->slice_used);
+    }
     if (top->rob_band_start) on_claim(int(top->rob_band));
     if (top->vx_req_valid && top->vx_req_ready) on_request();
     // A request raised before a frame start belongs to the frame before it
@@ -1065,6 +1175,28 @@ struct Bench {
       fail("claimed band " + std::to_string(band) + ", expected " + std::to_string(expect_claim));
     }
     if (band >= frame->bands()) fail("claim past the last band");
+    if (band <= abandon_limit) {
+      fail("claimed band " + std::to_string(band) + ", bands up to " +
+           std::to_string(abandon_limit) + " abandoned in the frame");
+    }
+
+    // The matrix in use is that of the band's slice, and a frame that begins
+    // at a later band takes up that band's slice first
+    int slice = frame->slice_of(band);
+    if (!top->slice_used_valid || int(top->slice_used) != slice) {
+      fail("claimed band " + std::to_string(band) + " of slice " + std::to_string(slice) +
+           " with slice " + std::to_string(int(top->slice_used)) + " in use, valid " +
+           std::to_string(int(top->slice_used_valid)));
+    }
+    if (!frame_claimed) {
+      frame_claimed = true;
+      if (band > 0) ++stats.skipped_begins;
+      if (slice > 0 && !abandoned_after_begin) ++stats.later_slice_begins;
+      if (!abandoned_after_begin && first_slice != slice) {
+        fail("frame begins at band " + std::to_string(band) + " of slice " +
+             std::to_string(slice) + " and first takes slice " + std::to_string(first_slice));
+      }
+    }
     size_t buffer = 0;
     while (buffer < size_t(band_buffers) && !buf_free[buffer]) ++buffer;
     if (buffer == size_t(band_buffers)) {
@@ -1453,11 +1585,13 @@ int main(int argc, char** argv) {
     options.error_rate = std::atof(arg + 13);
   }
   if (Verilated::commandArgsPlusMatch("late_writes")[0]) options.late_writes = true;
+  if (Verilated::commandArgsPlusMatch("late_abandon")[0]) options.late_abandon = true;
   if (const char* arg = plus_arg("write_room=")) {
     options.write_room = std::atoi(arg + 12);
   }
   rng.seed(seed);
   write_rng.seed(seed ^ 0x5a5a5a5aULL);
+  abandon_rng.seed(seed ^ 0x3c3c3c3cULL);
   write_model.late = options.late_writes;
   write_model.room = size_t(std::max(options.write_room, 0));
   top = std::make_unique<Vtb>();
@@ -1602,6 +1736,21 @@ int main(int argc, char** argv) {
     if (write_model.room == 0 && write_model.quiet_waits == 0) {
       fail("no frame began after a wait of " + std::to_string(kQuietWait) + " cycles or more");
     }
+  }
+  if (options.late_abandon) {
+    std::printf("walk: abandonments before a frame's first claim: %llu while the frame waited "
+                "for writes, %llu in other flushes, %llu as it began, %llu after it began; "
+                "%llu of the old frame after a frame start; %llu frames began at a later band, "
+                "%llu in a later slice\n",
+                (unsigned long long)stats.wait_abandons, (unsigned long long)stats.flush_abandons,
+                (unsigned long long)stats.begin_abandons, (unsigned long long)stats.run_abandons,
+                (unsigned long long)stats.old_abandons, (unsigned long long)stats.skipped_begins,
+                (unsigned long long)stats.later_slice_begins);
+    if (stats.wait_abandons == 0 || stats.begin_abandons == 0 || stats.old_abandons == 0) {
+      fail("no abandonment while a frame waited for writes, as a frame began or of the old "
+           "frame after a frame start");
+    }
+    if (stats.later_slice_begins == 0) fail("no frame began in a later slice");
   }
   if (options.mode == Mode::kThroughput && stats.throughput_bands == 0) fail("no band timed");
   if (options.mode == Mode::kThroughput && stats.band_gap_max != 0) {
