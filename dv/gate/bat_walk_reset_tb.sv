@@ -71,6 +71,9 @@ module bat_walk_reset_tb #(
       .walk_tag_valid              (walk_tag_valid),
       .tag_walk_ready              (1'b0),
       .walk_tag_pair               (walk_tag_pair),
+      .filter_walk_write_valid     (1'b0),
+      .filter_walk_write_last      (1'b0),
+      .filter_walk_write_epoch     (1'b0),
       .walk_regs_idle              (walk_regs_idle)
   );
 
