@@ -500,6 +500,7 @@ struct WriteModel {
   uint64_t refused_cycle = 0;
   bool waiting = false;
   bool wait_found = false;  // groups of its parity unwritten at the frame start
+  std::deque<int> begun_parities;  // frames begun and without a first group yet
   bool wait_run = false;
   bool begun = false;
   int wait_parity = 0;
@@ -540,6 +541,7 @@ struct WriteModel {
     start_due = false;
     waiting = false;
     begun = false;
+    begun_parities.clear();
   }
 
   bool has_room() const { return room == 0 || queue.size() < room; }
@@ -612,19 +614,28 @@ struct WriteModel {
            " groups of an earlier frame of that parity unwritten");
     }
 
-    if (waiting) {
-      if (first) {
-        if (!begun) {
-          fail("first group of a frame without its frame_run");
-        } else {
+    // A first group belongs to the oldest begun frame of its parity that has
+    // none yet. It may be of a frame stopped by a later frame start, because
+    // groups already issued still leave the pair queue after a stop. Frames
+    // of one parity never overlap, so the match is never ambiguous.
+    if (first) {
+      while (!begun_parities.empty() && begun_parities.front() != epoch) {
+        begun_parities.pop_front();
+      }
+      if (begun_parities.empty()) {
+        fail("first group of a frame without its frame_run");
+      } else {
+        begun_parities.pop_front();
+        if (waiting && begun && begun_parities.empty()) {
           uint64_t ready_cycle = std::max(clear_cycle, refused_cycle + 1);
           first_latency_max = std::max(first_latency_max, cycle - std::min(ready_cycle, cycle));
+          waiting = false;
         }
-        waiting = false;
-      } else if (!begun && epoch == wait_parity) {
-        // An earlier frame's group left the pair queue during the wait
-        wait_clear = false;
       }
+    }
+    if (waiting && !begun && epoch == wait_parity) {
+      // An earlier frame's group left the pair queue during the wait
+      wait_clear = false;
     }
 
     PendingWrite write;
@@ -646,6 +657,17 @@ struct WriteModel {
     depth_max = std::max(depth_max, queue.size());
   }
 
+  // A begun frame of the same parity that has no first group by now was
+  // stopped before it issued one, since every group of that parity is
+  // written before a frame of it begins
+  void begin_frame() {
+    begun = true;
+    begun_parities.erase(
+        std::remove(begun_parities.begin(), begun_parities.end(), wait_parity),
+        begun_parities.end());
+    begun_parities.push_back(wait_parity);
+  }
+
   // Frame begin and its bounds, from the state before the clock edge
   void observe() {
     if (top->pair_valid && !top->pair_ready && !has_room()) refused_cycle = cycle;
@@ -662,9 +684,9 @@ struct WriteModel {
         fail("frame of parity " + std::to_string(wait_parity) + " began with " +
              std::to_string(unwritten_groups[size_t(wait_parity)]) +
              " groups of that parity unwritten");
-        begun = true;
+        begin_frame();
       } else {
-        begun = true;
+        begin_frame();
         uint64_t latency = cycle - std::min(ready_cycle, cycle);
         bool quiet = room == 0 && clear_cycle - wait_pulse >= kQuietWait;
         if (clear_cycle > wait_pulse) {
@@ -720,6 +742,7 @@ struct Claim {
   int band;
   const Frame* frame;
   int epoch;
+  int parity;
 };
 
 struct Stats {
@@ -900,7 +923,6 @@ struct Bench {
     stop_seen = true;
     restart_pending = true;
     req_band_index = -1;
-    frame_start_pending = frame->run;
     abandon_due = false;
     frame_claimed = false;
     frame_begun = false;
@@ -909,7 +931,7 @@ struct Bench {
     first_slice = -1;
   }
 
-  bool frame_start_pending = false;
+  std::set<const Frame*> framed;  // frames whose first group has left
   uint64_t last_band_end = 0;
   const Frame* open_frame = nullptr;
 
@@ -1205,7 +1227,7 @@ struct Bench {
       buf_free[buffer] = false;
       buf_band[buffer] = band;
     }
-    claimed.push_back({band, frame, epoch});
+    claimed.push_back({band, frame, epoch, write_model.parity});
     if (restart_pending) {
       restart_pending = false;
       stop_seen = false;
@@ -1369,11 +1391,24 @@ struct Bench {
     }
     if (!band_open) {
       // Bands claimed but never started were dropped by a stop. The first
-      // group of a new frame belongs to that frame's claims.
-      bool fresh = group_frame_start();
-      while (!claimed.empty() &&
-             (claimed.front().band != band || (fresh && claimed.front().epoch < epoch))) {
-        claimed.pop_front();
+      // group of a frame opens the latest claim of its band and parity, which
+      // may come before a frame start that stopped it, because its groups
+      // still leave the pair queue after the stop.
+      if (group_frame_start()) {
+        size_t match = claimed.size();
+        for (size_t index = claimed.size(); index-- > 0;) {
+          if (claimed[index].band == band && claimed[index].parity == int(top->pair_epoch)) {
+            match = index;
+            break;
+          }
+        }
+        if (match == claimed.size()) {
+          claimed.clear();
+        } else {
+          claimed.erase(claimed.begin(), claimed.begin() + long(match));
+        }
+      } else {
+        while (!claimed.empty() && claimed.front().band != band) claimed.pop_front();
       }
       if (claimed.empty()) {
         fail("group for unclaimed band " + std::to_string(band));
@@ -1416,8 +1451,8 @@ struct Bench {
     int groups_per_band = owner.blocks() * groups_per_block();
     bool expect_last = pair_index == groups_per_band - 1;
     if (last != expect_last) fail("last_of_band wrong at group " + std::to_string(pair_index));
-    bool expect_frame_start = opening && frame_start_pending && open_epoch == epoch;
-    if (expect_frame_start) frame_start_pending = false;
+    bool expect_frame_start = opening && framed.count(open_frame) == 0;
+    if (opening) framed.insert(open_frame);
     if (group_frame_start() != expect_frame_start) fail("frame_start flag wrong");
 
     for (int lane = 0; lane < pair_lanes(); ++lane) {
