@@ -122,7 +122,8 @@ module bat_walk
   // registers, to keep the band compare off the paths from the reorder
   // buffer's ports to the claim and mesh read outputs. In the pulse cycle
   // the walker holds its claim, corner issue and skip, so the front band
-  // that the registered test reads is the one the pulse saw.
+  // that the registered test reads is the one the pulse saw. A pulse in
+  // WALK_START is tested against band 0, where the new frame's front starts.
   logic              abandon_q;
   logic [BAND_W-1:0] abandon_band_q;
   // Only three buffers read the keep flag
@@ -144,14 +145,27 @@ module bat_walk
   // The wait for the work of a frame's parity can outlast the frame's first
   // line starts, so bands may be abandoned before the walker begins. The
   // frame then begins at the band after them.
+  //
+  // A pulse in the cycle after a frame start comes from a line that the
+  // reorder buffer took in the frame start cycle. That line is of the old
+  // frame, so the pulse is not taken for the new one.
   logic abandon_wait_q;
+  logic frame_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q <= 1'b0;
+    end else begin
+      frame_start_q <= seq_walk_frame_start;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abandon_wait_q <= 1'b0;
     end else begin
       abandon_wait_q <= rob_walk_abandon && (state_q == WALK_FLUSH) && frame_pending_q
-                     && !seq_walk_frame_start && !seq_walk_early_vsync;
+                     && !frame_start_q && !seq_walk_frame_start && !seq_walk_early_vsync;
     end
   end
 
@@ -330,12 +344,18 @@ module bat_walk
   assign band_shift = cell_log2_q - CELL_LOG2_W'(2);
   assign band_cell_mask = (BAND_CNT_W'(1) << band_shift) - BAND_CNT_W'(1);
 
+  // The top row is also the mesh ring's base. A frame that skips to a later
+  // band as it begins reaches WALK_NEXT only after the skip, and the old
+  // frame's row would meanwhile let the fetch overwrite the rows that band
+  // needs, so the row returns to 0 when the frame begins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_top_q       <= '0;
       row_bottom_q    <= '0;
       cell_y_top_q    <= '0;
       cell_y_bottom_q <= '0;
+    end else if (frame_begin) begin
+      row_top_q <= '0;
     end else if (state_q == WALK_NEXT) begin
       row_top_q       <= ROW_CNT_W'(front_band_q >> band_shift);
       row_bottom_q    <= ROW_CNT_W'(band_below >> band_shift);

@@ -40,6 +40,19 @@ constexpr uint64_t kWatchdogCycles = 200000;
 std::unique_ptr<Vtb> top;
 std::mt19937_64 rng;
 
+// Abandonments before a frame's first claim, and the tall frames that go
+// with them, draw from their own generator, so the other models see the
+// same random choices with the option off.
+std::mt19937_64 abandon_rng;
+
+bool abandon_chance(double probability) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(abandon_rng) < probability;
+}
+
+int64_t abandon_range(int64_t low, int64_t high) {
+  return std::uniform_int_distribution<int64_t>(low, high)(abandon_rng);
+}
+
 // Pixels per clock of the build, read from the harness top after reset
 int pix_per_clk = 2;
 int band_buffers = 2;  // three at four pixels per clock
@@ -119,6 +132,7 @@ struct Options {
   double error_rate = 0.0;
   bool late_writes = false;
   int write_room = 0;  // groups between handover and write, unlimited at zero
+  bool late_abandon = false;
 };
 
 Options options;
@@ -186,6 +200,10 @@ std::unique_ptr<Frame> make_frame(int id, bool big) {
   if (big) {
     frame->width = kMaxWidth;
     frame->height = 16;
+  } else if (options.late_abandon && abandon_chance(0.4)) {
+    // Narrow and tall, so that a frame may begin far down its mesh
+    frame->width = 16 * int(abandon_range(1, 4));
+    frame->height = 4 * int(abandon_range(64, 256));
   } else {
     frame->width = 16 * int(range(1, 24));
     frame->height = 4 * int(range(1, 16));
@@ -313,9 +331,10 @@ BandCorners band_corners(const Frame& frame, int band) {
 // The walker tests an abandonment one cycle after its pulse, and a restarting
 // abandonment takes effect one cycle later still, as the walker applies it
 // from its registered skip target. A frame start or early vsync in the test
-// cycle wins over the restart. The walker registers
-// the event, so the value seen in a cycle is compared with the bench's value
-// of the cycle before.
+// cycle wins over the restart. An abandonment taken after a frame start and
+// before the frame begins sets the band the frame begins at. The walker
+// registers the event, so the value seen in a cycle is compared with the
+// bench's value of the cycle before.
 struct IdleCheck {
   bool enabled = false;
   bool have_previous = false;
@@ -328,6 +347,8 @@ struct IdleCheck {
   bool restart_tested = false;
   bool restart_due = false;
   int restart_band = 0;
+  int begin_band = 0;
+  bool stop_before = false;  // frame start or early vsync in the cycle before
   uint64_t checked_cycles = 0;
   uint64_t idle_cycles = 0;
   uint64_t open_idle_cycles = 0;
@@ -343,6 +364,8 @@ struct IdleCheck {
     frame_open = false;
     next_claim = 0;
     frame_bands = 0;
+    begin_band = 0;
+    stop_before = false;
   }
 
   void observe(int bands_of_frame) {
@@ -386,7 +409,7 @@ struct IdleCheck {
     }
     if (top->frame_run) {
       frame_open = true;
-      next_claim = 0;
+      next_claim = begin_band;
       frame_bands = bands_of_frame;
     }
     if (restart_due) {
@@ -399,15 +422,18 @@ struct IdleCheck {
       restart_due = !top->seq_frame_start && !top->seq_early_vsync;
     }
     if (top->rob_abandon && !top->rob_abandon_keep && !top->seq_frame_start &&
-        !top->seq_early_vsync) {
+        !top->seq_early_vsync && !stop_before) {
       restart_tested = true;
       restart_band = int(top->rob_abandon_band);
+      if (!frame_open) begin_band = restart_band + 2;
     }
     if (top->seq_frame_start || top->seq_early_vsync) {
       open_bands.clear();
       frame_open = false;
+      begin_band = 0;
     }
     if (top->seq_frame_start) parity ^= 1;
+    stop_before = top->seq_frame_start || top->seq_early_vsync;
   }
 };
 
@@ -474,6 +500,7 @@ struct WriteModel {
   uint64_t refused_cycle = 0;
   bool waiting = false;
   bool wait_found = false;  // groups of its parity unwritten at the frame start
+  std::deque<int> begun_parities;  // frames begun and without a first group yet
   bool wait_run = false;
   bool begun = false;
   int wait_parity = 0;
@@ -514,6 +541,7 @@ struct WriteModel {
     start_due = false;
     waiting = false;
     begun = false;
+    begun_parities.clear();
   }
 
   bool has_room() const { return room == 0 || queue.size() < room; }
@@ -586,19 +614,28 @@ struct WriteModel {
            " groups of an earlier frame of that parity unwritten");
     }
 
-    if (waiting) {
-      if (first) {
-        if (!begun) {
-          fail("first group of a frame without its frame_run");
-        } else {
+    // A first group belongs to the oldest begun frame of its parity that has
+    // none yet. It may be of a frame stopped by a later frame start, because
+    // groups already issued still leave the pair queue after a stop. Frames
+    // of one parity never overlap, so the match is never ambiguous.
+    if (first) {
+      while (!begun_parities.empty() && begun_parities.front() != epoch) {
+        begun_parities.pop_front();
+      }
+      if (begun_parities.empty()) {
+        fail("first group of a frame without its frame_run");
+      } else {
+        begun_parities.pop_front();
+        if (waiting && begun && begun_parities.empty()) {
           uint64_t ready_cycle = std::max(clear_cycle, refused_cycle + 1);
           first_latency_max = std::max(first_latency_max, cycle - std::min(ready_cycle, cycle));
+          waiting = false;
         }
-        waiting = false;
-      } else if (!begun && epoch == wait_parity) {
-        // An earlier frame's group left the pair queue during the wait
-        wait_clear = false;
       }
+    }
+    if (waiting && !begun && epoch == wait_parity) {
+      // An earlier frame's group left the pair queue during the wait
+      wait_clear = false;
     }
 
     PendingWrite write;
@@ -620,6 +657,17 @@ struct WriteModel {
     depth_max = std::max(depth_max, queue.size());
   }
 
+  // A begun frame of the same parity that has no first group by now was
+  // stopped before it issued one, since every group of that parity is
+  // written before a frame of it begins
+  void begin_frame() {
+    begun = true;
+    begun_parities.erase(
+        std::remove(begun_parities.begin(), begun_parities.end(), wait_parity),
+        begun_parities.end());
+    begun_parities.push_back(wait_parity);
+  }
+
   // Frame begin and its bounds, from the state before the clock edge
   void observe() {
     if (top->pair_valid && !top->pair_ready && !has_room()) refused_cycle = cycle;
@@ -636,9 +684,9 @@ struct WriteModel {
         fail("frame of parity " + std::to_string(wait_parity) + " began with " +
              std::to_string(unwritten_groups[size_t(wait_parity)]) +
              " groups of that parity unwritten");
-        begun = true;
+        begin_frame();
       } else {
-        begun = true;
+        begin_frame();
         uint64_t latency = cycle - std::min(ready_cycle, cycle);
         bool quiet = room == 0 && clear_cycle - wait_pulse >= kQuietWait;
         if (clear_cycle > wait_pulse) {
@@ -694,6 +742,7 @@ struct Claim {
   int band;
   const Frame* frame;
   int epoch;
+  int parity;
 };
 
 struct Stats {
@@ -709,6 +758,13 @@ struct Stats {
   uint64_t mesh_errors = 0;
   uint64_t abandons = 0;
   uint64_t kept_abandons = 0;  // band b+2 claimed at the abandonment
+  uint64_t wait_abandons = 0;  // before the frame begins, writes of its parity unwritten
+  uint64_t flush_abandons = 0;  // before the frame begins, no such wait
+  uint64_t begin_abandons = 0;  // in the cycle the frame begins
+  uint64_t run_abandons = 0;    // after the frame begins, before its first claim
+  uint64_t old_abandons = 0;    // of the old frame, in the cycle after a frame start
+  uint64_t skipped_begins = 0;  // frames whose first claim is a later band
+  uint64_t later_slice_begins = 0;
   uint64_t vsyncs = 0;
   uint64_t resets = 0;
   uint64_t idle_pulses = 0;
@@ -742,6 +798,12 @@ struct Bench {
   bool abandon_due = false;
   int abandon_band = 0;
   int abandon_limit = -1;  // bands up to this one were abandoned in the frame
+  bool frame_claimed = false;
+  bool frame_begun = false;
+  bool old_pulse = false;
+  bool abandoned_after_begin = false;
+  int first_slice = -1;  // first slice the walker takes in the frame
+  uint64_t last_abandon_cycle = 0;
 
   // Homography model
   std::array<bool, 2> hbuf_valid{{false, false}};
@@ -861,11 +923,15 @@ struct Bench {
     stop_seen = true;
     restart_pending = true;
     req_band_index = -1;
-    frame_start_pending = frame->run;
     abandon_due = false;
+    frame_claimed = false;
+    frame_begun = false;
+    old_pulse = false;
+    abandoned_after_begin = false;
+    first_slice = -1;
   }
 
-  bool frame_start_pending = false;
+  std::set<const Frame*> framed;  // frames whose first group has left
   uint64_t last_band_end = 0;
   const Frame* open_frame = nullptr;
 
@@ -945,6 +1011,68 @@ struct Bench {
       stop_seen = true;
       restart_pending = true;
       req_band_index = -1;
+    }
+
+    // Abandonments before the frame's first claim
+    // Line starts go on while the walker waits for the work of the frame's
+    // parity, and the reorder buffer abandons bands b and b + 1 when the last
+    // line of a band b without a complete buffer starts. The next such band
+    // is b + 2, or a later one after skipped line starts. Pulses are placed
+    // more densely where the walker leaves its flush or begins the frame.
+    //
+    // The pulse in the cycle after a frame start is of a line of the old
+    // frame, taken by the reorder buffer in the frame start cycle, and it
+    // leaves the new frame as it is. Its band is one the new frame has, and
+    // no pulse of the new frame follows it before the frame begins, so that
+    // a walker that took it would begin at the wrong band.
+    constexpr uint64_t kAbandonSpacing = 24;
+    if (options.late_abandon && frame != nullptr && previous_frame != nullptr &&
+        cycle == started_cycle + 1 && abandon_chance(0.25)) {
+      int high = std::min(previous_frame->bands(), frame->bands() - 2) - 1;
+      top->rob_abandon = 1;
+      top->rob_abandon_band = uint32_t(abandon_range(0, std::max(high, 0)));
+      old_pulse = true;
+      ++stats.old_abandons;
+    } else if (options.late_abandon && frame != nullptr && frame->run && !frame_claimed &&
+               (!old_pulse || frame_begun) && !top->seq_frame_start &&
+               cycle > started_cycle + 1 && cycle >= last_abandon_cycle + kAbandonSpacing) {
+      int low = abandon_limit + 1;
+      int high = frame->bands() - 3;
+      bool beginning = top->frame_run;
+      uint64_t ready = std::max(write_model.clear_cycle, started_cycle);
+      bool near = write_model.wait_clear && cycle <= ready + 24;
+      double probability = beginning ? 0.3 : near ? 0.1 : 0.003;
+      if (low <= high && abandon_chance(probability)) {
+        int band = abandon_chance(0.6) ? low : int(abandon_range(low, high));
+        bool waiting = write_model.waiting && write_model.wait_found && !write_model.begun;
+        top->rob_abandon = 1;
+        top->rob_abandon_band = uint32_t(band);
+        ++stats.abandons;
+        if (beginning) {
+          ++stats.begin_abandons;
+        } else if (frame_begun) {
+          ++stats.run_abandons;
+          abandoned_after_begin = true;
+        } else if (waiting) {
+          ++stats.wait_abandons;
+        } else {
+          ++stats.flush_abandons;
+        }
+        if (std::getenv("WALK_TRACE")) {
+          std::printf("%llu abandon %d before the first claim, begun %d beginning %d waiting %d\n",
+                      (unsigned long long)cycle, band, int(frame_begun), int(beginning),
+                      int(waiting));
+        }
+        last_abandon_cycle = cycle;
+        free_all();
+        ++epoch;
+        abandon_limit = band + 1;
+        expect_claim = band + 2;
+        bands_finished = std::max(bands_finished, band + 2);
+        stop_seen = true;
+        restart_pending = true;
+        req_band_index = -1;
+      }
     }
 
     // Early vsync in the middle of a frame
@@ -1036,6 +1164,10 @@ struct Bench {
   // Observation before the clock edge
   // ---------------------------------------------------------------------------
   void observe() {
+    if (top->frame_run) frame_begun = true;
+    if (frame_begun && first_slice < 0 && top->slice_used_valid) {
+      first_slice = int(top->slice_used);
+    }
     if (top->rob_band_start) on_claim(int(top->rob_band));
     if (top->vx_req_valid && top->vx_req_ready) on_request();
     // A request raised before a frame start belongs to the frame before it
@@ -1065,6 +1197,28 @@ struct Bench {
       fail("claimed band " + std::to_string(band) + ", expected " + std::to_string(expect_claim));
     }
     if (band >= frame->bands()) fail("claim past the last band");
+    if (band <= abandon_limit) {
+      fail("claimed band " + std::to_string(band) + ", bands up to " +
+           std::to_string(abandon_limit) + " abandoned in the frame");
+    }
+
+    // The matrix in use is that of the band's slice, and a frame that begins
+    // at a later band takes up that band's slice first
+    int slice = frame->slice_of(band);
+    if (!top->slice_used_valid || int(top->slice_used) != slice) {
+      fail("claimed band " + std::to_string(band) + " of slice " + std::to_string(slice) +
+           " with slice " + std::to_string(int(top->slice_used)) + " in use, valid " +
+           std::to_string(int(top->slice_used_valid)));
+    }
+    if (!frame_claimed) {
+      frame_claimed = true;
+      if (band > 0) ++stats.skipped_begins;
+      if (slice > 0 && !abandoned_after_begin) ++stats.later_slice_begins;
+      if (!abandoned_after_begin && first_slice != slice) {
+        fail("frame begins at band " + std::to_string(band) + " of slice " +
+             std::to_string(slice) + " and first takes slice " + std::to_string(first_slice));
+      }
+    }
     size_t buffer = 0;
     while (buffer < size_t(band_buffers) && !buf_free[buffer]) ++buffer;
     if (buffer == size_t(band_buffers)) {
@@ -1073,7 +1227,7 @@ struct Bench {
       buf_free[buffer] = false;
       buf_band[buffer] = band;
     }
-    claimed.push_back({band, frame, epoch});
+    claimed.push_back({band, frame, epoch, write_model.parity});
     if (restart_pending) {
       restart_pending = false;
       stop_seen = false;
@@ -1237,11 +1391,24 @@ struct Bench {
     }
     if (!band_open) {
       // Bands claimed but never started were dropped by a stop. The first
-      // group of a new frame belongs to that frame's claims.
-      bool fresh = group_frame_start();
-      while (!claimed.empty() &&
-             (claimed.front().band != band || (fresh && claimed.front().epoch < epoch))) {
-        claimed.pop_front();
+      // group of a frame opens the latest claim of its band and parity, which
+      // may come before a frame start that stopped it, because its groups
+      // still leave the pair queue after the stop.
+      if (group_frame_start()) {
+        size_t match = claimed.size();
+        for (size_t index = claimed.size(); index-- > 0;) {
+          if (claimed[index].band == band && claimed[index].parity == int(top->pair_epoch)) {
+            match = index;
+            break;
+          }
+        }
+        if (match == claimed.size()) {
+          claimed.clear();
+        } else {
+          claimed.erase(claimed.begin(), claimed.begin() + long(match));
+        }
+      } else {
+        while (!claimed.empty() && claimed.front().band != band) claimed.pop_front();
       }
       if (claimed.empty()) {
         fail("group for unclaimed band " + std::to_string(band));
@@ -1284,8 +1451,8 @@ struct Bench {
     int groups_per_band = owner.blocks() * groups_per_block();
     bool expect_last = pair_index == groups_per_band - 1;
     if (last != expect_last) fail("last_of_band wrong at group " + std::to_string(pair_index));
-    bool expect_frame_start = opening && frame_start_pending && open_epoch == epoch;
-    if (expect_frame_start) frame_start_pending = false;
+    bool expect_frame_start = opening && framed.count(open_frame) == 0;
+    if (opening) framed.insert(open_frame);
     if (group_frame_start() != expect_frame_start) fail("frame_start flag wrong");
 
     for (int lane = 0; lane < pair_lanes(); ++lane) {
@@ -1453,11 +1620,13 @@ int main(int argc, char** argv) {
     options.error_rate = std::atof(arg + 13);
   }
   if (Verilated::commandArgsPlusMatch("late_writes")[0]) options.late_writes = true;
+  if (Verilated::commandArgsPlusMatch("late_abandon")[0]) options.late_abandon = true;
   if (const char* arg = plus_arg("write_room=")) {
     options.write_room = std::atoi(arg + 12);
   }
   rng.seed(seed);
   write_rng.seed(seed ^ 0x5a5a5a5aULL);
+  abandon_rng.seed(seed ^ 0x3c3c3c3cULL);
   write_model.late = options.late_writes;
   write_model.room = size_t(std::max(options.write_room, 0));
   top = std::make_unique<Vtb>();
@@ -1602,6 +1771,21 @@ int main(int argc, char** argv) {
     if (write_model.room == 0 && write_model.quiet_waits == 0) {
       fail("no frame began after a wait of " + std::to_string(kQuietWait) + " cycles or more");
     }
+  }
+  if (options.late_abandon) {
+    std::printf("walk: abandonments before a frame's first claim: %llu while the frame waited "
+                "for writes, %llu in other flushes, %llu as it began, %llu after it began; "
+                "%llu of the old frame after a frame start; %llu frames began at a later band, "
+                "%llu in a later slice\n",
+                (unsigned long long)stats.wait_abandons, (unsigned long long)stats.flush_abandons,
+                (unsigned long long)stats.begin_abandons, (unsigned long long)stats.run_abandons,
+                (unsigned long long)stats.old_abandons, (unsigned long long)stats.skipped_begins,
+                (unsigned long long)stats.later_slice_begins);
+    if (stats.wait_abandons == 0 || stats.begin_abandons == 0 || stats.old_abandons == 0) {
+      fail("no abandonment while a frame waited for writes, as a frame began or of the old "
+           "frame after a frame start");
+    }
+    if (stats.later_slice_begins == 0) fail("no frame began in a later slice");
   }
   if (options.mode == Mode::kThroughput && stats.throughput_bands == 0) fail("no band timed");
   if (options.mode == Mode::kThroughput && stats.band_gap_max != 0) {
