@@ -297,7 +297,15 @@ After its flush the walker enters the start of a pending frame only when the
 count of that frame's parity is zero. The mesh fetch and the band claims of
 the frame begin with that start. A frame start during the wait replaces the
 pending frame, which then waits on the count of its own parity. The restart
-after an abandonment does not wait. At the usual read latencies the work of
+after an abandonment does not wait. The wait can outlast the frame's first
+line starts, so the reorder buffer may abandon bands of the frame before the
+walker begins it. Such an abandonment, or one in the cycle in which the frame
+begins, is recorded, and the frame begins at the band after the abandoned
+ones, in that band's slice. An abandon pulse in the cycle after a frame start
+comes from a line taken in the frame-start cycle, which is of the old frame,
+and is ignored. The mesh ring's base row returns to row 0 when a frame
+begins, so that the fetch of the new frame cannot overwrite the rows of a
+band that the frame skips to. At the usual read latencies the work of
 frame N - 2 has reached the reorder buffer long before the frame start of N,
 and the wait costs nothing. When reads return more than a frame period late,
 frame N begins only once that work has been written or dropped, and a line

@@ -42,7 +42,8 @@ Rows L1 to L8 come from a review of the tag bank's line state in RAM, made
 from the specification and the microarchitecture before its RTL was
 finished, and rows K1 to K6 from a review of that RTL. Row H1 was a known
 issue of the homography's buffer rule at the frame start, and row B25 one
-of the frame parity that tags a band's work.
+of the frame parity that tags a band's work. Rows B26 and B27 come from a
+review of the fix of row B25.
 
 Rows G1 to G12 come from a review of the tag pipeline's timing change, made
 from the plan and the microarchitecture before its RTL was written. The plan
@@ -772,8 +773,38 @@ run of ``dv/tests.list``.
        reorder buffer is unchanged.
      - top_two_frames_band_black, top_p1_two_frames_band_black and
        top_p4_two_frames_band_black (frame 3 checked line by line), which
-       fail before the fix; the late-read runs listed in the Top-Level
-       Test Plan; a_write_current_frame in bat_eye_chk
+       fail before the fix; top_late_band_reads_k2 and _k3,
+       top_late_read_stress_s161 to _s163 and top_late_abandon_reads on
+       top, top_p1 and top_p4; walk_late_writes and walk_late_writes_room,
+       and walk_p1_late_writes and walk_p4_late_writes;
+       a_write_current_frame in bat_eye_chk; the bat_walk_band_ends proof
+   * - B26
+     - With the wait of row B25, the reorder buffer can abandon bands of a
+       frame before its walker begins. The walker took abandonments only
+       while walking a band, so it began at band 0, rendered abandoned
+       bands for nothing and reached band b + 2 late (Interface
+       Specification, sections 8.3 and 8.5).
+     - major
+     - An abandonment during the wait or in the cycle the frame begins
+       sets the skip target, and the frame begins at the band after the
+       abandoned ones. A pulse in the cycle after a frame start is of the
+       old frame and is ignored. The mesh ring's base row returns to row 0
+       when a frame begins, so the fetch cannot overwrite the rows of the
+       band that the frame skips to.
+     - walk_late_abandon, walk_p1_late_abandon and walk_p4_late_abandon,
+       which fail without the fix; a_no_claim_of_abandoned and
+       a_mesh_base_behind_front in bat_walk_chk; top_late_abandon_reads
+       and top_p4_late_abandon_reads, whose fetch check fails without it
+   * - B27
+     - A frame that the walker began in the cycle of the next frame start
+       or an early vsync was stopped at once, but its mesh row fetch had
+       started, so the rows were fetched twice. The later frame starts of
+       row B25 made this reachable in the walker unit runs.
+     - minor
+     - The mesh fetch is not started in such a cycle.
+     - walk_early_vsync and walk_p1_early_vsync, whose bench returns band
+       ends 20 to 200 cycles after their groups, and which failed without
+       the fix
    * - L1
      - The release view RAM was read at the set that R1 wrote in the same
        clock, and stage 1 took that word without a forward. A RAM that

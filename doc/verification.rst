@@ -2598,6 +2598,11 @@ and runs, and fails on a point that was never hit unless
    * - ``bat_walk_cov.c_frame_waits_for_writes``
      - A pending frame has flushed and waits for band ends of its parity
        still in flight
+   * - ``bat_walk_chk.c_abandon_while_waiting``
+     - A band abandonment arrives while a pending frame waits to begin
+   * - ``bat_walk_chk.c_abandon_as_frame_begins``
+     - A band abandonment arrives in the cycle in which a rendered frame
+       begins
    * - ``bat_rob_cov.c_early_vsync_mid_band``
      - An early vsync arrives after a line that is not the last of its band
    * - ``bat_rob_cov.c_early_vsync_mid_line``
