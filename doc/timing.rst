@@ -2495,6 +2495,31 @@ to output ``walk_rob_band_start``, 722.8 ps between registers) to 64,247
 cells, 9,747 flops, 8,794.4 um\ :sup:`2` and 415.4 ps (commit 81eb8d7,
 553.7 ps between registers).
 
+The wait of a frame for the work of its parity added the band end count and
+the abandonment taken during the wait. ``make synth-unit UNIT=bat_walk
+BAT_PARAMS="PIX_PER_CLK 1" NUM_CORES=2`` gave the figures below, under the
+present port budgets, before the change (commit bf359a6) and after it
+(commit 2f58c7e). The worst path is the same in both, from the input
+``mesh_walk_ready_rows[1]`` to the output ``walk_rob_band_start``, and
+passes through none of the changed logic. Why its slack fell by 48.4 ps was
+not traced. Both figures are above the 250 ps margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 66,063
+     - 66,557
+   * - Worst slack (ps)
+     - 319.2
+     - 270.8
+   * - Worst register-to-register slack (ps)
+     - 682.9
+     - 733.1
+
 7.6 Read Port
 -------------
 
