@@ -4,11 +4,15 @@
 
 #pragma once
 
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <set>
 #include <string>
+#include <vector>
 
 #include "bat_bench.h"
+#include "bat_frame_model.h"
 #include "bat_regs.h"
 
 namespace bat {
@@ -63,6 +67,52 @@ inline void stage_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
 inline void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
   stage_buffer(bench, buffer, id);
   bench.write_reg(BAT_SUB_SUBMIT_OFFSET, 1);
+}
+
+// Tiles that each band of a frame reads, by the bilinear footprint of every
+// valid sample
+inline std::vector<std::set<uint64_t>> band_tiles(const FrameConfig& config,
+                                                  const EyeResult& result, int eye) {
+  std::vector<std::set<uint64_t>> tiles((result.height + BAND_LINES - 1) / BAND_LINES);
+  for (uint32_t y = 0; y < result.height; ++y) {
+    for (uint32_t x = 0; x < result.width; ++x) {
+      for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
+        const ChannelSample& sample =
+            result.samples[(size_t(y) * result.width + x) * NUM_CHANNELS + channel];
+        if (!sample.valid) continue;
+        const int64_t x0 = int64_t(std::floor(sample.u / 256.0));
+        const int64_t y0 = int64_t(std::floor(sample.v / 256.0));
+        const uint32_t fx = uint32_t(sample.u) & 255;
+        const uint32_t fy = uint32_t(sample.v) & 255;
+        for (uint32_t dy = 0; dy < 2; ++dy) {
+          for (uint32_t dx = 0; dx < 2; ++dx) {
+            const uint32_t weight = (dx ? fx : 256 - fx) * (dy ? fy : 256 - fy);
+            const int64_t tx = x0 + dx, ty = y0 + dy;
+            if (weight == 0 || tx < 0 || ty < 0 || tx >= int64_t(config.buffer.width) ||
+                ty >= int64_t(config.buffer.height)) {
+              continue;
+            }
+            tiles[y / BAND_LINES].insert(
+                FrameModel::tile_address(config.buffer, eye, uint32_t(tx), uint32_t(ty)));
+          }
+        }
+      }
+    }
+  }
+  return tiles;
+}
+
+// Tiles of a band that no earlier band of the frame reads
+inline std::vector<uint64_t> band_first_tiles(const FrameConfig& config,
+                                              const EyeResult& result, int eye, uint32_t band) {
+  const std::vector<std::set<uint64_t>> tiles = band_tiles(config, result, eye);
+  std::vector<uint64_t> first;
+  for (uint64_t tile : tiles[band]) {
+    bool earlier = false;
+    for (uint32_t b = 0; b < band; ++b) earlier = earlier || tiles[b].count(tile) != 0;
+    if (!earlier) first.push_back(tile);
+  }
+  return first;
 }
 
 }  // namespace bat
