@@ -73,7 +73,8 @@ inline void submit_buffer(Bench& bench, const EyeBuffer& buffer, uint32_t id) {
 // valid sample
 inline std::vector<std::set<uint64_t>> band_tiles(const FrameConfig& config,
                                                   const EyeResult& result, int eye) {
-  std::vector<std::set<uint64_t>> tiles((result.height + BAND_LINES - 1) / BAND_LINES);
+  constexpr uint32_t lines_per_band = 4;
+  std::vector<std::set<uint64_t>> tiles((result.height + lines_per_band - 1) / lines_per_band);
   for (uint32_t y = 0; y < result.height; ++y) {
     for (uint32_t x = 0; x < result.width; ++x) {
       for (int channel = 0; channel < NUM_CHANNELS; ++channel) {
@@ -92,7 +93,7 @@ inline std::vector<std::set<uint64_t>> band_tiles(const FrameConfig& config,
                 ty >= int64_t(config.buffer.height)) {
               continue;
             }
-            tiles[y / BAND_LINES].insert(
+            tiles[y / lines_per_band].insert(
                 FrameModel::tile_address(config.buffer, eye, uint32_t(tx), uint32_t(ty)));
           }
         }
