@@ -564,12 +564,19 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        clear. Line 7 of frame 1 carries that frame's pixels, which differ
        from frame 3's line 7, or is black, counted in UNDERFLOW_LINES and
        sets UNDERFLOW0 and UNDERFLOW1, and abandons no band (Interface
-       Specification, section 8.7). Frame 3 bit-exact from its own buffer.
-       top_two_frames_band_black fails on top, top_p1 and top_p4 (known
-       issue): the reads of frame 1's band 1 return after the vsync of
-       frame 3, their writes land in frame 3's buffer of band 1, lines 4
-       to 7 of frame 3 carry frame 1's lines, and a_band_complete_full in
-       ``bat_rob_chk`` fires
+       Specification, section 8.7). UNDERFLOW_LINES is read again 64 cycles
+       before the pulse of line 0 of frame 3, when it holds the old line 7
+       alone. Frame 3 bit-exact from its own buffer, except in
+       top_two_frames_band_black, whose held reads are still in flight at
+       the start of frame 3, so its rendering may begin late. There every
+       line of frame 3 is exact or black, a black line follows no line of
+       its band read from the buffer, and a black last line of a band
+       makes the next band black and counts two abandoned bands (Interface
+       Specification, section 8.5). The underflows of frame 3 equal its
+       black lines, the abandonments and the UNDERFLOW and BAND_ABANDON
+       bits follow them, and no line of frame 3 equals frame 1's line of
+       the model. With PIX_PER_CLK 1 line 0 of frame 3 is black on both
+       eyes and counted, and with 2 and 4 frame 3 is bit-exact
    * - top_old_line0_early_vsync
      - 148
      - The panel of top_latch_old_line over 3 frames. Both streams hold
@@ -580,6 +587,58 @@ panels are 128 x 64 active pixels, 84 lines of 400 cycles, 8-line slices,
        its first beat, and frame 2 follows with its own ``tuser`` and exact
        lines. FRAMES 4, FRAME_RESTARTS 1, TIMING_ERRORS 1, LATCHES 3,
        LINES_SENT 17, no underflow or abandoned band
+   * - top_late_band_reads_k2, top_late_band_reads_k3
+     - 151, 152
+     - The panel of top_latch_old_line, with reads returning after 10 to 40
+       cycles, out of order, and a display that takes every beat. Every
+       frame takes a buffer of its own texels. The tiles that band 1 of
+       frame 1 is the first to read return 200 cycles after the vsync of
+       frame 3 (the next frame of the same parity) or of frame 4. The run
+       ends two frames after the frame of the return
+     - Every line of every frame is its own frame's model line or black. A
+       line that is neither is reported with the frame and line it matches.
+       The black lines of each frame and eye equal UNDERFLOW_LINES, read and
+       cleared in the blanking line after the last active line.
+       ABANDONED_BANDS counts two for each band whose last line is black and
+       that no earlier abandonment covers, and the band after such a band is
+       black. LINES_SENT equals the active lines and TIMING_ERRORS is 0.
+       Lines 0 to 3 of frame 1 are exact and lines 4 to 7 black, and every
+       held read returns after the vsync of frame 3 or 4. A frame whose
+       vsync follows every hold of it and of earlier frames by seven line
+       periods is exact. The Interface Specification bounds no drain after
+       a late read, so this bound is the run's own, several times the
+       rendering left in the frames held
+   * - top_late_read_stress_s161, s162, s163
+     - 161, 162, 163
+     - As top_late_band_reads_k2. Each of frames 1 to 12 holds one or two
+       tiles of its own buffer with a chance of 1 in 3, at least three of
+       them do, and the reads return at a random cycle 0 to 3 frame starts
+       later, one, two and three frame starts for three of them. The run
+       ends with two frames that every return precedes by seven line
+       periods or more
+     - The checks of top_late_band_reads_k2 on every frame, and held reads
+       that cross one, two and three frame starts
+   * - top_late_abandon_reads
+     - 153
+     - As top_late_band_reads_k2 on a panel of 32 active lines (eight bands),
+       38 display lines and one slice. The held tiles return in the middle
+       of line 4 of frame 3, a line period after line 3 of frame 3 began.
+       Frame 3 shares the parity of frame 1, so its rendering cannot start
+       before the return (Interface Specification, section 8.5), and its
+       bands 0 and 1 are abandoned when line 3 begins. The run ends with
+       frame 4
+     - The checks of top_late_band_reads_k2 on every frame, with the held
+       reads returning after the vsync of frame 3. Lines 0 to 7 of frame 3
+       are black on both eyes. From band 2 on, a band of frame 3 whose first
+       line starts eight line periods or more after the last held read
+       returned is exact, which holds bands 4 to 7. Seven of those periods
+       cover the drain, as in top_late_band_reads_k2, and the eighth is
+       there because a band is abandoned with the band before it when that
+       band's last line finds it incomplete. Bands 2 and 3 follow the band
+       rules alone. No read after the vsync of frame 3 touches a tile that
+       only bands 0 and 1 of frame 3 read, by the footprint of the model,
+       because rendering goes on at band 2 and the abandoned bands are never
+       rendered. Frame 4 exact
    * - top_step_split
      - 1
      - Identity mesh on a 512 x 256 buffer at scale 2.6 (eye 0) and 4
@@ -836,6 +895,12 @@ listed below.
        top_p1_two_frames_black, top_p1_two_frames_band_black,
        top_p1_old_line0_early_vsync and the same on top_p4
      - 144 to 148
+     - As the runs of ``top`` of the same names, with 32 and 8 beats a
+       line. No check depends on PIX_PER_CLK
+   * - top_p1_late_band_reads_k2, top_p1_late_band_reads_k3,
+       top_p1_late_read_stress_s161, s162, s163,
+       top_p1_late_abandon_reads and the same on top_p4
+     - 151, 152, 161 to 163, 153
      - As the runs of ``top`` of the same names, with 32 and 8 beats a
        line. No check depends on PIX_PER_CLK
    * - top_p4_gap_idle_eye
@@ -1451,6 +1516,42 @@ The runs are listed in the following table.
    * - top_p4_latch_stall_s5
      - ``top_p4``
      - 5
+
+2.10 Frame of Band Buffer Writes
+--------------------------------
+
+Texel reads have no latency bound, so a band's work can reach the reorder
+buffer frame starts after the band was begun. ``bat_eye_chk``, bound in every
+top-level binary, follows the frame of that work with a model of its own. It
+counts the frame starts, records each band end with the frame in which the
+walker began that frame as the interpolator creates it, and gives every
+filter write the frame of the oldest band end not yet written, since the
+path from the interpolator to the filter keeps the order of groups. It makes
+the assertions below, and the late-read runs of section 2 exercise them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``bat_eye_chk.a_write_current_frame``
+     - Every band buffer write carries a group of a band that the walker
+       began in the current frame, by the checker's own count of frame
+       starts and the order of band ends from the interpolator to the filter
+   * - ``bat_eye_chk.a_complete_current_frame``
+     - A band buffer completes only with the last group of a band begun in
+       the current frame
+   * - ``bat_eye_chk.a_complete_claim_frame``
+     - A buffer turns complete only with a band of the frame of its claim
+   * - ``bat_eye_chk.a_band_ends_bounded``
+     - No more band ends are in flight than the groups that the path from
+       the pair queue to the filter's write holds (REQ_DEPTH + 44)
+   * - ``bat_eye_chk.a_band_end_recorded``
+     - Every band end that the filter writes was created by the
+       interpolator before
+   * - ``bat_eye_chk.a_band_end_order``
+     - Band ends reach the filter in the order of their creation, each with
+       its own band number and parity
 
 3. Counters
 ===========
@@ -2494,6 +2595,14 @@ and runs, and fails on a point that was never hit unless
      - An early vsync arrives while the walker sends pairs of a band
    * - ``bat_walk_cov.c_abandon_walking``
      - A band abandonment arrives while the walker sends pairs
+   * - ``bat_walk_cov.c_frame_waits_for_writes``
+     - A pending frame has flushed and waits for band ends of its parity
+       still in flight
+   * - ``bat_walk_chk.c_abandon_while_waiting``
+     - A band abandonment arrives while a pending frame waits to begin
+   * - ``bat_walk_chk.c_abandon_as_frame_begins``
+     - A band abandonment arrives in the cycle in which a rendered frame
+       begins
    * - ``bat_rob_cov.c_early_vsync_mid_band``
      - An early vsync arrives after a line that is not the last of its band
    * - ``bat_rob_cov.c_early_vsync_mid_line``

@@ -62,6 +62,11 @@ module bat_walk
     input  logic                       tag_walk_ready,
     output bat_pair_t [PAIR_LANES-1:0] walk_tag_pair,
 
+    // Filter writes to the reorder buffer, of which band ends are counted
+    input logic filter_walk_write_valid,
+    input logic filter_walk_write_last,
+    input logic filter_walk_write_epoch,
+
     // Events
     output logic walk_regs_idle
 );
@@ -106,6 +111,8 @@ module bat_walk
   logic                         stop_request;
   logic                         walk_hold;
   logic                         flush_done;
+  logic                         frame_clear;
+  logic                         flush_exit;
 
   assign band_active = (state_q == WALK_SKIP) || (state_q == WALK_NEXT) || (state_q == WALK_DRAIN)
                     || (state_q == WALK_WAIT) || (state_q == WALK_RUN);
@@ -115,7 +122,8 @@ module bat_walk
   // registers, to keep the band compare off the paths from the reorder
   // buffer's ports to the claim and mesh read outputs. In the pulse cycle
   // the walker holds its claim, corner issue and skip, so the front band
-  // that the registered test reads is the one the pulse saw.
+  // that the registered test reads is the one the pulse saw. A pulse in
+  // WALK_START is tested against band 0, where the new frame's front starts.
   logic              abandon_q;
   logic [BAND_W-1:0] abandon_band_q;
   // Only three buffers read the keep flag
@@ -127,8 +135,37 @@ module bat_walk
     if (!rst_n) begin
       abandon_q <= 1'b0;
     end else begin
-      abandon_q <= rob_walk_abandon && (band_active || (state_q == WALK_DONE))
+      abandon_q <= rob_walk_abandon
+                && (band_active || (state_q == WALK_DONE) || (state_q == WALK_START))
                 && !seq_walk_frame_start && !seq_walk_early_vsync;
+    end
+  end
+
+  // Abandonments while a frame waits
+  // The wait for the work of a frame's parity can outlast the frame's first
+  // line starts, so bands may be abandoned before the walker begins. The
+  // frame then begins at the band after them.
+  //
+  // A pulse in the cycle after a frame start comes from a line that the
+  // reorder buffer took in the frame start cycle. That line is of the old
+  // frame, so the pulse is not taken for the new one.
+  logic abandon_wait_q;
+  logic frame_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start_q <= 1'b0;
+    end else begin
+      frame_start_q <= seq_walk_frame_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon_wait_q <= 1'b0;
+    end else begin
+      abandon_wait_q <= rob_walk_abandon && (state_q == WALK_FLUSH) && frame_pending_q
+                     && !frame_start_q && !seq_walk_frame_start && !seq_walk_early_vsync;
     end
   end
 
@@ -168,8 +205,10 @@ module bat_walk
 
   // Frame epoch
   // Every pair carries the parity of its frame, so that the reorder buffer
-  // drops the writes and markers of a frame cut short by an early vsync
-  // instead of taking them for the same band number of the next frame.
+  // drops the writes and markers of an earlier frame instead of taking them
+  // for the same band number of the current one. A frame begins only when no
+  // work of its parity is left (band end count below), so the band and
+  // parity of a group always name one frame.
   logic epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,7 +236,7 @@ module bat_walk
       skip_target_q  <= '0;
     end else if (seq_walk_frame_start || seq_walk_early_vsync) begin
       skip_pending_q <= 1'b0;
-    end else if (abandon_hit) begin
+    end else if (abandon_hit || abandon_wait_q) begin
       skip_pending_q <= 1'b1;
       skip_target_q  <= BAND_CNT_W'(abandon_band_q) + BAND_CNT_W'(2);
     end else if (state_q == WALK_SKIP) begin
@@ -305,12 +344,18 @@ module bat_walk
   assign band_shift = cell_log2_q - CELL_LOG2_W'(2);
   assign band_cell_mask = (BAND_CNT_W'(1) << band_shift) - BAND_CNT_W'(1);
 
+  // The top row is also the mesh ring's base. A frame that skips to a later
+  // band as it begins reaches WALK_NEXT only after the skip, and the old
+  // frame's row would meanwhile let the fetch overwrite the rows that band
+  // needs, so the row returns to 0 when the frame begins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_top_q       <= '0;
       row_bottom_q    <= '0;
       cell_y_top_q    <= '0;
       cell_y_bottom_q <= '0;
+    end else if (frame_begin) begin
+      row_top_q <= '0;
     end else if (state_q == WALK_NEXT) begin
       row_top_q       <= ROW_CNT_W'(front_band_q >> band_shift);
       row_bottom_q    <= ROW_CNT_W'(band_below >> band_shift);
@@ -390,11 +435,11 @@ module bat_walk
     end else begin
       case (state_q)
         WALK_FLUSH: begin
-          if (flush_done) begin
+          if (flush_exit) begin
             state_q <= frame_pending_q ? WALK_START : skip_pending_q ? WALK_SKIP : WALK_IDLE;
           end
         end
-        WALK_START: state_q <= start_run ? WALK_NEXT : WALK_IDLE;
+        WALK_START: state_q <= !start_run ? WALK_IDLE : skip_pending_q ? WALK_SKIP : WALK_NEXT;
         WALK_SKIP: begin
           if (front_band_q >= skip_target_q) begin
             state_q <= WALK_NEXT;
@@ -418,9 +463,13 @@ module bat_walk
   end
 
   // A vsync halts the old frame's row fetch at once, and the new frame's
-  // fetch starts with its own configuration after the flush.
+  // fetch starts with its own configuration after the flush. A frame that
+  // begins in the cycle of the next frame start or an early vsync is stopped
+  // at once, so its fetch is not started. The rows would be read again when
+  // the walker begins the next frame.
   assign walk_mesh_frame_start = frame_begin || seq_walk_frame_start || seq_walk_early_vsync;
-  assign walk_mesh_frame_run   = frame_begin && start_run;
+  assign walk_mesh_frame_run = frame_begin && start_run && !seq_walk_frame_start
+                            && !seq_walk_early_vsync;
 
   // ===========================================================================
   // Corner channel issue
@@ -647,28 +696,55 @@ module bat_walk
   // Interpolator
   // ===========================================================================
   logic interp_busy;
+  logic band_end;
+  logic band_end_epoch;
 
   bat_walk_interp #(
       .PIX_PER_CLK(PIX_PER_CLK)
   ) u_interp (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .frame_begin (frame_begin),
-      .fade_gain   (regs_walk_frame_cfg.fade_gain[EYE]),
-      .buf_width   (regs_walk_eye_buf.width),
-      .buf_height  (regs_walk_eye_buf.height),
-      .stop        (stop_request),
-      .busy        (interp_busy),
-      .column_valid(column_fifo_valid && !flushing),
-      .column_ready(interp_column_ready),
-      .column      (column_fifo_data),
-      .pair_valid  (walk_tag_valid),
-      .pair_ready  (tag_walk_ready),
-      .pair        (walk_tag_pair)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_begin   (frame_begin),
+      .fade_gain     (regs_walk_frame_cfg.fade_gain[EYE]),
+      .buf_width     (regs_walk_eye_buf.width),
+      .buf_height    (regs_walk_eye_buf.height),
+      .stop          (stop_request),
+      .busy          (interp_busy),
+      .column_valid  (column_fifo_valid && !flushing),
+      .column_ready  (interp_column_ready),
+      .column        (column_fifo_data),
+      .pair_valid    (walk_tag_valid),
+      .pair_ready    (tag_walk_ready),
+      .pair          (walk_tag_pair),
+      .band_end      (band_end),
+      .band_end_epoch(band_end_epoch)
   );
 
   assign flush_done = flushing && corner_path_empty && !req_fifo_valid && !column_fifo_valid
                    && !interp_busy;
+
+  // ===========================================================================
+  // Band ends in flight
+  // ===========================================================================
+  // Reads have no latency bound, so the work of a frame may still be in
+  // flight two frame starts later, when its parity comes round again. A
+  // pending frame leaves the flush only once no band end of its parity is
+  // in flight, and not while an abandonment is being taken. A restart after
+  // an abandonment does not wait.
+  bat_walk_band_ends u_band_ends (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .band_end               (band_end),
+      .band_end_epoch         (band_end_epoch),
+      .filter_walk_write_valid(filter_walk_write_valid),
+      .filter_walk_write_last (filter_walk_write_last),
+      .filter_walk_write_epoch(filter_walk_write_epoch),
+      .epoch                  (epoch_q),
+      .clear                  (frame_clear)
+  );
+
+  assign flush_exit = flush_done
+      && (!frame_pending_q || (frame_clear && !rob_walk_abandon && !abandon_wait_q));
 
   // ===========================================================================
   // Idle cycles
@@ -677,8 +753,10 @@ module bat_walk
   // closes when its own last group leaves for the tag unit, and a stop closes
   // every open band. Groups of a stopped band may still leave after the
   // flush, so a group closes a band only when its band and epoch match the
-  // oldest open one. A band is left to claim from the start of a rendered
-  // frame until its last band is claimed.
+  // oldest open one. A frame begins only when its parity has no band end in
+  // flight, so a group of the same epoch is of the current frame. A band is
+  // left to claim from the start of a rendered frame until its last band is
+  // claimed.
   //
   // A restarting abandonment acts here one clock late, from the registered
   // skip target, to keep this logic off the path from the abandon inputs to
@@ -709,7 +787,7 @@ module bat_walk
   always_comb begin
     claim_next = claim_next_q;
     if (frame_begin) begin
-      claim_next = '0;
+      claim_next = skip_pending_q ? skip_target_q : '0;
     end else if (restart_q) begin
       claim_next = skip_target_q;
     end else if (claim) begin

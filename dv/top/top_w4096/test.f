@@ -10,6 +10,7 @@ dv/checkers/bat_mesh_chk.sv
 dv/checkers/bat_regs_chk.sv
 dv/checkers/bat_regs_apb_chk.sv
 dv/checkers/bat_rob_chk.sv
+dv/checkers/bat_eye_chk.sv
 dv/checkers/bat_seq_chk.sv
 dv/checkers/bat_tag_bank_chk.sv
 dv/checkers/bat_tag_frontier_chk.sv
@@ -46,6 +47,7 @@ dv/top/bat_latch_stall_tests.cpp
 dv/top/bat_wait_tests.cpp
 dv/top/bat_width_tests.cpp
 dv/top/bat_latch_tests.cpp
+dv/top/bat_late_read_tests.cpp
 dv/top/bat_reg_map.cpp
 dv/top/bat_bench.cpp
 dv/top/bat_axi_mem.cpp

@@ -40,6 +40,19 @@ constexpr uint64_t kWatchdogCycles = 200000;
 std::unique_ptr<Vtb> top;
 std::mt19937_64 rng;
 
+// Abandonments before a frame's first claim, and the tall frames that go
+// with them, draw from their own generator, so the other models see the
+// same random choices with the option off.
+std::mt19937_64 abandon_rng;
+
+bool abandon_chance(double probability) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(abandon_rng) < probability;
+}
+
+int64_t abandon_range(int64_t low, int64_t high) {
+  return std::uniform_int_distribution<int64_t>(low, high)(abandon_rng);
+}
+
 // Pixels per clock of the build, read from the harness top after reset
 int pix_per_clk = 2;
 int band_buffers = 2;  // three at four pixels per clock
@@ -117,6 +130,9 @@ struct Options {
   int cell = -1;  // cell select, random when negative
   bool resets = false;
   double error_rate = 0.0;
+  bool late_writes = false;
+  int write_room = 0;  // groups between handover and write, unlimited at zero
+  bool late_abandon = false;
 };
 
 Options options;
@@ -184,6 +200,10 @@ std::unique_ptr<Frame> make_frame(int id, bool big) {
   if (big) {
     frame->width = kMaxWidth;
     frame->height = 16;
+  } else if (options.late_abandon && abandon_chance(0.4)) {
+    // Narrow and tall, so that a frame may begin far down its mesh
+    frame->width = 16 * int(abandon_range(1, 4));
+    frame->height = 4 * int(abandon_range(64, 256));
   } else {
     frame->width = 16 * int(range(1, 24));
     frame->height = 4 * int(range(1, 16));
@@ -311,9 +331,10 @@ BandCorners band_corners(const Frame& frame, int band) {
 // The walker tests an abandonment one cycle after its pulse, and a restarting
 // abandonment takes effect one cycle later still, as the walker applies it
 // from its registered skip target. A frame start or early vsync in the test
-// cycle wins over the restart. The walker registers
-// the event, so the value seen in a cycle is compared with the bench's value
-// of the cycle before.
+// cycle wins over the restart. An abandonment taken after a frame start and
+// before the frame begins sets the band the frame begins at. The walker
+// registers the event, so the value seen in a cycle is compared with the
+// bench's value of the cycle before.
 struct IdleCheck {
   bool enabled = false;
   bool have_previous = false;
@@ -326,6 +347,8 @@ struct IdleCheck {
   bool restart_tested = false;
   bool restart_due = false;
   int restart_band = 0;
+  int begin_band = 0;
+  bool stop_before = false;  // frame start or early vsync in the cycle before
   uint64_t checked_cycles = 0;
   uint64_t idle_cycles = 0;
   uint64_t open_idle_cycles = 0;
@@ -341,6 +364,8 @@ struct IdleCheck {
     frame_open = false;
     next_claim = 0;
     frame_bands = 0;
+    begin_band = 0;
+    stop_before = false;
   }
 
   void observe(int bands_of_frame) {
@@ -384,7 +409,7 @@ struct IdleCheck {
     }
     if (top->frame_run) {
       frame_open = true;
-      next_claim = 0;
+      next_claim = begin_band;
       frame_bands = bands_of_frame;
     }
     if (restart_due) {
@@ -397,19 +422,303 @@ struct IdleCheck {
       restart_due = !top->seq_frame_start && !top->seq_early_vsync;
     }
     if (top->rob_abandon && !top->rob_abandon_keep && !top->seq_frame_start &&
-        !top->seq_early_vsync) {
+        !top->seq_early_vsync && !stop_before) {
       restart_tested = true;
       restart_band = int(top->rob_abandon_band);
+      if (!frame_open) begin_band = restart_band + 2;
     }
     if (top->seq_frame_start || top->seq_early_vsync) {
       open_bands.clear();
       frame_open = false;
+      begin_band = 0;
     }
     if (top->seq_frame_start) parity ^= 1;
+    stop_before = top->seq_frame_start || top->seq_early_vsync;
   }
 };
 
 IdleCheck idle_check;
+
+// =============================================================================
+// Filter writes
+// =============================================================================
+// The bench stands in for the tag unit, filter and reorder buffer. Every
+// group the walker hands over comes back as a filter write, in order and at
+// most one a cycle, 20 to 200 cycles after its handover unless a group ahead
+// of it is written later. With late writes a chosen group is held until two
+// or three more frame starts have passed, and every group behind it waits.
+// The write model draws from its own generator, so the other models see the
+// same random choices as before it was added.
+//
+// Frames are told apart in the stream of groups. A frame's first group
+// carries frame_start, and the groups up to the next such group belong to
+// that frame and carry its parity. The walker must not hand over a group of
+// a frame while a group of an earlier frame with the same parity is still
+// unwritten. After a frame start the walker may begin the frame (frame_run)
+// only once every group of its parity is written, and it must then begin it,
+// and send its first group, within the bounds below. A group of that parity
+// offered by the walker is not yet written, and the bounds count from the
+// last cycle in which the bench refused a group for want of room, because
+// the walker's flush may wait for a place in its pair queue.
+//
+// A frame start takes effect at the end of its cycle, since the walker may
+// still begin the frame before it, or hand over a group, in that cycle.
+constexpr uint64_t kBeginBound = 4000;         // last write to frame_run
+constexpr uint64_t kQuietWait = 2000;          // a wait this long finds the flush done
+constexpr uint64_t kBeginAfterQuietWait = 8;   // last write to frame_run after such a wait
+constexpr uint64_t kFirstGroupBound = 10000;   // last write to the frame's first group
+
+std::mt19937_64 write_rng;
+
+struct PendingWrite {
+  bool last = false;
+  int epoch = 0;
+  int frame = 0;  // in the stream of groups
+  uint64_t due = 0;
+  bool held = false;
+  uint64_t release_starts = 0;  // frame starts that a held group waits for
+  uint64_t release_delay = 0;   // cycles after the last of them
+};
+
+struct WriteModel {
+  bool late = false;
+  size_t room = 0;
+  bool all_started = false;
+  std::deque<PendingWrite> queue;
+  uint64_t last_due = 0;
+  std::array<std::map<int, int>, 2> unwritten;  // per parity, frame to groups
+  std::array<int, 2> unwritten_groups{{0, 0}};
+  int stream_frame = 0;
+  int stream_epoch = -1;
+  int parity = 0;
+  uint64_t starts = 0;
+  bool hold_queued = false;
+
+  // The latest frame start
+  bool start_due = false;
+  bool start_run = false;
+  uint64_t refused_cycle = 0;
+  bool waiting = false;
+  bool wait_found = false;  // groups of its parity unwritten at the frame start
+  std::deque<int> begun_parities;  // frames begun and without a first group yet
+  bool wait_run = false;
+  bool begun = false;
+  int wait_parity = 0;
+  uint64_t wait_pulse = 0;
+  bool wait_clear = false;
+  uint64_t clear_cycle = 0;
+
+  // Statistics
+  uint64_t handed = 0;
+  uint64_t written = 0;
+  uint64_t holds = 0;
+  uint64_t waited_frames = 0;
+  uint64_t quiet_waits = 0;
+  uint64_t superseded = 0;
+  uint64_t begun_after_wait = 0;
+  uint64_t begin_latency_max = 0;
+  uint64_t first_latency_max = 0;
+  uint64_t wait_max = 0;
+  size_t depth_max = 0;
+
+  int64_t draw(int64_t low, int64_t high) {
+    return std::uniform_int_distribution<int64_t>(low, high)(write_rng);
+  }
+
+  bool draw_chance(double probability) {
+    return std::uniform_real_distribution<double>(0.0, 1.0)(write_rng) < probability;
+  }
+
+  void clear() {
+    queue.clear();
+    last_due = 0;
+    unwritten = {};
+    unwritten_groups = {{0, 0}};
+    stream_frame = 0;
+    stream_epoch = -1;
+    parity = 0;
+    hold_queued = false;
+    start_due = false;
+    waiting = false;
+    begun = false;
+    begun_parities.clear();
+  }
+
+  bool has_room() const { return room == 0 || queue.size() < room; }
+
+  // One write a cycle, driven before the clock edge. Fields of a cycle
+  // without a write are random, since the walker must ignore them.
+  void drive() {
+    top->filter_write_valid = 0;
+    top->filter_write_last = draw_chance(0.5) ? 1 : 0;
+    top->filter_write_epoch = draw_chance(0.5) ? 1 : 0;
+    if (queue.empty()) return;
+    PendingWrite& head = queue.front();
+    if (head.held) {
+      if (starts < head.release_starts && !all_started) return;
+      head.held = false;
+      head.due = cycle + head.release_delay;
+      hold_queued = false;
+    }
+    if (head.due > cycle) return;
+    top->filter_write_valid = 1;
+    top->filter_write_last = head.last ? 1 : 0;
+    top->filter_write_epoch = uint32_t(head.epoch);
+    ++written;
+    auto& frames_left = unwritten[size_t(head.epoch)];
+    if (--frames_left[head.frame] == 0) frames_left.erase(head.frame);
+    --unwritten_groups[size_t(head.epoch)];
+    if (waiting && !begun && head.epoch == wait_parity &&
+        unwritten_groups[size_t(wait_parity)] == 0) {
+      wait_clear = true;
+      clear_cycle = cycle;
+      wait_max = std::max(wait_max, cycle - wait_pulse);
+    }
+    queue.pop_front();
+  }
+
+  void frame_start(bool run) {
+    start_due = true;
+    start_run = run;
+  }
+
+  void apply_frame_start(bool run) {
+    ++starts;
+    parity ^= 1;
+    if (waiting && wait_found && wait_run && !begun) ++superseded;
+    waiting = true;
+    begun = false;
+    wait_run = run;
+    wait_parity = parity;
+    wait_pulse = cycle;
+    wait_clear = unwritten_groups[size_t(parity)] == 0;
+    clear_cycle = cycle;
+    wait_found = !wait_clear;
+    if (wait_found && run) ++waited_frames;
+  }
+
+  void handover(bool first, bool last, int epoch) {
+    ++handed;
+    if (first) {
+      ++stream_frame;
+      stream_epoch = epoch;
+    } else if (stream_epoch >= 0 && epoch != stream_epoch) {
+      fail("group of parity " + std::to_string(epoch) + " after the first group of a frame of "
+           "parity " + std::to_string(stream_epoch));
+    }
+    const auto& older = unwritten[size_t(epoch)];
+    if (!older.empty() && older.begin()->first < stream_frame) {
+      fail(std::string(first ? "first group" : "group") + " of a frame of parity " +
+           std::to_string(epoch) + " handed over with " +
+           std::to_string(unwritten_groups[size_t(epoch)]) +
+           " groups of an earlier frame of that parity unwritten");
+    }
+
+    // A first group belongs to the oldest begun frame of its parity that has
+    // none yet. It may be of a frame stopped by a later frame start, because
+    // groups already issued still leave the pair queue after a stop. Frames
+    // of one parity never overlap, so the match is never ambiguous.
+    if (first) {
+      while (!begun_parities.empty() && begun_parities.front() != epoch) {
+        begun_parities.pop_front();
+      }
+      if (begun_parities.empty()) {
+        fail("first group of a frame without its frame_run");
+      } else {
+        begun_parities.pop_front();
+        if (waiting && begun && begun_parities.empty()) {
+          uint64_t ready_cycle = std::max(clear_cycle, refused_cycle + 1);
+          first_latency_max = std::max(first_latency_max, cycle - std::min(ready_cycle, cycle));
+          waiting = false;
+        }
+      }
+    }
+    if (waiting && !begun && epoch == wait_parity) {
+      // An earlier frame's group left the pair queue during the wait
+      wait_clear = false;
+    }
+
+    PendingWrite write;
+    write.last = last;
+    write.epoch = epoch;
+    write.frame = stream_frame;
+    write.due = std::max(cycle + uint64_t(draw(20, 200)), last_due + 1);
+    last_due = write.due;
+    if (late && !hold_queued && !all_started && draw_chance(last ? 0.02 : 0.0005)) {
+      write.held = true;
+      write.release_starts = starts + uint64_t(draw(2, 3));
+      write.release_delay = uint64_t(draw(0, 400));
+      hold_queued = true;
+      ++holds;
+    }
+    ++unwritten[size_t(epoch)][stream_frame];
+    ++unwritten_groups[size_t(epoch)];
+    queue.push_back(write);
+    depth_max = std::max(depth_max, queue.size());
+  }
+
+  // A begun frame of the same parity that has no first group by now was
+  // stopped before it issued one, since every group of that parity is
+  // written before a frame of it begins
+  void begin_frame() {
+    begun = true;
+    begun_parities.erase(
+        std::remove(begun_parities.begin(), begun_parities.end(), wait_parity),
+        begun_parities.end());
+    begun_parities.push_back(wait_parity);
+  }
+
+  // Frame begin and its bounds, from the state before the clock edge
+  void observe() {
+    if (top->pair_valid && !top->pair_ready && !has_room()) refused_cycle = cycle;
+    if (waiting && !begun && top->pair_valid && int(top->pair_epoch) == wait_parity) {
+      wait_clear = false;
+    }
+    uint64_t ready_cycle = std::max(clear_cycle, refused_cycle + 1);
+    if (top->frame_run) {
+      if (!waiting || begun) {
+        fail("frame_run without a frame start waiting");
+      } else if (!wait_run) {
+        fail("frame_run for a frame that does not render");
+      } else if (!wait_clear) {
+        fail("frame of parity " + std::to_string(wait_parity) + " began with " +
+             std::to_string(unwritten_groups[size_t(wait_parity)]) +
+             " groups of that parity unwritten");
+        begin_frame();
+      } else {
+        begin_frame();
+        uint64_t latency = cycle - std::min(ready_cycle, cycle);
+        bool quiet = room == 0 && clear_cycle - wait_pulse >= kQuietWait;
+        if (clear_cycle > wait_pulse) {
+          ++begun_after_wait;
+          begin_latency_max = std::max(begin_latency_max, latency);
+        }
+        if (quiet) ++quiet_waits;
+        uint64_t bound = quiet ? kBeginAfterQuietWait : kBeginBound;
+        if (latency > bound) {
+          fail("frame began " + std::to_string(latency) + " cycles after the last write of "
+               "its parity, bound " + std::to_string(bound));
+        }
+      }
+    }
+    if (waiting && wait_run && wait_clear && !begun && cycle > ready_cycle + kBeginBound) {
+      fail("frame not begun " + std::to_string(kBeginBound) +
+           " cycles after the last write of its parity");
+      waiting = false;
+    }
+    if (waiting && begun && cycle > ready_cycle + kFirstGroupBound) {
+      fail("no first group " + std::to_string(kFirstGroupBound) +
+           " cycles after the last write of the frame's parity");
+      waiting = false;
+    }
+    if (start_due) {
+      start_due = false;
+      apply_frame_start(start_run);
+    }
+  }
+};
+
+WriteModel write_model;
 
 // =============================================================================
 // Harness models
@@ -433,6 +742,7 @@ struct Claim {
   int band;
   const Frame* frame;
   int epoch;
+  int parity;
 };
 
 struct Stats {
@@ -448,6 +758,13 @@ struct Stats {
   uint64_t mesh_errors = 0;
   uint64_t abandons = 0;
   uint64_t kept_abandons = 0;  // band b+2 claimed at the abandonment
+  uint64_t wait_abandons = 0;  // before the frame begins, writes of its parity unwritten
+  uint64_t flush_abandons = 0;  // before the frame begins, no such wait
+  uint64_t begin_abandons = 0;  // in the cycle the frame begins
+  uint64_t run_abandons = 0;    // after the frame begins, before its first claim
+  uint64_t old_abandons = 0;    // of the old frame, in the cycle after a frame start
+  uint64_t skipped_begins = 0;  // frames whose first claim is a later band
+  uint64_t later_slice_begins = 0;
   uint64_t vsyncs = 0;
   uint64_t resets = 0;
   uint64_t idle_pulses = 0;
@@ -466,6 +783,7 @@ struct Bench {
   bool frame_pending = false;
   uint64_t frame_start_due = 0;
   bool early_vsync_due = false;
+  uint64_t frame_period = 0;  // late writes only, a frame start then cuts the frame
 
   // Reorder buffer model, a claim takes any free buffer
   std::array<bool, 3> buf_free{{true, true, true}};
@@ -480,6 +798,12 @@ struct Bench {
   bool abandon_due = false;
   int abandon_band = 0;
   int abandon_limit = -1;  // bands up to this one were abandoned in the frame
+  bool frame_claimed = false;
+  bool frame_begun = false;
+  bool old_pulse = false;
+  bool abandoned_after_begin = false;
+  int first_slice = -1;  // first slice the walker takes in the frame
+  uint64_t last_abandon_cycle = 0;
 
   // Homography model
   std::array<bool, 2> hbuf_valid{{false, false}};
@@ -538,6 +862,7 @@ struct Bench {
 
   void clear_models() {
     idle_check.clear();
+    write_model.clear();
     free_all();
     abandon_limit = -1;
     claimed.clear();
@@ -585,6 +910,8 @@ struct Bench {
     top->seq_frame_start = 1;
     top->seq_early_vsync = early ? 1 : 0;
     if (early) ++stats.vsyncs;
+    write_model.frame_start(frame->run);
+    if (options.late_writes) frame_period = uint64_t(write_model.draw(1000, 10000));
 
     // Stop of the old frame: buffers, homography and claims start afresh
     free_all();
@@ -596,11 +923,15 @@ struct Bench {
     stop_seen = true;
     restart_pending = true;
     req_band_index = -1;
-    frame_start_pending = frame->run;
     abandon_due = false;
+    frame_claimed = false;
+    frame_begun = false;
+    old_pulse = false;
+    abandoned_after_begin = false;
+    first_slice = -1;
   }
 
-  bool frame_start_pending = false;
+  std::set<const Frame*> framed;  // frames whose first group has left
   uint64_t last_band_end = 0;
   const Frame* open_frame = nullptr;
 
@@ -612,6 +943,7 @@ struct Bench {
     top->seq_early_vsync = 0;
     top->rob_abandon = 0;
     top->rob_abandon_keep = 0;
+    write_model.drive();
 
     // The homography unit drops the old frame's matrices one cycle after the
     // frame start, as a registered unit does
@@ -679,6 +1011,68 @@ struct Bench {
       stop_seen = true;
       restart_pending = true;
       req_band_index = -1;
+    }
+
+    // Abandonments before the frame's first claim
+    // Line starts go on while the walker waits for the work of the frame's
+    // parity, and the reorder buffer abandons bands b and b + 1 when the last
+    // line of a band b without a complete buffer starts. The next such band
+    // is b + 2, or a later one after skipped line starts. Pulses are placed
+    // more densely where the walker leaves its flush or begins the frame.
+    //
+    // The pulse in the cycle after a frame start is of a line of the old
+    // frame, taken by the reorder buffer in the frame start cycle, and it
+    // leaves the new frame as it is. Its band is one the new frame has, and
+    // no pulse of the new frame follows it before the frame begins, so that
+    // a walker that took it would begin at the wrong band.
+    constexpr uint64_t kAbandonSpacing = 24;
+    if (options.late_abandon && frame != nullptr && previous_frame != nullptr &&
+        cycle == started_cycle + 1 && abandon_chance(0.25)) {
+      int high = std::min(previous_frame->bands(), frame->bands() - 2) - 1;
+      top->rob_abandon = 1;
+      top->rob_abandon_band = uint32_t(abandon_range(0, std::max(high, 0)));
+      old_pulse = true;
+      ++stats.old_abandons;
+    } else if (options.late_abandon && frame != nullptr && frame->run && !frame_claimed &&
+               (!old_pulse || frame_begun) && !top->seq_frame_start &&
+               cycle > started_cycle + 1 && cycle >= last_abandon_cycle + kAbandonSpacing) {
+      int low = abandon_limit + 1;
+      int high = frame->bands() - 3;
+      bool beginning = top->frame_run;
+      uint64_t ready = std::max(write_model.clear_cycle, started_cycle);
+      bool near = write_model.wait_clear && cycle <= ready + 24;
+      double probability = beginning ? 0.3 : near ? 0.1 : 0.003;
+      if (low <= high && abandon_chance(probability)) {
+        int band = abandon_chance(0.6) ? low : int(abandon_range(low, high));
+        bool waiting = write_model.waiting && write_model.wait_found && !write_model.begun;
+        top->rob_abandon = 1;
+        top->rob_abandon_band = uint32_t(band);
+        ++stats.abandons;
+        if (beginning) {
+          ++stats.begin_abandons;
+        } else if (frame_begun) {
+          ++stats.run_abandons;
+          abandoned_after_begin = true;
+        } else if (waiting) {
+          ++stats.wait_abandons;
+        } else {
+          ++stats.flush_abandons;
+        }
+        if (std::getenv("WALK_TRACE")) {
+          std::printf("%llu abandon %d before the first claim, begun %d beginning %d waiting %d\n",
+                      (unsigned long long)cycle, band, int(frame_begun), int(beginning),
+                      int(waiting));
+        }
+        last_abandon_cycle = cycle;
+        free_all();
+        ++epoch;
+        abandon_limit = band + 1;
+        expect_claim = band + 2;
+        bands_finished = std::max(bands_finished, band + 2);
+        stop_seen = true;
+        restart_pending = true;
+        req_band_index = -1;
+      }
     }
 
     // Early vsync in the middle of a frame
@@ -763,13 +1157,17 @@ struct Bench {
       if (++burst.sent == burst.beats) bursts.erase(bursts.begin() + long(pick));
     }
     top->mesh_req_ready = chance(mesh_ready_rate) ? 1 : 0;
-    top->pair_ready = chance(tag_ready_rate) ? 1 : 0;
+    top->pair_ready = chance(tag_ready_rate) && write_model.has_room() ? 1 : 0;
   }
 
   // ---------------------------------------------------------------------------
   // Observation before the clock edge
   // ---------------------------------------------------------------------------
   void observe() {
+    if (top->frame_run) frame_begun = true;
+    if (frame_begun && first_slice < 0 && top->slice_used_valid) {
+      first_slice = int(top->slice_used);
+    }
     if (top->rob_band_start) on_claim(int(top->rob_band));
     if (top->vx_req_valid && top->vx_req_ready) on_request();
     // A request raised before a frame start belongs to the frame before it
@@ -780,9 +1178,13 @@ struct Bench {
       on_mesh_request();
       request_frame = nullptr;
     }
-    if (top->pair_valid && top->pair_ready) on_pair();
+    if (top->pair_valid && top->pair_ready) {
+      write_model.handover(group_frame_start(), group_last(), int(top->pair_epoch));
+      on_pair();
+    }
     if (top->walk_idle) ++stats.idle_pulses;
     idle_check.observe(frame != nullptr ? frame->bands() : 0);
+    write_model.observe();
   }
 
   void on_claim(int band) {
@@ -795,6 +1197,28 @@ struct Bench {
       fail("claimed band " + std::to_string(band) + ", expected " + std::to_string(expect_claim));
     }
     if (band >= frame->bands()) fail("claim past the last band");
+    if (band <= abandon_limit) {
+      fail("claimed band " + std::to_string(band) + ", bands up to " +
+           std::to_string(abandon_limit) + " abandoned in the frame");
+    }
+
+    // The matrix in use is that of the band's slice, and a frame that begins
+    // at a later band takes up that band's slice first
+    int slice = frame->slice_of(band);
+    if (!top->slice_used_valid || int(top->slice_used) != slice) {
+      fail("claimed band " + std::to_string(band) + " of slice " + std::to_string(slice) +
+           " with slice " + std::to_string(int(top->slice_used)) + " in use, valid " +
+           std::to_string(int(top->slice_used_valid)));
+    }
+    if (!frame_claimed) {
+      frame_claimed = true;
+      if (band > 0) ++stats.skipped_begins;
+      if (slice > 0 && !abandoned_after_begin) ++stats.later_slice_begins;
+      if (!abandoned_after_begin && first_slice != slice) {
+        fail("frame begins at band " + std::to_string(band) + " of slice " +
+             std::to_string(slice) + " and first takes slice " + std::to_string(first_slice));
+      }
+    }
     size_t buffer = 0;
     while (buffer < size_t(band_buffers) && !buf_free[buffer]) ++buffer;
     if (buffer == size_t(band_buffers)) {
@@ -803,7 +1227,7 @@ struct Bench {
       buf_free[buffer] = false;
       buf_band[buffer] = band;
     }
-    claimed.push_back({band, frame, epoch});
+    claimed.push_back({band, frame, epoch, write_model.parity});
     if (restart_pending) {
       restart_pending = false;
       stop_seen = false;
@@ -967,11 +1391,24 @@ struct Bench {
     }
     if (!band_open) {
       // Bands claimed but never started were dropped by a stop. The first
-      // group of a new frame belongs to that frame's claims.
-      bool fresh = group_frame_start();
-      while (!claimed.empty() &&
-             (claimed.front().band != band || (fresh && claimed.front().epoch < epoch))) {
-        claimed.pop_front();
+      // group of a frame opens the latest claim of its band and parity, which
+      // may come before a frame start that stopped it, because its groups
+      // still leave the pair queue after the stop.
+      if (group_frame_start()) {
+        size_t match = claimed.size();
+        for (size_t index = claimed.size(); index-- > 0;) {
+          if (claimed[index].band == band && claimed[index].parity == int(top->pair_epoch)) {
+            match = index;
+            break;
+          }
+        }
+        if (match == claimed.size()) {
+          claimed.clear();
+        } else {
+          claimed.erase(claimed.begin(), claimed.begin() + long(match));
+        }
+      } else {
+        while (!claimed.empty() && claimed.front().band != band) claimed.pop_front();
       }
       if (claimed.empty()) {
         fail("group for unclaimed band " + std::to_string(band));
@@ -1014,8 +1451,8 @@ struct Bench {
     int groups_per_band = owner.blocks() * groups_per_block();
     bool expect_last = pair_index == groups_per_band - 1;
     if (last != expect_last) fail("last_of_band wrong at group " + std::to_string(pair_index));
-    bool expect_frame_start = opening && frame_start_pending && open_epoch == epoch;
-    if (expect_frame_start) frame_start_pending = false;
+    bool expect_frame_start = opening && framed.count(open_frame) == 0;
+    if (opening) framed.insert(open_frame);
     if (group_frame_start() != expect_frame_start) fail("frame_start flag wrong");
 
     for (int lane = 0; lane < pair_lanes(); ++lane) {
@@ -1182,7 +1619,16 @@ int main(int argc, char** argv) {
   if (const char* arg = plus_arg("mesh_errors=")) {
     options.error_rate = std::atof(arg + 13);
   }
+  if (Verilated::commandArgsPlusMatch("late_writes")[0]) options.late_writes = true;
+  if (Verilated::commandArgsPlusMatch("late_abandon")[0]) options.late_abandon = true;
+  if (const char* arg = plus_arg("write_room=")) {
+    options.write_room = std::atoi(arg + 12);
+  }
   rng.seed(seed);
+  write_rng.seed(seed ^ 0x5a5a5a5aULL);
+  abandon_rng.seed(seed ^ 0x3c3c3c3cULL);
+  write_model.late = options.late_writes;
+  write_model.room = size_t(std::max(options.write_room, 0));
   top = std::make_unique<Vtb>();
 
   Bench bench;
@@ -1222,7 +1668,14 @@ int main(int argc, char** argv) {
       bench.frame_pending = true;
       bench.frame_start_due = cycle + uint64_t(range(1, 40));
       ++frames_started;
+    } else if (options.late_writes && !bench.frame_pending && bench.frame != nullptr &&
+               frames_started < options.frames &&
+               cycle - bench.started_cycle >= bench.frame_period) {
+      bench.frame_pending = true;
+      bench.frame_start_due = cycle;
+      ++frames_started;
     }
+    write_model.all_started = frames_started == options.frames;
     if (!reset_done && cycle >= reset_at) {
       reset_done = true;
       ++stats.resets;
@@ -1253,6 +1706,14 @@ int main(int argc, char** argv) {
   }
   for (int index = 0; index < 40; ++index) step(bench);
   if (bench.band_open && bench.open_epoch < bench.epoch) fail("empty pair never sent");
+
+  // Every group handed over is written in the end
+  write_model.all_started = true;
+  uint64_t drain_start = cycle;
+  while (!write_model.queue.empty() && cycle - drain_start < 100000) step(bench);
+  if (!write_model.queue.empty()) {
+    fail(std::to_string(write_model.queue.size()) + " groups never written");
+  }
 
   top->final();
   top.reset();
@@ -1286,6 +1747,45 @@ int main(int argc, char** argv) {
               (unsigned long long)idle_check.stale_ends);
   if (idle_check.open_idle_cycles == 0 || idle_check.waiting_idle_cycles == 0) {
     fail("WALK_IDLE never counted with a band open or with a claim waiting");
+  }
+  std::printf("walk: %llu groups handed over, %llu written, at most %zu unwritten, %llu held "
+              "across frame starts\n",
+              (unsigned long long)write_model.handed, (unsigned long long)write_model.written,
+              write_model.depth_max, (unsigned long long)write_model.holds);
+  std::printf("walk: %llu frame starts found groups of their parity unwritten, %llu of them "
+              "superseded before they began, longest wait %llu cycles\n",
+              (unsigned long long)write_model.waited_frames,
+              (unsigned long long)write_model.superseded, (unsigned long long)write_model.wait_max);
+  std::printf("walk: %llu frames began after a wait, at most %llu cycles after the last write "
+              "(%llu after a wait of %llu cycles or more), first group at most %llu cycles after "
+              "it\n",
+              (unsigned long long)write_model.begun_after_wait,
+              (unsigned long long)write_model.begin_latency_max,
+              (unsigned long long)write_model.quiet_waits, (unsigned long long)kQuietWait,
+              (unsigned long long)write_model.first_latency_max);
+  if (write_model.handed == 0) fail("no group handed over to the write model");
+  if (options.late_writes) {
+    if (write_model.holds == 0) fail("no group held across frame starts");
+    if (write_model.begun_after_wait == 0) fail("no frame began after waiting for writes");
+    if (write_model.superseded == 0) fail("no waiting frame superseded by the next frame start");
+    if (write_model.room == 0 && write_model.quiet_waits == 0) {
+      fail("no frame began after a wait of " + std::to_string(kQuietWait) + " cycles or more");
+    }
+  }
+  if (options.late_abandon) {
+    std::printf("walk: abandonments before a frame's first claim: %llu while the frame waited "
+                "for writes, %llu in other flushes, %llu as it began, %llu after it began; "
+                "%llu of the old frame after a frame start; %llu frames began at a later band, "
+                "%llu in a later slice\n",
+                (unsigned long long)stats.wait_abandons, (unsigned long long)stats.flush_abandons,
+                (unsigned long long)stats.begin_abandons, (unsigned long long)stats.run_abandons,
+                (unsigned long long)stats.old_abandons, (unsigned long long)stats.skipped_begins,
+                (unsigned long long)stats.later_slice_begins);
+    if (stats.wait_abandons == 0 || stats.begin_abandons == 0 || stats.old_abandons == 0) {
+      fail("no abandonment while a frame waited for writes, as a frame began or of the old "
+           "frame after a frame start");
+    }
+    if (stats.later_slice_begins == 0) fail("no frame began in a later slice");
   }
   if (options.mode == Mode::kThroughput && stats.throughput_bands == 0) fail("no band timed");
   if (options.mode == Mode::kThroughput && stats.band_gap_max != 0) {
