@@ -311,9 +311,9 @@ anchoring.
    "M005","bat_tag","rtl/bat_tag_map.sv:293","data","mapped_s2.lane_tile = '0;","mapped_s2.lane_tile = '1;","tag_walk_s1",""
    "M006","bat_tag","rtl/bat_tag_map.sv:195","data","delta_x = texel_x_s1[1][chan] - texel_x_s1[0][chan];","delta_x = texel_x_s1[1][chan] + texel_x_s1[0][chan];","tag_walk_s1",""
    "M007","bat_walk","rtl/bat_walk_corner.sv:93","control","&& ((cell_x_s1 == '0) || mesh_walk_rd_vertex_valid[0][1])","&& ((cell_x_s1 == '0) && mesh_walk_rd_vertex_valid[0][1])","walk_mesh_errors",""
-   "M008","bat_walk","rtl/bat_walk_interp.sv:238","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
-   "M009","bat_walk","rtl/bat_walk_interp.sv:108","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
-   "M010","bat_walk","rtl/bat_walk.sv:747","data","assign work_waiting = band_open","assign work_waiting = !band_open","walk_random_c16",""
+   "M008","bat_walk","rtl/bat_walk_interp.sv:242","control","&& left_q[1][channel].valid_point","|| left_q[1][channel].valid_point","walk_random_c16",""
+   "M009","bat_walk","rtl/bat_walk_interp.sv:112","data","frame_first_q <= 1'b0;","frame_first_q <= 1'b1;","walk_random_c16","1:cd0d0769"
+   "M010","bat_walk","rtl/bat_walk.sv:825","data","assign work_waiting = band_open","assign work_waiting = !band_open","walk_random_c16",""
    "M011","bat_mesh","rtl/bat_mesh.sv:291","control","assign slot_count = axi_mesh_beat_valid && (state_q == MESH_FETCH)","assign slot_count = axi_mesh_beat_valid || (state_q == MESH_FETCH)","mesh_random_s1",""
    "M012","bat_mesh","rtl/bat_mesh.sv:257","data","fetch_row_q  <= fetch_row_q + ROW_CNT_W'(1);","fetch_row_q  <= fetch_row_q - ROW_CNT_W'(1);","mesh_random_s1",""
    "M013","bat_axi_tracker","rtl/bat_axi_tracker.sv:137","control","if (!rst_n) begin","if (!(!rst_n)) begin","axi_rd_os512_s1","1:6201cfd4"
